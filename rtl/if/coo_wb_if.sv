@@ -1,0 +1,32 @@
+// Tag pipeline access to the write-back buffer: pool count and T4 allocation.
+interface coo_wb_if;
+  import coo_pkg::*;
+
+  logic [WB_CNT_W-1:0] pool_avail;   // free entries not covered by fill reservations
+  logic                free_valid;
+  logic [WB_IDX_W-1:0] free_idx;     // entry taken by the next allocation
+
+  logic                alloc_valid;
+  line_addr_t          alloc_addr;
+  logic                alloc_use_resv;  // consumes one fill reservation
+  logic                resv_return;     // fill reservation returned unused
+
+  modport pipe(
+      input pool_avail,
+      input free_valid,
+      input free_idx,
+      output alloc_valid,
+      output alloc_addr,
+      output alloc_use_resv,
+      output resv_return
+  );
+  modport wb(
+      output pool_avail,
+      output free_valid,
+      output free_idx,
+      input alloc_valid,
+      input alloc_addr,
+      input alloc_use_resv,
+      input resv_return
+  );
+endinterface
