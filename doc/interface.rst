@@ -1,9 +1,158 @@
 Cooma-LLC interface specification
 =================================
 
-Cooma-LLC is a 1 MiB write-back, write-allocate last-level cache slice that stores lines compressed. Both AXI ports see uncompressed 64-byte lines. This document gives what is visible at the ports and registers, which is what a testbench needs to check the slice. The slice runs on one clock (``clk``, 533 MHz) with one synchronous active-low reset (``rst_n``).
+Cooma-LLC is a 1 MiB write-back, write-allocate last-level cache slice that stores lines compressed. Both AXI ports see uncompressed 64-byte lines. This document gives what is visible at the ports and registers, which is what a testbench needs to check the slice. The slice runs on one clock (``clk``, 533 MHz) with one synchronous active-low reset (``rst_n``), and has no other clock domain.
 
-The remaining sections are being written and will follow this one.
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Notes
+   * - Clock and reset
+     - ``clk``, ``rst_n``
+     - ``rst_n`` is sampled on the rising edge of ``clk``
+   * - Upstream AXI4 slave
+     - ``s_axi_aw*``, ``s_axi_w*``, ``s_axi_b*``, ``s_axi_ar*``, ``s_axi_r*``
+     - 40-bit address, 256-bit data, 32 strobes, 8-bit IDs, with ``len``, ``size``, ``burst``, ``lock``, ``cache`` and ``prot``
+   * - Downstream AXI4 master
+     - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - 40-bit address, 256-bit data, 5-bit IDs
+   * - APB4 slave
+     - ``s_apb_paddr[11:0]``, ``psel``, ``penable``, ``pwrite``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot``, ``prdata[31:0]``, ``pready``, ``pslverr``
+     - registers
+   * - Interrupt
+     - ``irq``
+     - level, active high
+
+``cache`` and ``prot`` are accepted and ignored upstream. Downstream they are driven 0, as are ``lock`` and ``qos``.
+
+Organization
+------------
+
+Every address is cacheable, and main memory behind the downstream port holds uncompressed data. An address splits into these fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [5:0]
+     - byte within the 64-byte line
+   * - [7:6]
+     - line within its super-block of 4 aligned lines
+   * - [17:8]
+     - set (1,024 sets)
+   * - [39:18]
+     - tag (22 bits)
+
+Each set has 8 super-block tags and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16 raw lines. A line takes 0 to 4 segments depending on its encoding, and its segments form one contiguous run that never wraps. Replacement works on super-blocks with RRIP (2-bit re-reference values). A new super-block is inserted with value 2, a hit or a line fill sets 0, and the victim is the first way with value 3 after all ways are aged by the amount needed. A line can be filled into a resident super-block without evicting its tag. When a line needs more segments than any free run offers, other lines of the set are evicted, whole super-blocks last. A later release compacts the set in place when the free segments suffice but no run fits. Evicted dirty lines are written back uncompressed.
+
+Upstream transfers
+------------------
+
+The slice supports these transfers on the upstream port:
+
+- INCR or WRAP bursts of 32-byte beats (``size`` 5) with ``len`` 0 or 1 that stay within one line. An INCR burst of 2 beats must start in the first half of its line, and a WRAP burst of 2 beats must start at a 32-byte boundary.
+- Single-beat narrow transfers (``size`` below 5, ``len`` 0) of any burst type other than FIXED.
+
+Every other request (FIXED bursts, the reserved burst type, longer bursts, bursts that cross a line, or ``size`` 5 bursts that are not aligned as above) is answered with SLVERR. A read gets ``len`` + 1 beats with RRESP SLVERR, RDATA zero and RLAST on the last. A write gets BRESP SLVERR after all its W beats have been accepted, and its data are discarded. Such a request never touches the cache or the downstream port.
+
+Read data appear on the byte lanes given by the address, as AXI defines. A 2-beat burst returns the two halves of its line in burst order, so a WRAP burst that starts in the upper half returns the upper half first. A single-beat transfer returns the 32-byte half of the line that holds its address, on the full bus.
+
+A write whose strobes cover all 64 bytes of its line is a full-line write. Every other write is a partial write, which the slice merges into the line. An exclusive access (``lock`` 1) is performed as a normal access and answered OKAY, which AXI defines as an exclusive failure, so the slice never reports EXOKAY.
+
+BRESP and RRESP are OKAY for supported transfers, except where a fill fails (see Errors).
+
+Ordering
+--------
+
+A request takes effect at its address handshake. The order of requests is the order of their AR and AW handshakes, and an AR and an AW accepted in the same cycle are ordered read first. A write takes effect at its AW handshake even though its data arrive later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Read after write, same line
+     - The read returns the write's data, or the data of a later write accepted before the read
+   * - Write after read, same line
+     - The read returns the data from before the write
+   * - Write after write, same line
+     - Bytes written by both hold the later write's data
+   * - Requests to different lines
+     - Independent. The order of their responses is free
+   * - Same ID, same direction
+     - Responses return in request order (R bursts per ID, B per ID)
+   * - Different IDs, or a read and a write
+     - The order of responses is free
+   * - Read beats
+     - The beats of one burst are never interleaved with another burst
+   * - Read hitting a line whose fill is outstanding
+     - Answered with the fill's data, and the fill is requested downstream once
+   * - Write to a line whose fill is outstanding
+     - Waits until the filled line is stored, then applies
+   * - Requests to the same set
+     - No ordering beyond the line rules above. They compete for tags and segments, which only changes which lines stay cached
+   * - Reads behind a miss
+     - A hit to any line is never held behind an older miss of another ID, and never behind an older miss of the same ID beyond the response order above
+
+Responses carry the request's ID. The slice accepts up to 64 requests at once (reads and writes together) and up to 16 writes whose data it holds. Flow control is by the READY signals only.
+
+Downstream traffic
+------------------
+
+The slice reads a whole line from memory on a miss (a fill) and writes a whole line back when a dirty line leaves the cache (a write-back). A full-line write that misses takes its line without a fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - Form
+   * - Fill
+     - AR with ``len`` 1, ``size`` 5, INCR, line-aligned address, ARID 0 to 31
+   * - Write-back
+     - AW with ``len`` 1, ``size`` 5, INCR, line-aligned address, AWID 0 to 15, two W beats with all strobes set, lower half first
+
+ARID values are unique among outstanding fills, and AWID values among outstanding write-backs. RREADY and BREADY are always high. The slice never issues a fill of a line while a write-back of that line has not received its B response, and never issues a second write-back of a line before the first one's B, so memory always returns the newest data. At most 32 fills and 16 write-backs are outstanding, and at most 12 fills can be in flight at once because each fill holds a write-back slot for the victim it may evict.
+
+Latency and throughput
+----------------------
+
+These limits are measured by the tests. A hit's latency is counted from the cycle of the AR handshake (cycle 0) to the cycle in which the first R beat is valid, with the slice otherwise idle and RREADY high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Limit
+   * - Read hit latency, raw line (4 segments)
+     - at most 10 cycles, identical on every raw hit
+   * - Read hit latency, compressed line (0 to 3 segments)
+     - at most 12 cycles, identical on every compressed hit
+   * - Request acceptance with hits
+     - one request per cycle, reads and full-line writes mixed
+   * - Read hit bandwidth
+     - one 64-byte line every two cycles
+   * - Compaction, own set
+     - requests to the set wait at most 48 cycles
+   * - Compaction, other sets
+     - at most 2 cycles added to a hit
+   * - Capacity under the generated mix
+     - at least 1.7 times the 16,384 lines of an uncompressed cache of the same data size
+
+A raw hit never returns ahead of an older compressed hit with the same ID.
+
+The capacity mix is built from 4 KiB pages in equal shares of three kinds:
+
+- zero pages, every byte zero;
+- small-integer pages, 4-byte signed integers drawn uniformly from -100 to 100;
+- pointer pages, 8-byte values equal to a page base plus 8 times an integer drawn uniformly from 0 to 15, where the page base is a multiple of 4,096 below 2^47.
+
+With compression disabled every line takes 4 segments, which makes the slice an uncompressed cache of the same data size.
 
 Compression encodings
 ---------------------
@@ -123,3 +272,31 @@ The compressor picks the first encoding in the order ZERO, REP8, B8D1, B8D2, B4D
 Decoding takes the size from the line entry. Size 0 gives a zero line, size 1 repeats payload bits [63:0] eight times and size 4 is the payload itself. For sizes 2 and 3 the header names the encoding, and element i is its sign-extended code when mask bit i is 0, or B plus the sign-extended code, modulo 2^(8k), when mask bit i is 1.
 
 A line whose size is 4 belongs to the raw latency class, and every other line, zero lines included, to the compressed class.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Behavior
+   * - Unsupported upstream request
+     - SLVERR as described under Upstream transfers, cache untouched
+   * - Fill answered with SLVERR or DECERR
+     - Every read waiting for the line gets that response on all its beats, a partial write waiting for it gets BRESP SLVERR and is not applied, nothing is stored, and the error is logged
+   * - Write-back answered with SLVERR or DECERR
+     - The line's data are lost, so a later read returns memory's older data. The error is logged with the line address and raises the interrupt if enabled
+   * - APB access to an unmapped address
+     - PSLVERR
+
+Registers
+---------
+
+The register block is reached over APB. In the current release it is not yet built: every APB access completes in its access phase with PSLVERR and PRDATA zero, ``irq`` stays low, and the slice runs with allocation and compaction enabled and compression disabled, so every line is stored raw.
+
+Reset and initialization
+------------------------
+
+A reset clears all state of the slice. It drops every outstanding transaction on both AXI ports, every cached line and all dirty data, so the AXI agents on both ports must be reset with the slice, as AXI requires. ARREADY, AWREADY and WREADY are low during reset and for the 1,024 cycles after it in which the slice writes every set empty. PREADY is low during reset. The slice never relies on the contents of its memories at reset, and a request in the first cycle in which the READY signals are high is handled normally.
+
