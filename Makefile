@@ -1,0 +1,182 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+.SUFFIXES:
+
+BUILD := build
+VENV ?= $(BUILD)/venv
+ifneq ($(wildcard $(VENV)/bin/activate),)
+export VIRTUAL_ENV := $(abspath $(VENV))
+export PATH := $(VIRTUAL_ENV)/bin:$(PATH)
+endif
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+SIM ?= default
+
+include tools/tools.mk
+
+# PRODUCT BUILD
+TOP := coo_llc
+TOP_FILE := rtl/top/coo_llc.sv
+PRODUCT_LIST := rtl/coo_llc.f
+CHECKER_LIST := $(wildcard rtl/coo_llc_chk.f)
+LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
+SLANG_OPTIONS := $(wildcard rtl/lint/slang.f)
+INFRA := $(BUILD)/infra
+
+# RAM MACROS
+MACRO_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+MACRO_LIBS = $(MACRO_LIB_DIR)/fakeram_256x128.lib $(wildcard $(MACRO_LIB_DIR)/fakeregfile_*.lib)
+ELAB_BLACKBOXES ?=
+
+# SUITES
+SUITE_ROOTS ?= dv
+SUITE_FILES := $(sort $(shell find $(SUITE_ROOTS) -name suite.mk -not -path '*/build/*' 2>/dev/null))
+SUITES := $(notdir $(patsubst %/suite.mk,%,$(SUITE_FILES)))
+ifneq ($(words $(SUITES)),$(words $(sort $(SUITES))))
+$(error two suite folders share a name: $(SUITES))
+endif
+KNOWN_ISSUES := dv/known_issues.txt
+CHECK_RESULTS := $(PYTHON) dv/scripts/check_results.py
+
+# A list file names paths from the repository root, so runs in other folders get absolute paths.
+absolute_list = sed -E -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
+	-e 's|^[[:space:]]*(\+incdir\+)?([^/+-])|\1$(CURDIR)/\2|' $(1)
+
+.PHONY: help lint elab test model mutants ci venv clean suite-run versions
+
+help:
+	@echo "Targets:"
+	@echo "  make lint             Verilator -Wall and slang on the shipped build"
+	@echo "  make elab             synthesis reads the design and refuses latches, loops, undriven and multiply driven nets"
+	@echo "  make test             every suite in parallel (JOBS=$(JOBS)), with a summary"
+	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
+	@echo "  make mutants          run every row of dv/mutants/mutants.tsv against its suite"
+	@echo "  make ci               lint, test, elab and mutants, stopping at the first failure"
+	@echo "  make model            protocol models (not part of ci)"
+	@echo "  make venv             Python environment in $(VENV)"
+	@echo "  make versions         versions of the team tools"
+	@echo "  make clean            remove $(BUILD)/ but the Python environment"
+	@echo "Suites: $(or $(SUITES),none found)"
+
+# LINT
+lint:
+	@test -f $(PRODUCT_LIST) || { echo "lint: $(PRODUCT_LIST) is missing"; exit 1; }
+	@test -f $(TOP_FILE) || { echo "lint: $(TOP_FILE) is missing, so the shipped build cannot be checked"; exit 1; }
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(PRODUCT_LIST) $(addprefix -f ,$(CHECKER_LIST))
+	slang --quiet --top $(TOP) -Wextra -Werror $(addprefix -f ,$(SLANG_OPTIONS)) -f $(PRODUCT_LIST) $(addprefix -f ,$(CHECKER_LIST))
+	@echo "lint: clean"
+
+# ELABORATION
+$(INFRA)/macros.v:
+	@test -n "$(FLOW_HOME)" || { echo "elab: FLOW_HOME is not set, so the RAM macros cannot be read"; exit 1; }
+	@for lib in $(MACRO_LIBS); do test -f $$lib || { echo "elab: missing $$lib"; exit 1; }; done
+	@mkdir -p $(INFRA)
+	yosys -q -p "read_liberty -lib $(MACRO_LIBS); write_verilog -blackboxes $@"
+
+elab: $(INFRA)/macros.v
+	@test -f $(PRODUCT_LIST) || { echo "elab: $(PRODUCT_LIST) is missing"; exit 1; }
+	@test -f $(TOP_FILE) || { echo "elab: $(TOP_FILE) is missing, so the design cannot be read"; exit 1; }
+	$(call elab_check,$(TOP),$(PRODUCT_LIST),$(INFRA)/macros.v,$(ELAB_BLACKBOXES)) > $(INFRA)/elab.log 2>&1 \
+		|| { cat $(INFRA)/elab.log; echo "elab: refused, see $(INFRA)/elab.log"; exit 1; }
+	@echo "elab: clean"
+
+# TESTS
+test:
+	@test -n "$(SUITES)" || { echo "test: no suite.mk found under $(SUITE_ROOTS)"; exit 1; }
+	@rm -rf $(addsuffix $(if $(filter verilator,$(SIM)),/verilator),$(addprefix $(BUILD)/test/,$(SUITES)))
+	@rc=0; $(MAKE) -k -j$(JOBS) -Otarget --no-print-directory $(addprefix test-,$(SUITES)) || rc=1; \
+		echo "== summary"; $(CHECK_RESULTS) --dir $(BUILD)/test $(if $(filter verilator,$(SIM)),--subdir verilator) \
+		--summary $(SUITES) || rc=1; exit $$rc
+
+test-%:
+	@$(MAKE) --no-print-directory suite-run SUITE=$*
+
+ifdef SUITE
+SUITE_DIR := $(patsubst %/suite.mk,%,$(filter %/$(SUITE)/suite.mk,$(SUITE_FILES)))
+ifeq ($(SUITE_DIR),)
+$(error no suite named $(SUITE) under $(SUITE_ROOTS); suites: $(SUITES))
+endif
+SUITE_FILELISTS :=
+SUITE_SOURCES :=
+SUITE_PYTHONPATH :=
+SUITE_SEED := 1
+SUITE_TIMEOUT := 900
+SUITE_RANDOM_INIT :=
+include $(SUITE_DIR)/suite.mk
+SUITE_SEED := $(or $(SEED),$(SUITE_SEED))
+RUN_DIR := $(BUILD)/test/$(SUITE)$(if $(filter verilator,$(SIM)),/verilator)
+ABS_RUN_DIR := $(abspath $(RUN_DIR))
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+COCOTB_ENV = COCOTB_TOPLEVEL=$(SUITE_TOPLEVEL) \
+	COCOTB_TEST_MODULES=$(subst $(space),,$(SUITE_TEST_MODULES)) \
+	COCOTB_RANDOM_SEED=$(SUITE_SEED) \
+	COCOTB_RESULTS_FILE=$(ABS_RUN_DIR)/results.xml \
+	$(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
+	PYTHONPATH=$(subst $(space),:,$(abspath $(SUITE_PYTHONPATH))) \
+	PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
+	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)"
+
+# Verilator runs the same testbench for line, branch and cover-point coverage.
+VERILATOR_COMPILE = -f $(ABS_RUN_DIR)/sources.f --assert --timing --coverage-line --coverage-user \
+	-Wno-fatal $(if $(filter 1,$(SUITE_RANDOM_INIT)),--x-assign unique --x-initial unique)
+VERILATOR_PLUSARGS = +verilator+seed+$(SUITE_SEED) $(if $(filter 1,$(SUITE_RANDOM_INIT)),+verilator+rand+reset+2)
+VERILATOR_MAKE = $(MAKE) --no-print-directory -f $$(cocotb-config --makefiles)/Makefile.sim \
+	SIM=verilator TOPLEVEL_LANG=verilog COCOTB_TOPLEVEL=$(SUITE_TOPLEVEL) \
+	COCOTB_TEST_MODULES=$(subst $(space),,$(SUITE_TEST_MODULES)) COCOTB_RANDOM_SEED=$(SUITE_SEED) \
+	COCOTB_RESULTS_FILE=$(ABS_RUN_DIR)/results.xml
+
+suite-run:
+	@test -n "$(SUITE_TOPLEVEL)" -a -n "$(SUITE_TEST_MODULES)" \
+		|| { echo "$(SUITE): SUITE_TOPLEVEL and SUITE_TEST_MODULES must be set in $(SUITE_DIR)/suite.mk"; exit 1; }
+	@command -v cocotb-config > /dev/null || { echo "$(SUITE): cocotb not found, run make venv"; exit 1; }
+	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
+	@for list in $(SUITE_FILELISTS); do test -f $$list || { echo "$(SUITE): missing $$list"; exit 1; }; \
+		$(call absolute_list,$$list); done > $(RUN_DIR)/sources.f
+	@for source in $(SUITE_SOURCES); do echo $(CURDIR)/$$source; done >> $(RUN_DIR)/sources.f
+	@echo "$(SUITE): seed $(SUITE_SEED), logs in $(RUN_DIR)"
+ifeq ($(SIM),verilator)
+	@cd $(RUN_DIR) && { export COMPILE_ARGS="$(VERILATOR_COMPILE)" SIM_ARGS="$(VERILATOR_PLUSARGS)"; \
+		$(VERILATOR_MAKE) sim_build/Vtop > build.log 2>&1; echo $$? > build.status; \
+		if [ "$$(cat build.status)" = 0 ]; then \
+		$(COCOTB_ENV) timeout -k 30 $(SUITE_TIMEOUT) $(VERILATOR_MAKE) > sim.log 2>&1; echo $$? > sim.status; fi; }
+	@$(CHECK_RESULTS) --dir $(RUN_DIR) --suite $(SUITE) --known $(KNOWN_ISSUES) --timeout $(SUITE_TIMEOUT)
+else
+	@cd $(RUN_DIR) && { $(call sim_compile,$(SUITE_TOPLEVEL),sources.f) > build.log 2>&1; echo $$? > build.status; \
+		if [ "$$(cat build.status)" = 0 ]; then \
+		$(COCOTB_ENV) timeout -k 30 $(SUITE_TIMEOUT) \
+		$(call sim_run,$(SUITE_TOPLEVEL),sources.f,$(SUITE_SEED),$(SUITE_RANDOM_INIT)) > sim.log 2>&1; \
+		echo $$? > sim.status; fi; }
+	@$(CHECK_RESULTS) --dir $(RUN_DIR) --suite $(SUITE) --known $(KNOWN_ISSUES) --timeout $(SUITE_TIMEOUT) \
+		--sim-status-counts
+endif
+endif
+
+# MUTANTS
+mutants:
+	dv/scripts/run_mutants.sh
+
+# PROTOCOL MODELS
+model:
+	@test -x model/run.sh || { echo "model: model/run.sh is missing or not executable"; exit 1; }
+	model/run.sh
+
+# CONTINUOUS INTEGRATION
+ci:
+	$(MAKE) --no-print-directory lint
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory mutants
+
+venv:
+	$(PYTHON) -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --upgrade pip
+	$(VENV)/bin/pip install --quiet -r dv/scripts/requirements.txt
+
+versions:
+	@$(tool_versions)
+
+clean:
+	find $(BUILD) -mindepth 1 -maxdepth 1 ! -name venv -exec rm -rf {} +

@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Judge one suite run from its results file and exit codes, or sum up several runs."""
+
+import argparse
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+TIMEOUT_STATUS = 124  # exit code of coreutils timeout
+
+
+def read_status(path):
+    if not path.exists():
+        return None
+    text = path.read_text().strip()
+    try:
+        return int(text)
+    except ValueError:
+        raise SystemExit(f"unparsable status file {path}: {text!r}")
+
+
+def read_known(path):
+    known = {}
+    if path is None or not path.exists():
+        return known
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if "::" not in parts[0] or len(parts) < 2:
+            raise SystemExit(f"{path}:{number}: expected 'suite::test  reason', got {raw!r}")
+        known[parts[0]] = parts[1].strip()
+    return known
+
+
+def read_tests(results):
+    """Return [(name, error text or None)]."""
+    root = ET.parse(results).getroot()
+    tests = []
+    for case in root.iter("testcase"):
+        name = case.get("name", "?")
+        problem = None
+        for tag in ("failure", "error"):
+            node = case.find(tag)
+            if node is not None:
+                message = node.get("message") or (node.text or "").strip() or tag
+                problem = message.splitlines()[0] if message else tag
+        tests.append((name, problem))
+    return tests
+
+
+def judge(args):
+    run_dir = Path(args.dir)
+    suite = args.suite
+    known = read_known(Path(args.known) if args.known else None)
+    build_status = read_status(run_dir / "build.status")
+    sim_status = read_status(run_dir / "sim.status")
+    results = run_dir / "results.xml"
+
+    passed = []
+    failed = []  # (name, reason)
+    outcome = None
+    notes = []
+
+    # BUILD AND RUN STATUS
+    if build_status is None:
+        outcome = "build-error"
+        notes.append("the build did not run")
+    elif build_status != 0:
+        outcome = "build-error"
+        notes.append(f"the build exited {build_status}, see {run_dir / 'build.log'}")
+    elif sim_status is None:
+        outcome = "error"
+        notes.append("the simulation did not run")
+    elif sim_status == TIMEOUT_STATUS:
+        outcome = "timeout"
+        notes.append(f"wall-clock time-out after {args.timeout} s, see {run_dir / 'sim.log'}")
+
+    # RESULTS FILE
+    if outcome is None:
+        try:
+            tests = read_tests(results)
+        except FileNotFoundError:
+            outcome = "error"
+            notes.append(f"no results file {results}")
+        except ET.ParseError as error:
+            outcome = "error"
+            notes.append(f"unparsable results file {results}: {error}")
+        else:
+            if not tests:
+                outcome = "error"
+                notes.append("zero tests ran")
+            for name, problem in tests:
+                (failed.append((name, problem)) if problem else passed.append(name))
+            # A failed assertion or $error leaves the tests passing but the exit code set.
+            if args.sim_status_counts and sim_status != 0:
+                failed.append(("simulator-exit", f"simulator exited {sim_status}, see {run_dir / 'sim.log'}"))
+
+    # KNOWN ISSUES
+    known_failed = [(n, r) for n, r in failed if f"{suite}::{n}" in known]
+    new_failed = [(n, r) for n, r in failed if f"{suite}::{n}" not in known]
+    if outcome is None:
+        outcome = "fail" if new_failed else "pass"
+
+    for note in notes:
+        print(f"{suite}: ERROR {note}")
+    for name, reason in new_failed:
+        print(f"{suite}: FAIL {suite}::{name}  {reason}")
+    for name, reason in known_failed:
+        print(f"{suite}: KNOWN ISSUE {suite}::{name}  {known[suite + '::' + name]}")
+    line = f"{len(passed)} passed, {len(failed)} failed"
+    (run_dir / "outcome.txt").write_text(
+        f"{outcome}\n{len(passed)}\n{len(failed)}\n"
+        + "".join(f"known {suite}::{n}\n" for n, _ in known_failed)
+    )
+    print(f"{suite}: {outcome}")
+    print(line)
+    return 0 if outcome == "pass" else 1
+
+
+def summary(args):
+    total_passed = total_failed = 0
+    bad = []
+    known = []
+    for name in args.suites:
+        path = Path(args.dir) / name / args.subdir / "outcome.txt"
+        if not path.exists():
+            bad.append((name, "no outcome, the suite did not finish"))
+            continue
+        lines = path.read_text().splitlines()
+        try:
+            outcome, passed, failed = lines[0], int(lines[1]), int(lines[2])
+        except (IndexError, ValueError):
+            bad.append((name, f"unparsable {path}"))
+            continue
+        total_passed += passed
+        total_failed += failed
+        known += [entry.split(None, 1)[1] for entry in lines[3:] if entry.startswith("known ")]
+        print(f"{name:24} {outcome:12} {passed} passed, {failed} failed")
+        if outcome != "pass":
+            bad.append((name, outcome))
+    for entry in known:
+        print(f"known issue: {entry}")
+    for name, reason in bad:
+        print(f"suite {name} failed: {reason}")
+    print(f"{total_passed} passed, {total_failed} failed")
+    return 1 if bad or not args.suites else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, help="run folder, or with --summary the folder of run folders")
+    parser.add_argument("--suite", help="suite name")
+    parser.add_argument("--known", help="known-issues file")
+    parser.add_argument("--timeout", default="?", help="wall-clock limit, for the message")
+    parser.add_argument(
+        "--sim-status-counts",
+        action="store_true",
+        help="a nonzero simulator exit is a failure even when every test passed",
+    )
+    parser.add_argument("--subdir", default="", help="with --summary, the run folder inside each suite folder")
+    parser.add_argument("--summary", nargs="*", dest="suites", help="sum up these suites")
+    args = parser.parse_args()
+    if args.suites is not None:
+        return summary(args)
+    if not args.suite:
+        parser.error("--suite is required")
+    return judge(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
