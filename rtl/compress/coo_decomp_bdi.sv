@@ -1,0 +1,67 @@
+// Element rebuild of one base-delta encoding.
+module coo_decomp_bdi
+  import coo_pkg::*;
+#(
+    parameter int unsigned ELEM_BYTES = 8,
+    parameter int unsigned CODE_BYTES = 1,
+    localparam int unsigned ElemW = 8 * ELEM_BYTES,
+    localparam int unsigned CodeW = 8 * CODE_BYTES,
+    localparam int unsigned Elems = LINE_BYTES / ELEM_BYTES
+) (
+    input  logic                             clk,
+    input  logic  [    CodeW-1:0]            base_low,     // stage 1
+    input  logic  [    Elems-1:0][CodeW-1:0] code,         // stage 1
+    input  logic  [ElemW-1:CodeW]            base_high_q,  // stage 2
+    input  logic  [    Elems-1:0]            delta_q,      // stage 2
+    input  logic  [    Elems-1:0][CodeW-1:0] code_q,       // stage 2
+    output line_t                            line
+);
+
+  localparam int unsigned HighW = ElemW - CodeW;
+
+  // STAGE 1 LOW SUMS
+  logic [Elems-1:0][CodeW-1:0] sum;
+  logic [Elems-1:0]            carry;
+
+  for (genvar i = 0; i < Elems; i++) begin : gen_sum
+    assign {carry[i], sum[i]} = {1'b0, base_low} + {1'b0, code[i]};
+  end
+
+  logic [Elems-1:0][CodeW-1:0] sum_q;
+  logic [Elems-1:0]            carry_q;
+
+  always_ff @(posedge clk) begin
+    sum_q   <= sum;
+    carry_q <= carry;
+  end
+
+  // STAGE 2 BASE NEIGHBOURS
+  logic [HighW-1:0] base_high_inc;
+  logic [HighW-1:0] base_high_dec;
+
+  assign base_high_inc = base_high_q + 1'b1;
+  assign base_high_dec = base_high_q - 1'b1;
+
+  // STAGE 2 ELEMENTS
+  for (genvar i = 0; i < Elems; i++) begin : gen_elem
+    logic sign;
+
+    assign sign = code_q[i][CodeW-1];
+
+    // base + sext(code) has the high part base_high + carry - sign.
+    always_comb begin
+      if (!delta_q[i]) begin
+        line[ElemW*i+:ElemW] = {{HighW{sign}}, code_q[i]};
+      end else begin
+        unique case ({
+          carry_q[i], sign
+        })
+          2'b01: line[ElemW*i+:ElemW] = {base_high_dec, sum_q[i]};
+          2'b10: line[ElemW*i+:ElemW] = {base_high_inc, sum_q[i]};
+          2'b00, 2'b11: line[ElemW*i+:ElemW] = {base_high_q, sum_q[i]};
+        endcase
+      end
+    end
+  end
+
+endmodule
