@@ -1,0 +1,3 @@
+rtl/ram/coo_ram_1p.sv
+rtl/ram/coo_ram_1r1w.sv
+rtl/data/coo_seg_alloc.sv

@@ -1,0 +1,2 @@
+rtl/ram/models/fakeram_256x128.sv
+rtl/ram/models/fakeregfile_128x64.sv

@@ -1,0 +1,25 @@
+// Simulation model of the ASAP7 one-port 256 x 128 RAM macro.
+module fakeram_256x128 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [127:0] wd_in,
+    output logic [127:0] rd_out
+);
+
+  logic [127:0] mem[256];
+
+  // Unwritten rows read as X, and a write cycle leaves the output unknown.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
