@@ -19,6 +19,7 @@ TOP := coo_llc
 TOP_FILE := rtl/top/coo_llc.sv
 PRODUCT_LIST := rtl/coo_llc.f
 CHECKER_LIST := $(wildcard rtl/coo_llc_chk.f)
+MODEL_LIST := $(wildcard rtl/ram/models.f)
 LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 SLANG_OPTIONS := $(wildcard rtl/lint/slang.f)
 INFRA := $(BUILD)/infra
@@ -62,8 +63,10 @@ help:
 lint:
 	@test -f $(PRODUCT_LIST) || { echo "lint: $(PRODUCT_LIST) is missing"; exit 1; }
 	@test -f $(TOP_FILE) || { echo "lint: $(TOP_FILE) is missing, so the shipped build cannot be checked"; exit 1; }
-	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(PRODUCT_LIST) $(addprefix -f ,$(CHECKER_LIST))
-	slang --quiet --top $(TOP) -Wextra -Werror $(addprefix -f ,$(SLANG_OPTIONS)) -f $(PRODUCT_LIST) $(addprefix -f ,$(CHECKER_LIST))
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(PRODUCT_LIST) \
+		$(addprefix -f ,$(MODEL_LIST) $(CHECKER_LIST))
+	slang --quiet --top $(TOP) -Wextra -Werror $(addprefix -f ,$(SLANG_OPTIONS)) -f $(PRODUCT_LIST) \
+		$(addprefix -f ,$(MODEL_LIST) $(CHECKER_LIST))
 	@echo "lint: clean"
 
 # ELABORATION

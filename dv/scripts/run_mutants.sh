@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# Usage: dv/scripts/run_mutants.sh [ID...]   (all rows of the table when no ID is named)
+set -euo pipefail
+
+root=$(pwd)
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+waivers=dv/mutants/waivers.txt
+out=build/mutants
+venv=$(realpath -m "${VENV:-build/venv}")
+jobs=${JOBS:-$(nproc)}
+
+row_ids() { awk -F'\t' '!/^#/ && $1 != "id" && NF { print $1 }' "$table"; }
+
+# ONE MUTANT
+run_one() {
+    local id=$1 copy=$out/$1 unit file line class old new suite verdict
+    IFS=$'\t' read -r _ unit file line class old new suite < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    rm -rf "$copy" && mkdir -p "$copy"
+    tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+    if ! python3 dv/scripts/mutants.py patch "$copy/$file" "$line" "$old" "$new" > "$out/$id.log" 2>&1; then
+        verdict=not-applied
+    else
+        make -C "$copy" --no-print-directory "test-$suite" VENV="$venv" >> "$out/$id.log" 2>&1 || true
+        case $(head -n 1 "$copy/build/test/$suite/outcome.txt" 2>/dev/null || echo none) in
+            fail) verdict=killed ;;
+            pass) verdict=survived ;;
+            timeout) verdict=timeout ;;
+            build-error) verdict=build-error ;;
+            *) verdict=error ;;
+        esac
+    fi
+    printf '%s\t%s\t%s\t%s:%s\t%s\n' "$id" "$verdict" "$suite" "$file" "$line" "$class" > "$out/$id.result"
+    echo "$id $verdict ($suite, $file:$line)"
+    # Survivors keep their copy for inspection.
+    [ "$verdict" = survived ] || rm -rf "$copy"
+}
+
+if [ "${1:-}" = --one ]; then
+    run_one "$2"
+    exit 0
+fi
+
+# CHECKS BEFORE ANY RUN
+[ -f "$table" ] || { echo "mutants: $table is missing"; exit 1; }
+ids=$(if [ $# -gt 0 ]; then printf '%s\n' "$@"; else row_ids; fi)
+[ -n "$ids" ] || { echo "mutants: $table has no rows, so no mutant can run"; exit 1; }
+waived=$(awk '!/^#/ && NF { print $1 }' "$waivers" 2> /dev/null || true)
+[ "$(echo -n "$waived" | grep -c .)" -le 2 ] || { echo "mutants: more than two waivers in $waivers"; exit 1; }
+awk '!/^#/ && NF && NF < 2 { bad = 1 } END { exit bad }' "$waivers" 2> /dev/null \
+    || { echo "mutants: every waiver in $waivers needs a reason"; exit 1; }
+[ -d "$venv" ] || { echo "mutants: no Python environment in $venv, run make venv"; exit 1; }
+
+# RUN IN PARALLEL
+mkdir -p "$out"
+rm -f "$out"/*.result
+echo "$ids" | xargs -P "$jobs" -I{} "$0" --one {}
+
+# SUMMARY
+status=0
+for id in $ids; do
+    result=$out/$id.result
+    if [ ! -f "$result" ]; then
+        echo "$id: no result"
+        status=1
+        continue
+    fi
+    verdict=$(cut -f2 "$result")
+    case $verdict in
+        killed) ;;
+        survived)
+            if grep -qw "^$id" <<< "$waived"; then
+                echo "$id: survived, waived ($(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' "$waivers"))"
+            else
+                echo "$id: survived, see $out/$id"
+                status=1
+            fi
+            ;;
+        *)
+            echo "$id: $verdict, not a kill, see $out/$id.log"
+            status=1
+            ;;
+    esac
+done
+cut -f2 "$out"/*.result | sort | uniq -c | awk '{ printf "%s %s\n", $1, $2 }'
+exit $status
