@@ -1,4 +1,7 @@
 `verilator_config
 
 // Package constants are shared by every unit, and a build need not use them all.
-lint_off -rule UNUSEDPARAM -file "*rtl/pkg/coo_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+
+// The address field functions take the whole address and read only their own field.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/coo_pkg.sv" -match "*function variable*'addr'*"
