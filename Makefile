@@ -175,7 +175,6 @@ ci:
 
 venv:
 	$(PYTHON) -m venv $(VENV)
-	$(VENV)/bin/pip install --quiet --upgrade pip
 	$(VENV)/bin/pip install --quiet -r dv/scripts/requirements.txt
 
 versions:
