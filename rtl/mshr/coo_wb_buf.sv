@@ -1,0 +1,184 @@
+// Write-back buffer with fill reservations, an eviction pool and in-order same-line write-backs.
+module coo_wb_buf
+  import coo_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+           coo_wb_if.wb         pipe,
+           coo_resv_if.wb       resv,
+           coo_line_out_if.sink victim,
+           coo_dn_wr_if.wb      dn,
+           coo_status_if.wb     status_out,
+    output logic                wb_err_valid,
+    output line_addr_t          wb_err_addr
+);
+
+  // ENTRY STATE
+  logic [WB_SLOTS-1:0] valid_q;  // allocated until its B
+  logic [WB_SLOTS-1:0] loaded_q;  // victim data arrived
+  logic [WB_SLOTS-1:0] sent_q;  // taken by the master
+  logic [WB_SLOTS-1:0] after_q[WB_SLOTS];  // older same-line entries still waiting for B
+  line_addr_t addr_q[WB_SLOTS];
+  line_t line_q[WB_SLOTS];
+
+  logic [WB_CNT_W-1:0] free_count_q;
+  logic [WB_CNT_W-1:0] resv_q;
+
+  // FREE ENTRY
+  always_comb begin
+    pipe.free_idx = '0;
+    for (int i = WB_SLOTS - 1; i >= 0; i--) begin
+      if (!valid_q[i]) pipe.free_idx = WB_IDX_W'(i);
+    end
+  end
+
+  assign pipe.free_valid = ~&valid_q;
+
+  // ALLOCATION AND B
+  logic [WB_SLOTS-1:0] alloc_sel;
+  logic [WB_SLOTS-1:0] b_sel;
+  logic [WB_SLOTS-1:0] same_line;
+  logic                alloc;
+
+  assign alloc = pipe.alloc_valid && pipe.free_valid;
+
+  always_comb begin
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      alloc_sel[i] = alloc && pipe.free_idx == WB_IDX_W'(i);
+      b_sel[i]     = dn.b_valid && dn.b_id == M_ID_W'(i);
+      same_line[i] = valid_q[i] && !b_sel[i] && addr_q[i] == pipe.alloc_addr;
+    end
+  end
+
+  // RESERVATIONS AND POOL
+  logic take_resv;
+  logic use_resv;
+
+  assign resv.gnt  = resv_q < WB_CNT_W'(WB_FILL_RESV_MAX) && free_count_q > resv_q;
+  assign take_resv = resv.req && resv.gnt;
+  assign use_resv  = alloc && pipe.alloc_use_resv;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resv_q       <= '0;
+      free_count_q <= WB_CNT_W'(WB_SLOTS);
+    end else begin
+      resv_q <= resv_q + WB_CNT_W'(take_resv) - WB_CNT_W'(use_resv) - WB_CNT_W'(pipe.resv_return);
+      free_count_q <= free_count_q + WB_CNT_W'($countones(b_sel)) - WB_CNT_W'(alloc);
+    end
+  end
+
+  assign pipe.pool_avail = free_count_q > resv_q ? free_count_q - resv_q : '0;
+  assign status_out.pool_avail = pipe.pool_avail;
+
+  // FILL ADDRESS CHECK
+  logic [WB_SLOTS-1:0] check_match;
+
+  always_comb begin
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      check_match[i] = valid_q[i] && addr_q[i] == resv.check_addr;
+    end
+  end
+
+  assign resv.check_hit = |check_match || (pipe.alloc_valid && pipe.alloc_addr == resv.check_addr);
+
+  // VICTIM DATA
+  logic                victim_valid;
+  logic [WB_IDX_W-1:0] victim_idx;
+
+  assign victim_valid = victim.valid && victim.line.dst == DST_WB;
+  assign victim_idx   = WB_IDX_W'(victim.line.dst_idx);
+
+  // DOWNSTREAM OFFER
+  logic [WB_SLOTS-1:0] ready_vec;
+  logic [WB_IDX_W-1:0] pick;
+  logic                found;
+  logic                load;
+  logic [WB_IDX_W-1:0] offer_idx_q;
+
+  always_comb begin
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      ready_vec[i] = valid_q[i] && loaded_q[i] && !sent_q[i] && ~|after_q[i];
+    end
+  end
+
+  coo_mshr_arb #(
+      .N(WB_SLOTS)
+  ) u_offer_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ready_vec),
+      .advance(load),
+      .found  (found),
+      .pick   (pick)
+  );
+
+  assign load = found && (!dn.req_valid || dn.req_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dn.req_valid <= 1'b0;
+    end else if (load) begin
+      dn.req_valid <= 1'b1;
+    end else if (dn.req_ready) begin
+      dn.req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      offer_idx_q <= pick;
+      dn.req_addr <= addr_q[pick];
+    end
+  end
+
+  assign dn.req_id   = M_ID_W'(offer_idx_q);
+  assign dn.req_data = line_q[offer_idx_q];
+
+  // ENTRY UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      loaded_q <= '0;
+      sent_q   <= '0;
+      for (int i = 0; i < WB_SLOTS; i++) after_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < WB_SLOTS; i++) begin
+        after_q[i] <= after_q[i] & ~b_sel;
+        if (alloc_sel[i]) begin
+          valid_q[i]  <= 1'b1;
+          loaded_q[i] <= 1'b0;
+          sent_q[i]   <= 1'b0;
+          after_q[i]  <= same_line;
+        end
+        if (victim_valid && victim_idx == WB_IDX_W'(i)) loaded_q[i] <= 1'b1;
+        if (load && pick == WB_IDX_W'(i)) sent_q[i] <= 1'b1;
+        if (b_sel[i]) valid_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      if (alloc_sel[i]) addr_q[i] <= pipe.alloc_addr;
+      if (victim_valid && victim_idx == WB_IDX_W'(i)) line_q[i] <= victim.line.data;
+    end
+  end
+
+  // WRITE-BACK ERRORS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_err_valid <= 1'b0;
+    end else begin
+      wb_err_valid <= dn.b_valid && dn.b_resp[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wb_err_addr <= addr_q[WB_IDX_W'(dn.b_id)];
+  end
+
+  logic unused;
+  assign unused = dn.b_resp[0];
+
+endmodule
