@@ -1,3 +1,5 @@
 rtl/ram/coo_ram_1p.sv
 rtl/ram/coo_ram_1r1w.sv
 rtl/data/coo_seg_alloc.sv
+rtl/data/coo_data_bank.sv
+rtl/data/coo_data_ctrl.sv

@@ -1,0 +1,138 @@
+// Data array controller: four banks of sub-arrays with a foreground and a background port.
+module coo_data_ctrl
+  import coo_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          coo_fg_if.data    fg,
+          coo_bg_if.data    bg,
+          coo_rdret_if.data rd_ret
+);
+
+  localparam int unsigned SUB_W = $clog2(SUBARRAYS);
+  localparam int unsigned ROW_ADDR_W = $clog2(SUB_ROWS);
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned SET_ROW_W = SEG_IDX_W - BANK_W;
+  localparam int unsigned SET_HIGH_W = SET_W - SUB_W;
+
+  typedef struct packed {
+    logic [SIZE_W-1:0] size;
+    data_dst_t dst;
+    logic [TAG_ID_W-1:0] dst_idx;
+    logic [BANK_W-1:0] rotation;
+  } read_info_t;
+
+  logic [BANKS-1:0][BANK_W-1:0] fg_seg_k;  // segment of the access held by the bank
+  logic [BANKS-1:0] fg_use;
+  logic [BANKS-1:0][SET_ROW_W-1:0] fg_row;
+  logic [BANKS-1:0][SUB_W-1:0] fg_sub;
+  logic [BANKS-1:0][ROW_ADDR_W-1:0] fg_addr;
+  logic [BANKS-1:0][SEG_BITS-1:0] fg_wdata;
+  logic [BANKS-1:0] fg_en;
+  logic [BANKS-1:0][SUB_W-1:0] bg_sub;
+  logic [BANKS-1:0][ROW_ADDR_W-1:0] bg_addr;
+  logic [BANKS-1:0] conflict;
+  logic [BANKS-1:0] grant;
+  logic stall;
+  logic fg_read;
+  logic [BANKS-1:0][SEG_BITS-1:0] bank_rdata;
+  logic read_q;
+  logic ret_valid_q;
+  read_info_t read_info;
+  read_info_t read_info_q;
+  read_info_t ret_info_q;
+
+  // FOREGROUND DECODE
+  // Segment k of the run lands in bank (start + k) mod 4, so each bank serves at most one segment.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_decode
+    logic row_carry;
+
+    assign fg_seg_k[bank] = BANK_W'(bank) - fg.req.start[BANK_W-1:0];
+    assign fg_use[bank] = fg.valid && SIZE_W'(fg_seg_k[bank]) < fg.req.size;
+    assign row_carry = fg_seg_k[bank] > ~fg.req.start[BANK_W-1:0];
+    assign fg_row[bank] = fg.req.start[SEG_IDX_W-1:BANK_W] + SET_ROW_W'(row_carry);
+    assign fg_sub[bank] = fg.req.set[SUB_W-1:0] + SUB_W'(fg_row[bank]);
+    assign fg_addr[bank] = {fg.req.set[SET_W-1-:SET_HIGH_W], fg_row[bank]};
+    assign fg_wdata[bank] = fg.req.data[fg_seg_k[bank]*SEG_BITS+:SEG_BITS];
+  end
+
+  // BACKGROUND ARBITRATION
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_background
+    assign bg_sub[bank] = bg.set[SUB_W-1:0] + SUB_W'(bg.row[bank]);
+    assign bg_addr[bank] = {bg.set[SET_W-1-:SET_HIGH_W], bg.row[bank]};
+    assign conflict[bank] = fg_use[bank] && bg.valid[bank] && fg_sub[bank] == bg_sub[bank];
+    assign grant[bank] = bg.valid[bank] && (!conflict[bank] || bg.force_grant[bank]);
+  end
+
+  // A forced grant holds back the whole foreground access, which the tag pipeline repeats.
+  assign stall = |(conflict & bg.force_grant);
+  assign fg_en = stall ? '0 : fg_use;
+  assign fg_read = fg.valid && !fg.req.write && !stall;
+
+  assign fg.stall = stall;
+  assign bg.grant = grant;
+
+  // BANKS
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    coo_data_bank u_bank (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .fg_en    (fg_en[bank]),
+        .fg_write (fg.req.write),
+        .fg_sub   (fg_sub[bank]),
+        .fg_addr  (fg_addr[bank]),
+        .fg_wdata (fg_wdata[bank]),
+        .fg_rdata (bank_rdata[bank]),
+        .bg_en    (grant[bank]),
+        .bg_write (bg.write[bank]),
+        .bg_sub   (bg_sub[bank]),
+        .bg_addr  (bg_addr[bank]),
+        .bg_wdata (bg.wdata[bank]),
+        .bg_rvalid(bg.rvalid[bank]),
+        .bg_rdata (bg.rdata[bank])
+    );
+  end
+
+  // READ RETURN PIPELINE
+  assign read_info = '{
+          size: fg.req.size,
+          dst: fg.req.dst,
+          dst_idx: fg.req.dst_idx,
+          rotation: fg.req.start[BANK_W-1:0]
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+      ret_valid_q <= 1'b0;
+    end else begin
+      read_q <= fg_read;
+      ret_valid_q <= read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fg_read) begin
+      read_info_q <= read_info;
+    end
+    if (read_q) begin
+      ret_info_q <= read_info_q;
+    end
+  end
+
+  // ROTATION TO SEGMENT ORDER
+  always_comb begin
+    rd_ret.ret.data = '0;
+    for (int k = 0; k < BANKS; k++) begin
+      if (SIZE_W'(k) < ret_info_q.size) begin
+        rd_ret.ret.data[k*SEG_BITS+:SEG_BITS] = bank_rdata[BANK_W'(k)+ret_info_q.rotation];
+      end
+    end
+  end
+
+  assign rd_ret.valid = ret_valid_q;
+  assign rd_ret.ret.size = ret_info_q.size;
+  assign rd_ret.ret.dst = ret_info_q.dst;
+  assign rd_ret.ret.dst_idx = ret_info_q.dst_idx;
+
+endmodule
