@@ -1,0 +1,395 @@
+// Five-stage super-block tag pipeline with forwarding, replay and the initialization walk.
+module coo_tag_pipe
+  import coo_pkg::*;
+  import coo_tp_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    // Allocation and compaction enables act in the front end, the MSHR file and the engine.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t                cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+          coo_op_if.pipe       engine_op,
+          coo_op_if.pipe       commit_op,
+          coo_op_if.pipe       mshr_op,
+          coo_op_if.pipe       maint_op,
+          coo_op_if.pipe       front_op,
+          coo_res_if.pipe      res,
+          coo_fg_if.pipe       fg,
+          coo_mshr_if.pipe     mshr,
+          coo_wb_if.pipe       wb,
+          coo_engine_if.pipe   engine,
+          coo_status_if.pipe   status_out,
+          coo_status_if.reader status
+);
+
+  localparam int unsigned SOURCES = 5;
+
+  // PIPELINE CONTROL
+  logic                         advance;  // T2 to T4 move, T4 retires
+  logic                         hold4;
+  logic                         t1_stall;
+  logic                         t1_move;
+  logic                         t4_done;
+
+  // T0
+  logic       [    SOURCES-1:0] src_valid;
+  op_t        [    SOURCES-1:0] src_op;
+  logic       [    SOURCES-1:0] src_ready;
+  stage_op_t                    granted;
+  logic                         init_done;
+  logic                         ram_rd_en;
+  set_idx_t                     ram_rd_set;
+
+  // T1
+  stage_op_t                    t1;
+  set_state_t                   ram_state;
+  set_state_t                   t1_state;
+  logic       [       WAYS-1:0] t1_match;
+  logic                         t1_line_hit;
+  logic                         t1_ahead;
+
+  // T2
+  stage_op_t                    t2;
+  set_state_t                   t2_reg_state;
+  set_state_t                   t2_state;
+  logic       [       WAYS-1:0] t2_match;
+  logic                         t2_line_hit;
+  logic                         t2_ahead;  // T3 holds the op that was ahead on this set
+  logic                         t2_mshr_hit;
+  logic       [ MSHR_IDX_W-1:0] t2_mshr_idx;
+  logic                         t2_mshr_full;
+  logic       [      MSHRS-1:0] mshr_claims;
+  logic       [     WB_CNT_W:0] pool_claims;
+  hist_t      [HIST_STAGES-1:0] hist;
+  plan_t                        t2_plan;
+  set_state_t                   t2_state_out;
+
+  // T3
+  logic                         t3_valid;
+  op_t                          t3_op;
+  plan_t                        t3_plan;
+  set_state_t                   t3_state;
+  logic                         engine_ok;
+  retire_t                      t3_retire;
+  set_state_t                   t3_state_out;
+
+  // T4
+  logic                         t4_valid;
+  op_t                          t4_op;
+  retire_t                      t4_ret;
+  set_state_t                   t4_state;
+  set_idx_t                     t4_set;
+  logic                         victim_phase;
+  logic       [  SB_LINE_W-1:0] victim_sel;
+  logic                         own_access;
+  logic                         victim_done;
+
+  // T5 TO T7
+  logic                         t5_valid;
+  set_idx_t                     t5_set;
+  set_state_t                   t5_state;
+  hist_t                        t5_hist;
+  hist_t                        t6_hist;
+  hist_t                        t7_hist;
+
+  // T0 ARBITER
+  assign src_valid = {
+    front_op.valid, maint_op.valid, mshr_op.valid, commit_op.valid, engine_op.valid
+  };
+  assign src_op = {front_op.op, maint_op.op, mshr_op.op, commit_op.op, engine_op.op};
+
+  coo_tp_arb #(
+      .SOURCES(SOURCES)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .accept   (t1_move),
+      .src_valid(src_valid),
+      .src_op   (src_op),
+      .src_ready(src_ready),
+      .granted  (granted),
+      .init_done(init_done)
+  );
+
+  assign engine_op.ready = src_ready[0];
+  assign commit_op.ready = src_ready[1];
+  assign mshr_op.ready = src_ready[2];
+  assign maint_op.ready = src_ready[3];
+  assign front_op.ready = src_ready[4];
+  assign status_out.init_done = init_done;
+
+  // A held T1 op reads its set again every cycle, so its RAM data never go stale.
+  assign ram_rd_en = t1_move ? granted.valid : t1.valid;
+  assign ram_rd_set = t1_move ? addr_set(granted.op.addr) : addr_set(t1.op.addr);
+
+  // TAG AND FREE-MAP ARRAYS
+  coo_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(SET_TAGS_W)
+  ) u_tag_ram (
+      .clk    (clk),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_set),
+      .rd_data(ram_state.tags),
+      .wr_en  (t4_done && t4_ret.changes),
+      .wr_addr(t4_set),
+      .wr_data(t4_state.tags),
+      .wr_mask({SET_TAGS_W{1'b1}})
+  );
+
+  coo_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(SEGS)
+  ) u_free_ram (
+      .clk    (clk),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_set),
+      .rd_data(ram_state.free),
+      .wr_en  (t4_done && t4_ret.changes),
+      .wr_addr(t4_set),
+      .wr_data(t4_state.free),
+      .wr_mask({SEGS{1'b1}})
+  );
+
+  // T1 FORWARDING AND COMPARE
+  coo_tp_lookup u_lookup (
+      .t1_valid      (t1.valid),
+      .t1_kind       (t1.op.kind),
+      .t1_addr       (t1.op.addr),
+      .ram_state     (ram_state),
+      .t2_valid      (t2.valid),
+      .t2_kind       (t2.op.kind),
+      .t2_orig_kind  (t2.op.orig_kind),
+      .t2_addr       (t2.op.addr),
+      .t2_line_hit   (t2_line_hit),
+      .t3_valid      (t3_valid),
+      .t3_addr       (t3_op.addr),
+      .t3_alloc      (t3_plan.alloc),
+      .t3_line_busy  (t3_plan.line_busy),
+      .t3_state      (t3_state),
+      .t4_valid      (t4_valid),
+      .t4_addr       (t4_op.addr),
+      .t4_line_busy  (t4_ret.line_busy),
+      .t4_state      (t4_state),
+      .t5_valid      (t5_valid),
+      .t5_set        (t5_set),
+      .t5_state      (t5_state),
+      .state         (t1_state),
+      .match         (t1_match),
+      .line_hit      (t1_line_hit),
+      .ahead_same_set(t1_ahead),
+      .stall         (t1_stall)
+  );
+
+  assign mshr.lookup_addr = t1.op.addr;
+
+  // T2 DECISION
+  // The op ahead on the same set changed at most RRPV, and its T3 state already includes it.
+  assign t2_state = t2_ahead ? t3_state : t2_reg_state;
+
+  always_comb begin
+    mshr_claims = '0;
+    if (t3_valid && t3_plan.mshr_alloc && t3_plan.mshr_new) begin
+      mshr_claims[t3_plan.mshr_idx] = 1'b1;
+    end
+    if (t4_valid && t4_ret.mshr_alloc && t4_ret.mshr_new) begin
+      mshr_claims[t4_ret.mshr_idx] = 1'b1;
+    end
+  end
+
+  assign pool_claims = (t3_valid ? {1'b0, t3_plan.pool_need} : '0)
+      + (t4_valid ? {1'b0, t4_ret.pool_need} : '0);
+
+  assign hist[0] = '{axi_id: t3_op.axi_id, valid: t3_valid && t3_plan.read_hold};
+  assign hist[1] = '{axi_id: t4_op.axi_id, valid: t4_valid && t4_ret.read_hold};
+  assign hist[2] = t5_hist;
+  assign hist[3] = t6_hist;
+  assign hist[4] = t7_hist;
+
+  coo_tp_decide u_decide (
+      .op              (t2.op),
+      .from_engine     (t2.from_engine),
+      .state           (t2_state),
+      .match           (t2_match),
+      .line_hit        (t2_line_hit),
+      .mshr_hit        (t2_mshr_hit),
+      .mshr_hit_idx    (t2_mshr_idx),
+      .mshr_full       (t2_mshr_full),
+      .mshr_free       (mshr.free_vec & ~mshr_claims),
+      .pool_avail      (status.pool_avail),
+      .pool_claims     (pool_claims),
+      .engine_pool_wait(status.engine_pool_wait),
+      .lock_valid      (status.lock_valid),
+      .lock_set        (status.lock_set),
+      .resv_valid      (status.resv_valid),
+      .resv_set        (status.resv_set),
+      .hist            (hist),
+      .plan            (t2_plan),
+      .state_out       (t2_state_out)
+  );
+
+  // T3 PLACEMENT
+  assign engine_ok = engine.idle && !(t4_valid && t4_ret.handoff);
+
+  coo_tp_place u_place (
+      .op       (t3_op),
+      .plan     (t3_plan),
+      .state    (t3_state),
+      .engine_ok(engine_ok),
+      .retire   (t3_retire),
+      .state_out(t3_state_out)
+  );
+
+  // T4 SEQUENCE
+  // Dirty victims are read one per cycle ahead of the op's own access, which comes last.
+  assign t4_set = addr_set(t4_op.addr);
+  assign victim_phase = t4_valid && t4_ret.victims != '0;
+  assign own_access = t4_valid && !victim_phase && t4_ret.access;
+
+  always_comb begin
+    victim_sel = '0;
+    for (int sub = VICTIMS - 1; sub >= 0; sub--) begin
+      if (t4_ret.victims[sub]) begin
+        victim_sel = SB_LINE_W'(sub);
+      end
+    end
+  end
+
+  always_comb begin
+    fg.valid = 1'b0;
+    fg.req   = t4_ret.access_req;
+    if (victim_phase) begin
+      fg.valid       = wb.free_valid;
+      fg.req         = '0;
+      fg.req.set     = t4_set;
+      fg.req.start   = t4_ret.victim_start[victim_sel];
+      fg.req.size    = t4_ret.victim_size[victim_sel];
+      fg.req.dst     = DST_WB;
+      fg.req.dst_idx = TAG_ID_W'(wb.free_idx);
+    end else if (own_access) begin
+      fg.valid = 1'b1;
+    end
+  end
+
+  assign victim_done = victim_phase && fg.valid && !fg.stall;
+  assign t4_done = t4_valid && !victim_phase && !(own_access && fg.stall);
+  assign hold4 = t4_valid && !t4_done;
+  assign advance = !hold4;
+  assign t1_move = advance && !t1_stall;
+
+  assign wb.alloc_valid = victim_done;
+  assign wb.alloc_addr = line_addr_t'({t4_ret.victim_tag, t4_set, victim_sel});
+  assign wb.alloc_use_resv = t4_ret.use_resv;
+  assign wb.resv_return = t4_done && t4_ret.resv_return;
+
+  assign mshr.alloc_valid = t4_done && t4_ret.mshr_alloc;
+  assign mshr.alloc_new = t4_ret.mshr_new;
+  assign mshr.alloc_idx = t4_ret.mshr_idx;
+  assign mshr.alloc_addr = t4_op.addr;
+  assign mshr.alloc_write = t4_op.kind == OP_PWRITE;
+  assign mshr.alloc_tag_id = t4_op.tag_id;
+  assign mshr.alloc_strb = t4_op.strb;
+  assign mshr.alloc_data = t4_op.data;
+
+  assign engine.handoff_valid = t4_done && t4_ret.handoff;
+  assign engine.handoff_op = t4_op;
+  assign engine.handoff_tags = t4_state.tags;
+  assign engine.handoff_free = t4_state.free;
+
+  // RESOLUTION
+  always_comb begin
+    res.res          = '0;
+    res.res.valid    = t4_done && t4_op.kind != OP_INIT;
+    res.res.src      = t4_op.src;
+    res.res.kind     = t4_op.kind;
+    res.res.tag_id   = t4_op.tag_id;
+    res.res.res      = t4_ret.res;
+    res.res.reason   = t4_ret.reason;
+    res.res.mshr_idx = t4_ret.mshr_idx;
+    res.res.size     = t4_ret.res_size;
+    res.res.addr     = t4_op.addr;
+  end
+
+  assign res.set_tags = t4_state.tags;
+  assign res.free_map = t4_state.free;
+
+  // STAGE REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      t1.valid <= 1'b0;
+      t2.valid <= 1'b0;
+      t3_valid <= 1'b0;
+      t4_valid <= 1'b0;
+      t5_valid <= 1'b0;
+      t5_hist  <= '0;
+      t6_hist  <= '0;
+      t7_hist  <= '0;
+    end else begin
+      if (t1_move) begin
+        t1.valid <= granted.valid;
+      end
+      if (advance) begin
+        t2.valid <= t1.valid && !t1_stall;
+        t3_valid <= t2.valid;
+        t4_valid <= t3_valid;
+        t5_hist  <= hist[1];
+        t6_hist  <= t5_hist;
+        t7_hist  <= t6_hist;
+      end
+      t5_valid <= t4_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t1_move) begin
+      t1.from_engine <= granted.from_engine;
+      t1.op          <= granted.op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t1_move) begin
+      t2.from_engine <= t1.from_engine;
+      t2.op          <= t1.op;
+      t2_reg_state   <= t1_state;
+      t2_match       <= t1_match;
+      t2_line_hit    <= t1_line_hit;
+      t2_ahead       <= t1_ahead;
+      t2_mshr_hit    <= mshr.lookup_hit;
+      t2_mshr_idx    <= mshr.lookup_idx;
+      t2_mshr_full   <= mshr.lookup_full;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      t3_op    <= t2.op;
+      t3_plan  <= t2_plan;
+      t3_state <= t2_state_out;
+      t4_op    <= t3_op;
+      t4_state <= t3_state_out;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      t4_ret <= t3_retire;
+    end else if (victim_done) begin
+      t4_ret.victims[victim_sel] <= 1'b0;
+      if (t4_ret.use_resv) begin
+        t4_ret.use_resv <= 1'b0;
+      end else begin
+        t4_ret.pool_need <= t4_ret.pool_need - WB_CNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t4_done) begin
+      t5_set   <= t4_set;
+      t5_state <= t4_state;
+    end
+  end
+
+endmodule

@@ -1,0 +1,419 @@
+// T2 hit, miss, victim and credit decisions of the tag pipeline.
+module coo_tp_decide
+  import coo_pkg::*;
+  import coo_tp_pkg::*;
+(
+    // Payload and response fields of the op are not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  op_t                          op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         from_engine,
+    input  set_state_t                   state,
+    input  logic       [       WAYS-1:0] match,
+    input  logic                         line_hit,
+    input  logic                         mshr_hit,
+    input  logic       [ MSHR_IDX_W-1:0] mshr_hit_idx,
+    input  logic                         mshr_full,
+    input  logic       [      MSHRS-1:0] mshr_free,         // free_vec less T3 and T4 claims
+    input  logic       [   WB_CNT_W-1:0] pool_avail,
+    input  logic       [     WB_CNT_W:0] pool_claims,       // T3 and T4
+    input  logic                         engine_pool_wait,
+    input  logic                         lock_valid,
+    input  set_idx_t                     lock_set,
+    input  logic                         resv_valid,
+    input  set_idx_t                     resv_set,
+    input  hist_t      [HIST_STAGES-1:0] hist,
+    output plan_t                        plan,
+    output set_state_t                   state_out
+);
+
+  set_idx_t                  set;
+  logic     [ SB_LINE_W-1:0] line;
+  logic     [     WAY_W-1:0] hit_way;
+  logic     [ SEG_IDX_W-1:0] hit_start;
+  logic     [    SIZE_W-1:0] hit_size;
+  logic     [      WAYS-1:0] resident;
+  logic     [      WAYS-1:0] free_ways;
+  logic     [     WAY_W-1:0] free_way;
+  logic                      locked;
+  logic                      reserved;
+  logic                      same_id;
+  logic                      grows;
+  logic                      mshr_found;
+  logic     [MSHR_IDX_W-1:0] mshr_free_idx;
+
+  // Placement target
+  logic                      target_found;
+  logic     [     WAY_W-1:0] target_way;
+  logic                      target_new;
+  logic                      target_victim;
+  logic                      place_alloc;
+
+  // RRIP victims
+  logic     [      WAYS-1:0] place_cand;
+  logic     [      WAYS-1:0] evict_cand;
+  logic     [     WAY_W-1:0] place_victim;
+  logic     [    RRPV_W-1:0] place_age;
+  logic     [     WAY_W-1:0] evict_victim;
+  logic     [    RRPV_W-1:0] evict_age;
+  logic                      line_found;
+  logic                      evict_whole;
+  logic     [     WAY_W-1:0] evict_way;
+  logic     [     WAY_W-1:0] line_way;
+  logic     [ SB_LINE_W-1:0] line_idx;
+
+  logic     [   VICTIMS-1:0] victims;
+  logic     [           2:0] victim_count;
+  logic     [    WB_CNT_W:0] pool_total;
+  logic                      pool_short;
+  logic                      is_install;
+  logic                      no_evict;
+
+  assign set  = addr_set(op.addr);
+  assign line = addr_sb_line(op.addr);
+
+  // WAY STATUS
+  always_comb begin
+    hit_way = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (match[way]) begin
+        hit_way = WAY_W'(way);
+      end
+    end
+  end
+
+  assign hit_start = state.tags[hit_way].lines[line].start;
+  assign hit_size = state.tags[hit_way].lines[line].size;
+  assign grows = op.size > hit_size;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      resident[way] = sblock_resident(state.tags[way].lines);
+    end
+  end
+
+  assign free_ways = ~resident;
+
+  always_comb begin
+    free_way = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (free_ways[way]) begin
+        free_way = WAY_W'(way);
+      end
+    end
+  end
+
+  // RRIP VICTIM
+  function automatic logic [WAY_W+RRPV_W-1:0] rrip_victim(set_tags_t tags, logic [WAYS-1:0] cand);
+    logic [RRPV_W-1:0] top;
+    logic [ WAY_W-1:0] victim;
+    top = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (cand[way] && tags[way].rrpv > top) begin
+        top = tags[way].rrpv;
+      end
+    end
+    victim = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (cand[way] && tags[way].rrpv == top) begin
+        victim = WAY_W'(way);
+      end
+    end
+    return {victim, RRPV_MAX - top};
+  endfunction
+
+  assign place_cand = resident;
+  assign evict_cand = resident & ~match;
+  assign {place_victim, place_age} = rrip_victim(state.tags, place_cand);
+  assign {evict_victim, evict_age} = rrip_victim(state.tags, evict_cand);
+
+  // Lines of size 1 or more in other super-blocks: highest RRPV, then lowest way, then lowest line.
+  always_comb begin
+    logic [RRPV_W-1:0] level;
+    logic              level_found;
+    level       = '0;
+    level_found = 1'b0;
+    for (int rrpv = 0; rrpv <= int'(RRPV_MAX); rrpv++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        for (int sub = 0; sub < SB_LINES; sub++) begin
+          if (evict_cand[way] && state.tags[way].rrpv == RRPV_W'(rrpv)
+              && state.tags[way].lines[sub].valid && state.tags[way].lines[sub].size != '0) begin
+            level       = RRPV_W'(rrpv);
+            level_found = 1'b1;
+          end
+        end
+      end
+    end
+    line_found = level_found;
+    line_way   = '0;
+    line_idx   = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      for (int sub = SB_LINES - 1; sub >= 0; sub--) begin
+        if (evict_cand[way] && state.tags[way].rrpv == level
+            && state.tags[way].lines[sub].valid && state.tags[way].lines[sub].size != '0) begin
+          line_way = WAY_W'(way);
+          line_idx = SB_LINE_W'(sub);
+        end
+      end
+    end
+  end
+
+  // PLACEMENT TARGET
+  assign no_evict   = op.kind == OP_PLACE;
+  assign is_install = op.kind == OP_INSTALL || (op.kind == OP_PLACE && op.orig_kind == OP_INSTALL);
+
+  always_comb begin
+    target_found  = 1'b1;
+    target_way    = hit_way;
+    target_new    = 1'b0;
+    target_victim = 1'b0;
+    if (|match) begin
+      target_way = hit_way;
+    end else if (|free_ways) begin
+      target_way = free_way;
+      target_new = 1'b1;
+    end else if (!no_evict) begin
+      target_way    = place_victim;
+      target_new    = 1'b1;
+      target_victim = 1'b1;
+    end else begin
+      target_found = 1'b0;
+    end
+  end
+
+  assign place_alloc = !(line_hit && !grows);
+
+  // CREDITS AND LOCKS
+  assign locked = lock_valid && lock_set == set && !from_engine;
+  assign reserved = resv_valid && resv_set == set && !from_engine;
+
+  always_comb begin
+    same_id = 1'b0;
+    for (int stage = 0; stage < HIST_STAGES; stage++) begin
+      same_id |= hist[stage].valid && hist[stage].axi_id == op.axi_id;
+    end
+  end
+
+  always_comb begin
+    mshr_free_idx = '0;
+    for (int index = MSHRS - 1; index >= 0; index--) begin
+      if (mshr_free[index]) begin
+        mshr_free_idx = MSHR_IDX_W'(index);
+      end
+    end
+  end
+
+  assign mshr_found  = |mshr_free;
+
+  assign evict_whole = (op.evict_mode == EVICT_SBLOCK || !line_found) && |evict_cand;
+  assign evict_way   = evict_whole ? evict_victim : line_way;
+
+  // DIRTY VICTIMS
+  always_comb begin
+    victims = '0;
+    if (op.kind == OP_EVICT) begin
+      if (evict_whole) begin
+        for (int sub = 0; sub < SB_LINES; sub++) begin
+          victims[sub] = state.tags[evict_victim].lines[sub].valid
+              && state.tags[evict_victim].lines[sub].dirty;
+        end
+      end else if (line_found) begin
+        victims[line_idx] = state.tags[line_way].lines[line_idx].dirty;
+      end
+    end else if (target_victim) begin
+      for (int sub = 0; sub < SB_LINES; sub++) begin
+        victims[sub] = state.tags[place_victim].lines[sub].valid
+            && state.tags[place_victim].lines[sub].dirty;
+      end
+    end
+  end
+
+  always_comb begin
+    victim_count = '0;
+    for (int sub = 0; sub < VICTIMS; sub++) begin
+      victim_count += 3'(victims[sub]);
+    end
+  end
+
+  // An INSTALL pays its first dirty victim with its own fill reservation.
+  always_comb begin
+    plan.pool_need = WB_CNT_W'(victim_count);
+    if (is_install && victim_count != '0) begin
+      plan.pool_need = WB_CNT_W'(victim_count - 3'd1);
+    end
+  end
+
+  assign pool_total = {1'b0, plan.pool_need} + pool_claims;
+  assign pool_short = plan.pool_need != '0
+      && (pool_total > {1'b0, pool_avail} || (engine_pool_wait && !from_engine));
+
+  // OUTCOME
+  always_comb begin
+    plan.res          = RES_DONE;
+    plan.reason       = RSN_NONE;
+    plan.changes      = 1'b0;
+    plan.alloc        = 1'b0;
+    plan.place        = 1'b0;
+    plan.line_busy    = 1'b0;
+    plan.read_hold    = 1'b0;
+    plan.way          = hit_way;
+    plan.replace      = 1'b0;
+    plan.keep_start   = 1'b0;
+    plan.new_sblock   = 1'b0;
+    plan.evict_sblock = 1'b0;
+    plan.evict_line   = 1'b0;
+    plan.evict_idx    = '0;
+    plan.age          = '0;
+    plan.resident     = resident;
+    plan.line_dirty   = 1'b1;
+    plan.victims      = '0;
+    plan.use_resv     = 1'b0;
+    plan.resv_return  = 1'b0;
+    plan.mshr_alloc   = 1'b0;
+    plan.mshr_new     = 1'b0;
+    plan.mshr_idx     = mshr_hit_idx;
+    plan.read_dst     = DST_NONE;
+    plan.hit_start    = hit_start;
+    plan.hit_size     = hit_size;
+
+    case (op.kind)
+      OP_INIT: begin
+        plan.changes = 1'b1;
+        plan.alloc   = 1'b1;
+      end
+
+      OP_READ: begin
+        if (locked) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_SET_LOCKED;
+        end else if (same_id) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_SAME_ID;
+        end else if (line_hit) begin
+          plan.res      = RES_HIT;
+          plan.changes  = 1'b1;
+          plan.read_dst = DST_R;
+        end else if (mshr_hit && mshr_full) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_MSHR_BUSY;
+        end else if (mshr_hit) begin
+          plan.res        = RES_MISS;
+          plan.mshr_alloc = 1'b1;
+        end else if (mshr_found) begin
+          plan.res        = RES_MISS;
+          plan.mshr_alloc = 1'b1;
+          plan.mshr_new   = 1'b1;
+          plan.mshr_idx   = mshr_free_idx;
+        end else begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_MSHR_FULL;
+        end
+        plan.read_hold = plan.res != RES_HIT;
+        plan.line_busy = plan.mshr_alloc;
+      end
+
+      OP_PWRITE: begin
+        if (locked) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_SET_LOCKED;
+        end else if (mshr_hit) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_MSHR_BUSY;
+        end else if (line_hit) begin
+          plan.res      = RES_MERGE_READ;
+          plan.changes  = 1'b1;
+          plan.read_dst = DST_MERGE;
+        end else if (mshr_found) begin
+          plan.res        = RES_MISS;
+          plan.mshr_alloc = 1'b1;
+          plan.mshr_new   = 1'b1;
+          plan.mshr_idx   = mshr_free_idx;
+        end else begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_MSHR_FULL;
+        end
+        plan.line_busy = plan.mshr_alloc;
+      end
+
+      OP_WRITE, OP_COMMIT, OP_INSTALL, OP_PLACE: begin
+        if (locked) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_SET_LOCKED;
+        end else if (mshr_hit && (op.kind inside {OP_WRITE, OP_COMMIT})) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_MSHR_BUSY;
+        end else if (reserved && place_alloc) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_SET_LOCKED;
+        end else if (!target_found) begin
+          plan.res = RES_REPLAY;
+        end else if (pool_short) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_WB_POOL;
+        end else begin
+          plan.changes      = 1'b1;
+          plan.alloc        = 1'b1;
+          plan.place        = 1'b1;
+          plan.way          = target_way;
+          plan.replace      = line_hit;
+          plan.keep_start   = line_hit && !grows;
+          plan.new_sblock   = target_new;
+          plan.evict_sblock = target_victim;
+          plan.age          = target_victim ? place_age : '0;
+          plan.line_dirty   = is_install ? op.dirty : 1'b1;
+          plan.victims      = victims;
+          plan.use_resv     = is_install && victim_count != '0;
+          plan.resv_return  = is_install && victim_count == '0;
+        end
+        plan.line_busy = is_install;
+      end
+
+      OP_RELEASE: begin
+        if (locked) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_SET_LOCKED;
+        end else begin
+          plan.resv_return = 1'b1;
+        end
+        plan.line_busy = 1'b1;
+      end
+
+      OP_EVICT: begin
+        if (pool_short) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_WB_POOL;
+        end else if (|evict_cand) begin
+          plan.changes      = 1'b1;
+          plan.alloc        = 1'b1;
+          plan.way          = evict_way;
+          plan.evict_sblock = evict_whole;
+          plan.evict_line   = !evict_whole;
+          plan.evict_idx    = line_idx;
+          plan.age          = evict_whole ? evict_age : '0;
+          plan.resident     = evict_cand;
+          plan.victims      = victims;
+        end
+      end
+
+      OP_MAINT: begin
+        if (locked) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_SET_LOCKED;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  // IN-PLACE UPDATE
+  // Hits change only the hit way's RRPV, so their state is forwarded from T3 without a stall.
+  always_comb begin
+    state_out = state;
+    if (plan.res inside {RES_HIT, RES_MERGE_READ}) begin
+      state_out.tags[hit_way].rrpv = '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,110 @@
+// Stage records and helpers shared by the tag pipeline stages.
+package coo_tp_pkg;
+  import coo_pkg::*;
+
+  localparam int unsigned HIST_STAGES = 5;  // T3 to T7
+  localparam int unsigned VICTIMS = SB_LINES;
+
+  // RECORDS
+  typedef struct packed {
+    set_tags_t tags;
+    free_map_t free;
+  } set_state_t;
+
+  typedef struct packed {
+    logic valid;
+    logic from_engine;  // granted on the engine port, so locks do not apply
+    op_t  op;
+  } stage_op_t;
+
+  typedef struct packed {
+    logic [S_ID_W-1:0] axi_id;
+    logic              valid;
+  } hist_t;
+
+  // Outcome of T2, refined by T3
+  typedef struct packed {
+    res_kind_t             res;
+    rsn_t                  reason;
+    logic                  changes;       // the row is written at T4
+    logic                  alloc;         // changes more than RRPV
+    logic                  place;         // needs a run at T3
+    logic                  line_busy;     // same-line interlock
+    logic                  read_hold;     // same-ID window
+    logic [WAY_W-1:0]      way;
+    logic                  replace;       // line was valid, old run counted free
+    logic                  keep_start;    // written in place
+    logic                  new_sblock;
+    logic                  evict_sblock;
+    logic                  evict_line;
+    logic [SB_LINE_W-1:0]  evict_idx;
+    logic [RRPV_W-1:0]     age;
+    logic [WAYS-1:0]       resident;
+    logic                  line_dirty;
+    logic [VICTIMS-1:0]    victims;       // dirty lines leaving through the write-back buffer
+    logic [WB_CNT_W-1:0]   pool_need;
+    logic                  use_resv;
+    logic                  resv_return;
+    logic                  mshr_alloc;
+    logic                  mshr_new;
+    logic [MSHR_IDX_W-1:0] mshr_idx;
+    data_dst_t             read_dst;
+    logic [SEG_IDX_W-1:0]  hit_start;
+    logic [SIZE_W-1:0]     hit_size;
+  } plan_t;
+
+  // T4 register contents
+  typedef struct packed {
+    res_kind_t                         res;
+    rsn_t                              reason;
+    logic                              changes;
+    logic                              line_busy;
+    logic                              read_hold;
+    logic                              handoff;
+    logic [VICTIMS-1:0]                victims;
+    tag_t                              victim_tag;
+    logic [VICTIMS-1:0][SEG_IDX_W-1:0] victim_start;
+    logic [VICTIMS-1:0][SIZE_W-1:0]    victim_size;
+    logic [WB_CNT_W-1:0]               pool_need;
+    logic                              use_resv;
+    logic                              resv_return;
+    logic                              mshr_alloc;
+    logic                              mshr_new;
+    logic [MSHR_IDX_W-1:0]             mshr_idx;
+    logic access;                                     // own foreground access
+    fg_req_t                           access_req;
+    logic [SIZE_W-1:0]                 res_size;
+  } retire_t;
+
+  // HELPERS
+  function automatic logic may_allocate(op_kind_t kind);
+    return !(kind inside {OP_READ, OP_PWRITE, OP_RELEASE, OP_MAINT});
+  endfunction
+
+  function automatic free_map_t run_mask(logic [SEG_IDX_W-1:0] start, logic [SIZE_W-1:0] size);
+    free_map_t run;
+    run = free_map_t'((SEGS'(1) << size) - SEGS'(1));
+    return run << start;
+  endfunction
+
+  function automatic logic sblock_resident(line_state_t [SB_LINES-1:0] lines);
+    logic any;
+    any = 1'b0;
+    for (int line = 0; line < SB_LINES; line++) begin
+      any |= lines[line].valid;
+    end
+    return any;
+  endfunction
+
+  function automatic free_map_t sblock_runs(line_state_t [SB_LINES-1:0] lines);
+    free_map_t runs;
+    runs = '0;
+    for (int line = 0; line < SB_LINES; line++) begin
+      if (lines[line].valid) begin
+        runs |= run_mask(lines[line].start, lines[line].size);
+      end
+    end
+    return runs;
+  endfunction
+
+endpackage

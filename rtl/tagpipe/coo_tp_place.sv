@@ -1,0 +1,156 @@
+// T3 run placement and new set state of the tag pipeline.
+module coo_tp_place
+  import coo_pkg::*;
+  import coo_tp_pkg::*;
+(
+    // Request fields and the interlock flags of the plan are not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  op_t        op,
+    input  plan_t      plan,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  set_state_t state,
+    input  logic       engine_ok,  // engine idle and no hand-off in T4
+    output retire_t    retire,
+    output set_state_t state_out
+);
+
+  set_idx_t                    set;
+  tag_t                        tag;
+  logic                        fit_found;
+  logic        [SEG_IDX_W-1:0] fit_start;
+  logic                        found;
+  logic        [SEG_IDX_W-1:0] start;
+  tag_t                        target_tag;
+  line_state_t [ SB_LINES-1:0] target_lines;
+  free_map_t                   old_run;
+  free_map_t                   victim_runs;
+  free_map_t                   fit_free;
+  logic                        no_run;
+
+  assign set = addr_set(op.addr);
+  assign tag = addr_tag(op.addr);
+  assign target_tag = state.tags[plan.way].tag;
+  assign target_lines = state.tags[plan.way].lines;
+
+  // FIRST FIT
+  // The line's old run and the victim's runs count as free for the search.
+  assign old_run = plan.replace ? run_mask(plan.hit_start, plan.hit_size) : '0;
+  assign victim_runs = plan.evict_sblock ? sblock_runs(target_lines) : '0;
+  assign fit_free = state.free | old_run | victim_runs;
+
+  coo_seg_alloc #(
+      .SEGS(SEGS)
+  ) u_seg_alloc (
+      .free_map(fit_free),
+      .size    (op.size),
+      .found   (fit_found),
+      .start   (fit_start)
+  );
+
+  assign found  = plan.keep_start || fit_found;
+  assign start  = plan.keep_start ? plan.hit_start : fit_start;
+  assign no_run = plan.place && !found;
+
+  // NEW SET STATE
+  always_comb begin
+    state_out = state;
+    if (!no_run && plan.changes && op.kind != OP_INIT) begin
+      if (plan.age != '0) begin
+        for (int way = 0; way < WAYS; way++) begin
+          if (plan.resident[way]) begin
+            state_out.tags[way].rrpv = state.tags[way].rrpv + plan.age;
+          end
+        end
+      end
+
+      if (plan.evict_sblock) begin
+        state_out.tags[plan.way].lines = '0;
+        state_out.free = state.free | victim_runs;
+      end
+
+      if (plan.evict_line) begin
+        state_out.tags[plan.way].lines[plan.evict_idx] = '0;
+        state_out.free = state.free |
+            run_mask(target_lines[plan.evict_idx].start, target_lines[plan.evict_idx].size);
+      end
+
+      if (plan.place) begin
+        if (plan.new_sblock) begin
+          state_out.tags[plan.way].tag   = tag;
+          state_out.tags[plan.way].rrpv  = RRPV_INSERT;
+          state_out.tags[plan.way].lines = '0;
+        end else begin
+          state_out.tags[plan.way].rrpv = '0;
+        end
+        state_out.tags[plan.way].lines[addr_sb_line(op.addr)] = '{
+            valid: 1'b1, dirty: plan.line_dirty, start: start, size: op.size};
+        state_out.free = fit_free & ~run_mask(start, op.size);
+      end
+    end
+
+    if (op.kind == OP_INIT) begin
+      state_out.tags = '0;
+      state_out.free = '1;
+    end
+  end
+
+  // RETIRE RECORD
+  always_comb begin
+    retire             = '0;
+    retire.res         = plan.res;
+    retire.reason      = plan.reason;
+    retire.changes     = plan.changes;
+    retire.line_busy   = plan.line_busy;
+    retire.read_hold   = plan.read_hold;
+    retire.victims     = plan.victims;
+    retire.victim_tag  = target_tag;
+    retire.pool_need   = plan.pool_need;
+    retire.use_resv    = plan.use_resv;
+    retire.resv_return = plan.resv_return;
+    retire.mshr_alloc  = plan.mshr_alloc;
+    retire.mshr_new    = plan.mshr_new;
+    retire.mshr_idx    = plan.mshr_idx;
+    retire.res_size    = plan.hit_size;
+
+    for (int sub = 0; sub < VICTIMS; sub++) begin
+      retire.victim_start[sub] = target_lines[sub].start;
+      retire.victim_size[sub]  = target_lines[sub].size;
+    end
+
+    if (plan.read_dst != DST_NONE) begin
+      retire.access             = 1'b1;
+      retire.access_req.set     = set;
+      retire.access_req.start   = plan.hit_start;
+      retire.access_req.size    = plan.hit_size;
+      retire.access_req.dst     = plan.read_dst;
+      retire.access_req.dst_idx = plan.read_dst == DST_R ? TAG_ID_W'(op.rslot) : op.tag_id;
+    end else if (plan.place && op.size != '0) begin
+      retire.access           = 1'b1;
+      retire.access_req.write = 1'b1;
+      retire.access_req.set   = set;
+      retire.access_req.start = start;
+      retire.access_req.size  = op.size;
+      retire.access_req.data  = op.data;
+    end
+
+    // No run: the op leaves untouched, to the engine or back to its source.
+    if (no_run) begin
+      retire.changes     = 1'b0;
+      retire.victims     = '0;
+      retire.pool_need   = '0;
+      retire.use_resv    = 1'b0;
+      retire.resv_return = 1'b0;
+      retire.access      = 1'b0;
+      if (op.kind == OP_PLACE) begin
+        retire.res = RES_REPLAY;
+      end else if (engine_ok) begin
+        retire.res     = RES_ENGINE;
+        retire.handoff = 1'b1;
+      end else begin
+        retire.res    = RES_REPLAY;
+        retire.reason = RSN_ENGINE_BUSY;
+      end
+    end
+  end
+
+endmodule
