@@ -1,0 +1,174 @@
+// Set invariant, handshakes, resolutions and allocations of the tag pipeline.
+module coo_tag_pipe_chk
+  import coo_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic      [           4:0] src_valid,
+    input logic      [           4:0] src_ready,
+    input logic                       t1_valid,
+    input op_kind_t                   t1_kind,
+    input logic                       t2_valid,
+    input op_kind_t                   t2_kind,
+    input logic                       t3_valid,
+    input op_kind_t                   t3_kind,
+    input logic                       t4_valid,
+    input op_kind_t                   t4_kind,
+    input logic                       wr_en,
+    input set_tags_t                  wr_tags,
+    input free_map_t                  wr_free,
+    input logic                       res_valid,
+    input logic                       fg_valid,
+    input logic                       fg_stall,
+    input fg_req_t                    fg_req,
+    input logic                       mshr_alloc_valid,
+    input logic                       mshr_alloc_new,
+    input logic      [MSHR_IDX_W-1:0] mshr_alloc_idx,
+    input logic      [     MSHRS-1:0] mshr_free_vec
+);
+
+  localparam int unsigned CountW = 8;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [CountW-1:0] used_count;
+  logic [CountW-1:0] free_count;
+  logic              overlap;
+  logic              valid_free;
+  logic              wraps;
+  logic [CountW-1:0] in_flight;
+  logic [CountW-1:0] outstanding;
+  logic [ MSHRS-1:0] mshr_pending;
+
+  // SET INVARIANT
+  always_comb begin
+    free_map_t taken;
+    taken      = '0;
+    used_count = '0;
+    overlap    = 1'b0;
+    valid_free = 1'b0;
+    wraps      = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      for (int sub = 0; sub < SB_LINES; sub++) begin
+        logic [SEG_IDX_W-1:0] start;
+        logic [SIZE_W-1:0] size;
+        start = wr_tags[way].lines[sub].start;
+        size  = wr_tags[way].lines[sub].size;
+        if (wr_tags[way].lines[sub].valid) begin
+          used_count += CountW'(size);
+          if (int'(start) + int'(size) > SEGS) begin
+            wraps = 1'b1;
+          end
+          for (int seg = 0; seg < SEGS; seg++) begin
+            if (seg >= int'(start) && seg < int'(start) + int'(size)) begin
+              overlap |= taken[seg];
+              valid_free |= wr_free[seg];
+              taken[seg] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    free_count = CountW'($countones(wr_free));
+  end
+
+  a_set_count :
+  assert property (wr_en |-> used_count + free_count == CountW'(SEGS))
+  else $error("set written with %0d used and %0d free segments", used_count, free_count);
+
+  a_set_overlap :
+  assert property (wr_en |-> !overlap)
+  else $error("set written with a segment in two lines");
+
+  a_set_valid_free :
+  assert property (wr_en |-> !valid_free)
+  else $error("set written with a valid line segment marked free");
+
+  a_set_wrap :
+  assert property (wr_en |-> !wraps)
+  else $error("set written with a run past the last segment");
+
+  // SOURCE HANDSHAKE
+  a_ready_needs_valid :
+  assert property ((src_ready & ~src_valid) == '0)
+  else $error("op taken from a source without valid");
+
+  a_one_grant :
+  assert property ($onehot0(src_ready))
+  else $error("two sources granted in one cycle");
+
+  // ONE RESOLUTION PER OP
+  always_comb begin
+    in_flight = '0;
+    in_flight += CountW'(t1_valid && t1_kind != OP_INIT);
+    in_flight += CountW'(t2_valid && t2_kind != OP_INIT);
+    in_flight += CountW'(t3_valid && t3_kind != OP_INIT);
+    in_flight += CountW'(t4_valid && t4_kind != OP_INIT);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + CountW'(|src_ready) - CountW'(res_valid);
+    end
+  end
+
+  a_resolutions :
+  assert property (outstanding == in_flight)
+  else $error("%0d ops accepted and unresolved, %0d in the pipeline", outstanding, in_flight);
+
+  // FOREGROUND HOLD
+  a_fg_held :
+  assert property (fg_valid && fg_stall |=> fg_valid && $stable(fg_req))
+  else $error("foreground access changed while it was held");
+
+  // MSHR ALLOCATION
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_pending <= '0;
+    end else begin
+      mshr_pending <= mshr_pending & mshr_free_vec;
+      if (mshr_alloc_valid && mshr_alloc_new) begin
+        mshr_pending[mshr_alloc_idx] <= 1'b1;
+      end
+    end
+  end
+
+  a_mshr_free :
+  assert property (mshr_alloc_valid && mshr_alloc_new |-> mshr_free_vec[mshr_alloc_idx])
+  else $error("MSHR %0d allocated while not free", mshr_alloc_idx);
+
+  a_mshr_once :
+  assert property (mshr_alloc_valid && mshr_alloc_new |-> !mshr_pending[mshr_alloc_idx])
+  else $error("MSHR %0d allocated twice", mshr_alloc_idx);
+
+endmodule
+
+bind coo_tag_pipe coo_tag_pipe_chk u_tag_pipe_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .src_valid       (src_valid),
+    .src_ready       (src_ready),
+    .t1_valid        (t1.valid),
+    .t1_kind         (t1.op.kind),
+    .t2_valid        (t2.valid),
+    .t2_kind         (t2.op.kind),
+    .t3_valid        (t3_valid),
+    .t3_kind         (t3_op.kind),
+    .t4_valid        (t4_valid),
+    .t4_kind         (t4_op.kind),
+    .wr_en           (t4_done && t4_ret.changes),
+    .wr_tags         (t4_state.tags),
+    .wr_free         (t4_state.free),
+    .res_valid       (res.res.valid),
+    .fg_valid        (fg.valid),
+    .fg_stall        (fg.stall),
+    .fg_req          (fg.req),
+    .mshr_alloc_valid(mshr.alloc_valid),
+    .mshr_alloc_new  (mshr.alloc_new),
+    .mshr_alloc_idx  (mshr.alloc_idx),
+    .mshr_free_vec   (mshr.free_vec)
+);
