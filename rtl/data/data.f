@@ -3,3 +3,4 @@ rtl/ram/coo_ram_1r1w.sv
 rtl/data/coo_seg_alloc.sv
 rtl/data/coo_data_bank.sv
 rtl/data/coo_data_ctrl.sv
+rtl/data/coo_compactor.sv
