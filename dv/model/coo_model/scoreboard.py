@@ -6,12 +6,14 @@ from dataclasses import dataclass, field
 from .axi import RESP_NAMES, Burst
 
 
-@dataclass
+@dataclass(eq=False)
 class Transaction:
     kind: str  # "read" or "write"
     id: int
     request: Burst
     lock: int = 0
+    cache: int = 0
+    prot: int = 0
     beats: list = field(default_factory=list)  # write (data, strobes) per beat
     expected: list = field(default_factory=list)  # read (data, resp) per beat
     expected_resp: int = None  # write
@@ -22,6 +24,10 @@ class Transaction:
     first_beat_cycle: int = None  # first cycle the first R beat was valid
     last_w_cycle: int = None
     done_cycle: int = None
+    not_before: int = 0  # earliest cycle to present the request
+    submit_cycle: int = 0
+    watch_from: int = None
+    dropped: bool = False
     on_done: object = None
 
     @property
