@@ -1,0 +1,58 @@
+Mutants
+=======
+
+We measure the strength of the tests by planting one-line faults in copies
+of the RTL and checking that the tests catch them. The faults are listed in
+``dv/mutants/mutants.tsv``, one row per mutant:
+
+=========  ==================================================================
+Column     Meaning
+=========  ==================================================================
+id         ``m`` and a number, never reused
+unit       folder of the RTL under ``rtl/``
+file       RTL file from the repository root
+line       line number in that file
+class      ``control`` (conditions and assignments of valid, ready, state
+           and enables) or ``data``
+old        text of the line before the change
+new        text of the line after the change
+suite      test suite that must catch the fault
+=========  ==================================================================
+
+Drawing
+-------
+
+``dv/scripts/draw_mutants.sh`` draws the lines with ``shuf`` from a fixed
+random source, so the same files, seed and table give the same rows. Each
+unit gets a share of the draws in proportion to its logic lines, and half of
+the draws come from control logic. The fault of each line is picked from
+``dv/mutants/operators.txt``, which lists every operator as a regular
+expression and its replacement. A draw only appends rows and never takes a
+line that already has one. A row leaves the table only when its line no
+longer exists or its mutant does not build.
+
+.. code-block:: sh
+
+   dv/scripts/draw_mutants.sh -n 8 -s compress=compressor rtl/compress/*.sv
+
+Running
+-------
+
+``make mutants`` copies the repository without ``build/`` and ``.git`` to
+``build/mutants/ID/`` for every row, applies the change there and runs the
+row's suite. A row ends in one of these states:
+
+===============  ============================================================
+State            Meaning
+===============  ============================================================
+killed           the suite failed, a cycle watchdog included
+survived         the suite passed, and the copy is kept for inspection
+not-applied      the old text is not at that line
+build-error      the mutant did not compile, which is not a kill
+timeout          the suite ran past its wall-clock limit, which is not a kill
+===============  ============================================================
+
+The target fails on any state other than killed, except for a survivor
+listed in ``dv/mutants/waivers.txt``. That file holds at most two lines of
+the form ``id  reason``, and a waived survivor should be shown equivalent
+first.
