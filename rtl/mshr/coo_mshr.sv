@@ -285,6 +285,8 @@ module coo_mshr
   logic [MSHRS-1:0] retry;
   logic pool_ready;
 
+  // The pool count exceeds the pool size while fewer reservations are held, so a replayed
+  // INSTALL waits for at least a whole pool and not for exactly one.
   assign pool_ready = status.pool_avail >= WB_CNT_W'(WB_POOL) && !status.engine_pool_wait;
 
   always_comb begin
