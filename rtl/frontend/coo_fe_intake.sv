@@ -1,0 +1,175 @@
+// AXI4 slave intake with the burst check and the W beat order queue.
+module coo_fe_intake
+  import coo_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // AR and AW channels
+    input  logic [    S_ID_W-1:0] s_axi_arid,
+    input  logic [    ADDR_W-1:0] s_axi_araddr,
+    input  logic [           7:0] s_axi_arlen,
+    input  logic [           2:0] s_axi_arsize,
+    input  logic [           1:0] s_axi_arburst,
+    input  logic                  s_axi_arvalid,
+    output logic                  s_axi_arready,
+    input  logic [    S_ID_W-1:0] s_axi_awid,
+    input  logic [    ADDR_W-1:0] s_axi_awaddr,
+    input  logic [           7:0] s_axi_awlen,
+    input  logic [           2:0] s_axi_awsize,
+    input  logic [           1:0] s_axi_awburst,
+    input  logic                  s_axi_awvalid,
+    output logic                  s_axi_awready,
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    input  logic                  s_axi_wvalid,
+    output logic                  s_axi_wready,
+
+    // Resources
+    input logic                  table_one_free,
+    input logic                  table_two_free,
+    input logic [  RT_IDX_W-1:0] aw_entry,
+    input logic                  wbuf_avail,
+    input logic [WBUF_IDX_W-1:0] wbuf_free_line,
+
+    // Accepted requests
+    output logic                    ar_take,
+    output logic       [S_ID_W-1:0] ar_id,
+    output line_addr_t              ar_line,
+    output logic                    ar_half,
+    output logic       [       7:0] ar_len,
+    output logic                    ar_err,
+    output logic                    aw_take,
+    output logic       [S_ID_W-1:0] aw_id,
+    output line_addr_t              aw_line,
+    output logic                    aw_err,
+
+    // W beats
+    output logic                  beat_valid,
+    output logic [WBUF_IDX_W-1:0] beat_line,
+    output logic                  beat_half,
+    output logic                  beat_last,
+    output logic [AXI_DATA_W-1:0] beat_data,
+    output logic [AXI_STRB_W-1:0] beat_strb,
+    output logic                  wdone_valid,
+    output logic [  RT_IDX_W-1:0] wdone_entry,
+    output logic                  wdone_err
+);
+
+  localparam int unsigned QueueDepth = WBUF_LINES;
+  localparam int unsigned QueueW = $clog2(QueueDepth);
+  localparam logic [2:0] SizeLine = 3'd5;  // 32-byte beats
+
+  // BURST CHECK
+  function automatic logic burst_ok(logic [OFFSET_W-1:0] addr, logic [7:0] len, logic [2:0] size,
+                                    logic [1:0] burst);
+    logic kind_ok;
+    logic wide_ok;
+    logic narrow_ok;
+
+    kind_ok = burst == AXI_BURST_INCR || burst == AXI_BURST_WRAP;
+    wide_ok = size == SizeLine && (len == 8'd0 || (len == 8'd1 && (burst == AXI_BURST_INCR
+        ? !addr[5] : addr[4:0] == 5'd0)));
+    narrow_ok = size < SizeLine && len == 8'd0;
+    return kind_ok && (wide_ok || narrow_ok);
+  endfunction
+
+  logic enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable <= 1'b0;
+    end else begin
+      enable <= init_done;
+    end
+  end
+
+  // W ORDER QUEUE
+  typedef struct packed {
+    logic [RT_IDX_W-1:0]   entry;
+    logic                  err;
+    logic [WBUF_IDX_W-1:0] line;
+    logic                  half;
+    logic [7:0]            len;
+  } wq_entry_t;
+
+  wq_entry_t [QueueDepth-1:0] queue;
+  logic [QueueW-1:0] queue_head;
+  logic [QueueW-1:0] queue_tail;
+  logic [QueueW:0] queue_count;
+  logic queue_full;
+  logic queue_empty;
+  logic [7:0] beat_count;
+  logic w_take;
+  logic w_last;
+  wq_entry_t head;
+
+  assign queue_full = queue_count == (QueueW + 1)'(QueueDepth);
+  assign queue_empty = queue_count == '0;
+  assign head = queue[queue_head];
+
+  // HANDSHAKES
+  assign s_axi_arready = enable && table_one_free;
+  assign s_axi_awready = enable && table_two_free && wbuf_avail && !queue_full;
+  assign s_axi_wready = enable && !queue_empty;
+
+  assign ar_take = s_axi_arvalid && s_axi_arready;
+  assign ar_id = s_axi_arid;
+  assign ar_line = s_axi_araddr[ADDR_W-1:OFFSET_W];
+  assign ar_half = s_axi_araddr[5];
+  assign ar_len = s_axi_arlen;
+  assign ar_err = !burst_ok(s_axi_araddr[OFFSET_W-1:0], s_axi_arlen, s_axi_arsize, s_axi_arburst);
+
+  assign aw_take = s_axi_awvalid && s_axi_awready;
+  assign aw_id = s_axi_awid;
+  assign aw_line = s_axi_awaddr[ADDR_W-1:OFFSET_W];
+  assign aw_err = !burst_ok(s_axi_awaddr[OFFSET_W-1:0], s_axi_awlen, s_axi_awsize, s_axi_awburst);
+
+  // W BEATS
+  assign w_take = s_axi_wvalid && s_axi_wready;
+  assign w_last = beat_count == head.len;
+
+  assign beat_valid = w_take && !head.err;
+  assign beat_line = head.line;
+  assign beat_half = head.half ^ beat_count[0];
+  assign beat_last = w_last;
+  assign beat_data = s_axi_wdata;
+  assign beat_strb = s_axi_wstrb;
+  assign wdone_valid = w_take && w_last;
+  assign wdone_entry = head.entry;
+  assign wdone_err = head.err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+      beat_count  <= '0;
+    end else begin
+      if (aw_take) begin
+        queue_tail <= queue_tail + 1'b1;
+      end
+      if (wdone_valid) begin
+        queue_head <= queue_head + 1'b1;
+        beat_count <= '0;
+      end else if (w_take) begin
+        beat_count <= beat_count + 1'b1;
+      end
+      queue_count <= queue_count + (QueueW + 1)'(aw_take) - (QueueW + 1)'(wdone_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      queue[queue_tail] <= '{
+          entry: aw_entry,
+          err: aw_err,
+          line: wbuf_free_line,
+          half: s_axi_awaddr[5],
+          len: s_axi_awlen
+      };
+    end
+  end
+
+endmodule

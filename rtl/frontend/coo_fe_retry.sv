@@ -1,0 +1,41 @@
+// Per-entry check of the set lock and of the condition a replayed request waits on.
+module coo_fe_retry
+  import coo_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 64
+) (
+           coo_status_if.reader                               status,
+    input  set_idx_t            [ENTRIES-1:0]                 set,
+    input  rsn_t                [ENTRIES-1:0]                 reason,
+    input  logic                [ENTRIES-1:0][MSHR_IDX_W-1:0] mshr_idx,
+    output logic                [ENTRIES-1:0]                 clear
+);
+
+  logic mshr_free;
+  logic pool_full;
+
+  assign mshr_free = ~(&status.mshr_busy);
+  assign pool_full = status.pool_avail == WB_CNT_W'(WB_POOL);
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : gen_entry
+    logic locked;
+    logic condition;
+
+    assign locked = (status.lock_valid && status.lock_set == set[i])
+        || (status.resv_valid && status.resv_set == set[i]);
+
+    always_comb begin
+      case (reason[i])
+        RSN_MSHR_FULL:   condition = mshr_free;
+        RSN_MSHR_BUSY:   condition = ~status.mshr_busy[mshr_idx[i]];
+        RSN_WB_POOL:     condition = pool_full;
+        RSN_ENGINE_BUSY: condition = ~status.engine_busy;
+        RSN_INIT:        condition = status.init_done;
+        default:         condition = 1'b1;
+      endcase
+    end
+
+    assign clear[i] = ~locked & condition;
+  end
+
+endmodule

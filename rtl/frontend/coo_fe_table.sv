@@ -1,0 +1,672 @@
+// Request table with dependency vectors, issue selection and B return.
+module coo_fe_table
+  import coo_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AR and AW intake
+    input  logic                        ar_take,
+    input  logic       [    S_ID_W-1:0] ar_id,
+    input  line_addr_t                  ar_line,
+    input  logic                        ar_half,
+    input  logic       [           7:0] ar_len,
+    input  logic                        ar_err,
+    input  logic                        aw_take,
+    input  logic       [    S_ID_W-1:0] aw_id,
+    input  line_addr_t                  aw_line,
+    input  logic                        aw_err,
+    input  logic       [WBUF_IDX_W-1:0] aw_wbuf,
+    output logic                        one_free,
+    output logic                        two_free,
+    output logic       [  RT_IDX_W-1:0] aw_entry,
+
+    // W data and compression
+    input  logic                  wdone_valid,
+    input  logic [  RT_IDX_W-1:0] wdone_entry,
+    input  logic                  wdone_err,
+    input  logic                  wdone_full,
+    input  logic                  comp_done_valid,
+    input  logic [  RT_IDX_W-1:0] comp_done_entry,
+    output logic                  wbuf_release,
+    output logic [WBUF_IDX_W-1:0] wbuf_release_line,
+
+    // Issue register
+           coo_op_if.source                  front_op,
+    output logic            [WBUF_IDX_W-1:0] issue_wbuf,
+    input  line_t                            issue_data,
+    input  line_strb_t                       issue_strb,
+    input  logic            [    SIZE_W-1:0] issue_size,
+    input  logic                             cq_avail,
+    output logic                             cq_reserve,
+    output logic            [  RT_IDX_W-1:0] cq_entry,
+    output line_addr_t                       cq_line,
+    output logic            [WBUF_IDX_W-1:0] cq_wbuf,
+
+    // Resolutions, answers and live status
+    coo_res_if.sink      res,
+    coo_ans_if.front     ans,
+    coo_status_if.reader status,
+
+    // R slots
+    input  logic                               slot_avail,
+    input  logic  [R_SLOT_W-1:0]               slot_tail,
+    output logic                               slot_alloc,
+    output logic                               slot_alloc_fill,
+    output logic                               slot_alloc_zero,
+    output logic  [  S_ID_W-1:0]               slot_alloc_id,
+    output logic  [         7:0]               slot_alloc_len,
+    output logic                               slot_alloc_half,
+    output logic  [         1:0]               slot_alloc_resp,
+    output line_t                              slot_alloc_data,
+    output logic  [         1:0]               slot_void,
+    output logic  [         1:0][R_SLOT_W-1:0] slot_void_idx,
+    output logic                               slot_fail,
+    output logic  [R_SLOT_W-1:0]               slot_fail_idx,
+
+    // B channel
+    output logic [S_ID_W-1:0] s_axi_bid,
+    output logic [       1:0] s_axi_bresp,
+    output logic              s_axi_bvalid,
+    input  logic              s_axi_bready
+);
+
+  typedef enum logic [3:0] {
+    ST_IDLE   = 4'd0,
+    ST_WAIT   = 4'd1,  // waiting for issue, W data or a retry condition
+    ST_ISSUE  = 4'd2,  // in the issue register or the tag pipeline
+    ST_MISS   = 4'd3,  // taken by an MSHR, answer pending
+    ST_MERGE  = 4'd4,  // partial write between its two passes
+    ST_ENGINE = 4'd5,  // held by the compaction engine
+    ST_RET    = 4'd6,  // error read placed in an R slot, freed next cycle
+    ST_DONE   = 4'd7,  // write done, B not yet sent
+    ST_BRESP  = 4'd8   // B presented
+  } entry_state_t;
+
+  localparam int unsigned Entries = RT_ENTRIES;
+
+  // ENTRY STORAGE
+  entry_state_t [ Entries-1:0]                 state;
+  logic         [ Entries-1:0]                 is_write;
+  logic         [ Entries-1:0]                 err;
+  logic         [ Entries-1:0]                 full;
+  logic         [ Entries-1:0]                 data_ready;
+  logic         [ Entries-1:0][    S_ID_W-1:0] id;
+  line_addr_t   [ Entries-1:0]                 line;
+  logic         [ Entries-1:0]                 half;
+  logic         [ Entries-1:0][           7:0] len;
+  logic         [ Entries-1:0][WBUF_IDX_W-1:0] wbuf;
+  logic         [ Entries-1:0][  R_SLOT_W-1:0] rslot;
+  rsn_t         [ Entries-1:0]                 reason;
+  logic         [ Entries-1:0][MSHR_IDX_W-1:0] mshr_idx;
+  logic         [ Entries-1:0][           1:0] resp;
+
+  entry_state_t [ Entries-1:0]                 state_next;
+  logic         [ Entries-1:0]                 full_next;
+  logic         [ Entries-1:0]                 data_ready_next;
+  logic         [ Entries-1:0][  R_SLOT_W-1:0] rslot_next;
+  rsn_t         [ Entries-1:0]                 reason_next;
+  logic         [ Entries-1:0][MSHR_IDX_W-1:0] mshr_idx_next;
+  logic         [ Entries-1:0][           1:0] resp_next;
+
+  // line_dep: older request to the same line that must finish first
+  // id_dep: older request with the same ID and direction
+  logic         [ Entries-1:0][   Entries-1:0] line_dep;
+  logic         [ Entries-1:0][   Entries-1:0] id_dep;
+
+  // FREE ENTRIES
+  logic         [ Entries-1:0]                 entry_valid;
+  logic         [ Entries-1:0]                 free_vec;
+  logic         [RT_IDX_W-1:0]                 low_free;
+  logic         [RT_IDX_W-1:0]                 high_free;
+  logic         [ Entries-1:0]                 alloc_ar;
+  logic         [ Entries-1:0]                 alloc_aw;
+
+  always_comb begin
+    low_free  = '0;
+    high_free = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (free_vec[i]) low_free = RT_IDX_W'(i);
+    end
+    for (int i = 0; i < Entries; i++) begin
+      if (free_vec[i]) high_free = RT_IDX_W'(i);
+    end
+  end
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_vec
+    assign entry_valid[i] = state[i] != ST_IDLE;
+    assign free_vec[i]    = state[i] == ST_IDLE;
+    assign alloc_ar[i]    = ar_take && low_free == RT_IDX_W'(i);
+    assign alloc_aw[i]    = aw_take && high_free == RT_IDX_W'(i);
+  end
+
+  // Writes take the highest free entry and need two free, so an AR of the same cycle always gets its own.
+  assign one_free = |free_vec;
+  assign two_free = one_free && low_free != high_free;
+  assign aw_entry = high_free;
+
+  // RESOLUTION DECODE
+  logic res_mine;
+  logic [RT_IDX_W-1:0] res_entry;
+  logic res_read_void;
+  logic res_read_fail;
+  logic res_wbuf_free;
+
+  assign res_mine = res.res.valid && (res.res.src == SRC_FRONT || res.res.src == SRC_COMMIT);
+  assign res_entry = res.res.tag_id;
+
+  assign res_read_void = res_mine && res.res.kind == OP_READ
+      && (res.res.res == RES_MISS || res.res.res == RES_REPLAY);
+  assign res_read_fail = res_mine && res.res.kind == OP_READ && res.res.res == RES_ERROR;
+  assign res_wbuf_free = res_mine
+      && ((res.res.kind == OP_WRITE && (res.res.res == RES_DONE || res.res.res == RES_ENGINE
+          || res.res.res == RES_ERROR))
+      || (res.res.kind == OP_PWRITE && (res.res.res == RES_MISS || res.res.res == RES_ERROR)));
+
+  assign wbuf_release = res_wbuf_free;
+  assign wbuf_release_line = wbuf[res_entry];
+
+  // ANSWERS
+  logic ans_read;
+  logic ans_read_take;
+  logic ans_write_take;
+
+  assign ans_read       = ans.valid && !ans.write;
+  assign ans_read_take  = ans_read && slot_avail;
+  assign ans_write_take = ans.valid && ans.write;
+  assign ans.ready      = ans.write || slot_avail;
+
+  // ELIGIBILITY
+  logic issue_valid;
+  logic [RT_IDX_W-1:0] issue_entry;
+  op_kind_t issue_kind;
+  logic [S_ID_W-1:0] issue_id;
+  line_addr_t issue_line;
+  logic [R_SLOT_W-1:0] issue_rslot;
+  logic issue_open;
+  logic issue_withdraw;
+  logic err_wait;
+  logic read_credit;
+  logic err_credit;
+  logic [Entries-1:0] retry_clear;
+  logic [Entries-1:0] id_block;
+  logic [Entries-1:0] b_block;
+  logic [Entries-1:0] order_vec;
+  logic [Entries-1:0] bresp_vec;
+  logic [Entries-1:0] err_waiting;
+  logic [2:0][Entries-1:0] request;
+  logic [2:0][Entries-1:0] grant;
+  logic [Entries-1:0] issue_grant;
+  logic [Entries-1:0] err_grant;
+  logic [Entries-1:0] b_grant;
+  set_idx_t [Entries-1:0] entry_set;
+
+  assign read_credit = slot_avail && !ans_read && !err_wait;
+  assign err_credit  = err_wait && slot_avail && !ans_read;
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_elig
+    assign entry_set[i] = addr_set(line[i]);
+
+    // A read waits for older same-ID reads without an R slot, a write for older same-ID writes not yet issued.
+    assign order_vec[i] = (state[i] == ST_WAIT && !(err[i] && is_write[i]))
+        || (state[i] == ST_MISS && !is_write[i]);
+    assign bresp_vec[i] = state[i] == ST_BRESP;
+    assign id_block[i] = |(id_dep[i] & order_vec);
+    assign b_block[i] = |(id_dep[i] & ~bresp_vec);
+
+    assign request[0][i] = state[i] == ST_WAIT && !err[i] && data_ready[i] && retry_clear[i]
+        && ~|line_dep[i] && !id_block[i]
+        && (is_write[i] ? (full[i] || cq_avail) : read_credit);
+    assign err_waiting[i] = state[i] == ST_WAIT && err[i] && !is_write[i] && !id_block[i];
+    assign request[1][i] = err_waiting[i] && err_credit;
+    assign request[2][i] = state[i] == ST_DONE && !b_block[i];
+  end
+
+  coo_fe_retry #(
+      .ENTRIES(Entries)
+  ) u_retry (
+      .status  (status),
+      .set     (entry_set),
+      .reason  (reason),
+      .mshr_idx(mshr_idx),
+      .clear   (retry_clear)
+  );
+
+  coo_fe_age #(
+      .ENTRIES(Entries),
+      .PICKS  (3),
+      .ALLOCS (2)
+  ) u_age (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .alloc   ({alloc_aw, alloc_ar}),
+      .occupied(entry_valid),
+      .request (request),
+      .grant   (grant)
+  );
+
+  assign issue_grant = grant[0];
+  assign err_grant   = grant[1];
+  assign b_grant     = grant[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_wait <= 1'b0;
+    end else begin
+      err_wait <= |err_waiting;
+    end
+  end
+
+  // ISSUE PICK
+  logic issue_any;
+  logic issue_pick_read;
+  logic issue_pick_pwrite;
+  logic [RT_IDX_W-1:0] pick_entry;
+  op_kind_t pick_kind;
+  logic [S_ID_W-1:0] pick_id;
+  line_addr_t pick_line;
+  logic [WBUF_IDX_W-1:0] pick_wbuf;
+  logic [7:0] pick_len;
+  logic pick_half;
+
+  always_comb begin
+    pick_entry = '0;
+    pick_id    = '0;
+    pick_line  = '0;
+    pick_wbuf  = '0;
+    pick_len   = '0;
+    pick_half  = 1'b0;
+    issue_pick_read = 1'b0;
+    issue_pick_pwrite = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      if (issue_grant[i]) begin
+        pick_entry = pick_entry | RT_IDX_W'(i);
+        pick_id    = pick_id | id[i];
+        pick_line  = pick_line | line[i];
+        pick_wbuf  = pick_wbuf | wbuf[i];
+        pick_len   = pick_len | len[i];
+        pick_half  = pick_half | half[i];
+        issue_pick_read = issue_pick_read | ~is_write[i];
+        issue_pick_pwrite = issue_pick_pwrite | (is_write[i] & ~full[i]);
+      end
+    end
+    if (issue_pick_read) begin
+      pick_kind = OP_READ;
+    end else if (issue_pick_pwrite) begin
+      pick_kind = OP_PWRITE;
+    end else begin
+      pick_kind = OP_WRITE;
+    end
+  end
+
+  // A same-ID read that misses or replays while the next one is held here pulls the held one back,
+  // because it would reach T2 after the window in which the pipeline replays it.
+  assign issue_withdraw = issue_valid && !front_op.ready && issue_kind == OP_READ
+      && res_read_void && id[res_entry] == issue_id;
+
+  assign issue_open = !issue_valid || front_op.ready || issue_withdraw;
+  assign issue_any = |issue_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+    end else if (issue_open) begin
+      issue_valid <= issue_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_open && issue_any) begin
+      issue_entry <= pick_entry;
+      issue_kind  <= pick_kind;
+      issue_id    <= pick_id;
+      issue_line  <= pick_line;
+      issue_wbuf  <= pick_wbuf;
+      issue_rslot <= slot_tail;
+    end
+  end
+
+  assign cq_reserve = issue_open && issue_pick_pwrite;
+  assign cq_entry   = pick_entry;
+  assign cq_line    = pick_line;
+  assign cq_wbuf    = pick_wbuf;
+
+  // OPERATION
+  always_comb begin
+    front_op.valid         = issue_valid;
+    front_op.op            = '0;
+    front_op.op.kind       = issue_kind;
+    front_op.op.src        = SRC_FRONT;
+    front_op.op.tag_id     = issue_entry;
+    front_op.op.rslot      = issue_rslot;
+    front_op.op.axi_id     = issue_id;
+    front_op.op.addr       = issue_line;
+    front_op.op.evict_mode = EVICT_LINE;
+    front_op.op.orig_kind  = issue_kind;
+    if (issue_kind != OP_READ) begin
+      front_op.op.size = issue_size;
+      front_op.op.data = issue_data;
+      front_op.op.strb = issue_strb;
+    end
+  end
+
+  // R SLOT ALLOCATION
+  logic err_take;
+  logic issue_read_take;
+  logic [S_ID_W-1:0] err_id;
+  logic [7:0] err_len;
+  logic err_half;
+
+  always_comb begin
+    err_id   = '0;
+    err_len  = '0;
+    err_half = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      if (err_grant[i]) begin
+        err_id   = err_id | id[i];
+        err_len  = err_len | len[i];
+        err_half = err_half | half[i];
+      end
+    end
+  end
+
+  // Answers come first, then error reads, then new reads, so at most one slot is taken per cycle.
+  assign err_take        = |err_grant;
+  assign issue_read_take = issue_open && issue_pick_read;
+
+  always_comb begin
+    slot_alloc      = ans_read_take || err_take || issue_read_take;
+    slot_alloc_fill = ans_read_take || err_take;
+    slot_alloc_zero = !ans_read_take && err_take;
+    slot_alloc_data = ans.data;
+    if (ans_read_take) begin
+      slot_alloc_id   = id[ans.tag_id];
+      slot_alloc_len  = len[ans.tag_id];
+      slot_alloc_half = half[ans.tag_id];
+      slot_alloc_resp = ans.resp;
+    end else if (err_take) begin
+      slot_alloc_id   = err_id;
+      slot_alloc_len  = err_len;
+      slot_alloc_half = err_half;
+      slot_alloc_resp = AXI_RESP_SLVERR;
+    end else begin
+      slot_alloc_id   = pick_id;
+      slot_alloc_len  = pick_len;
+      slot_alloc_half = pick_half;
+      slot_alloc_resp = AXI_RESP_OKAY;
+    end
+  end
+
+  assign slot_void[0]     = res_read_void;
+  assign slot_void_idx[0] = rslot[res_entry];
+  assign slot_void[1]     = issue_withdraw;
+  assign slot_void_idx[1] = issue_rslot;
+  assign slot_fail        = res_read_fail;
+  assign slot_fail_idx    = rslot[res_entry];
+
+  // B REGISTER
+  logic b_open;
+  logic b_take;
+  logic [RT_IDX_W-1:0] b_entry;
+  logic [RT_IDX_W-1:0] b_pick_entry;
+  logic [S_ID_W-1:0] b_pick_id;
+  logic [1:0] b_pick_resp;
+
+  always_comb begin
+    b_pick_entry = '0;
+    b_pick_id    = '0;
+    b_pick_resp  = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (b_grant[i]) begin
+        b_pick_entry = b_pick_entry | RT_IDX_W'(i);
+        b_pick_id    = b_pick_id | id[i];
+        b_pick_resp  = b_pick_resp | resp[i];
+      end
+    end
+  end
+
+  assign b_take = s_axi_bvalid && s_axi_bready;
+  assign b_open = !s_axi_bvalid || s_axi_bready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_axi_bvalid <= 1'b0;
+    end else if (b_open) begin
+      s_axi_bvalid <= |b_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_open && |b_grant) begin
+      b_entry     <= b_pick_entry;
+      s_axi_bid   <= b_pick_id;
+      s_axi_bresp <= b_pick_resp;
+    end
+  end
+
+  // ENTRY STATE
+  logic [Entries-1:0] free_now;
+  logic [Entries-1:0] done_now;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic res_here;
+      logic ans_here;
+
+      state_next[i]      = state[i];
+      full_next[i]       = full[i];
+      data_ready_next[i] = data_ready[i];
+      rslot_next[i]      = rslot[i];
+      reason_next[i]     = reason[i];
+      mshr_idx_next[i]   = mshr_idx[i];
+      resp_next[i]       = resp[i];
+      free_now[i]        = 1'b0;
+      done_now[i]        = 1'b0;
+      res_here           = res_mine && res_entry == RT_IDX_W'(i);
+      ans_here           = ans.tag_id == RT_IDX_W'(i);
+
+      if (wdone_valid && wdone_entry == RT_IDX_W'(i)) begin
+        full_next[i]       = wdone_full;
+        data_ready_next[i] = !wdone_full;
+      end
+      if (comp_done_valid && comp_done_entry == RT_IDX_W'(i)) begin
+        data_ready_next[i] = 1'b1;
+      end
+
+      if (alloc_ar[i] || alloc_aw[i]) begin
+        state_next[i]      = ST_WAIT;
+        full_next[i]       = 1'b0;
+        data_ready_next[i] = alloc_ar[i];
+        reason_next[i]     = RSN_NONE;
+        resp_next[i]       = AXI_RESP_OKAY;
+      end else begin
+        case (state[i])
+          ST_WAIT: begin
+            if (wdone_valid && wdone_entry == RT_IDX_W'(i) && wdone_err) begin
+              state_next[i] = ST_DONE;
+              resp_next[i]  = AXI_RESP_SLVERR;
+            end else if (issue_open && issue_grant[i]) begin
+              state_next[i]  = ST_ISSUE;
+              rslot_next[i]  = slot_tail;
+              reason_next[i] = RSN_NONE;
+            end else if (err_grant[i]) begin
+              state_next[i] = ST_RET;
+            end
+          end
+
+          ST_ISSUE, ST_MERGE, ST_ENGINE: begin
+            if (issue_withdraw && issue_entry == RT_IDX_W'(i)) begin
+              state_next[i] = ST_WAIT;
+            end else if (res_here) begin
+              case (res.res.res)
+                RES_HIT: begin
+                  if (!is_write[i]) begin
+                    state_next[i] = ST_IDLE;
+                    free_now[i]   = 1'b1;
+                  end
+                end
+                RES_MISS: begin
+                  state_next[i] = ST_MISS;
+                end
+                RES_MERGE_READ: begin
+                  state_next[i] = ST_MERGE;
+                end
+                RES_ENGINE: begin
+                  state_next[i] = ST_ENGINE;
+                end
+                RES_DONE: begin
+                  if (is_write[i]) begin
+                    state_next[i] = ST_DONE;
+                    done_now[i]   = 1'b1;
+                  end
+                end
+                RES_ERROR: begin
+                  if (is_write[i]) begin
+                    state_next[i] = ST_DONE;
+                    resp_next[i]  = AXI_RESP_SLVERR;
+                    done_now[i]   = 1'b1;
+                  end else begin
+                    state_next[i] = ST_IDLE;
+                    free_now[i]   = 1'b1;
+                  end
+                end
+                RES_REPLAY: begin
+                  // A replayed COMMIT or PLACE is retried by its own source, so the entry stays put.
+                  if (res.res.kind != OP_COMMIT && res.res.kind != OP_PLACE) begin
+                    state_next[i]    = ST_WAIT;
+                    reason_next[i]   = res.res.reason;
+                    mshr_idx_next[i] = res.res.mshr_idx;
+                  end
+                end
+                default: begin
+                end
+              endcase
+            end
+          end
+
+          ST_MISS: begin
+            if (ans_here && ans_read_take) begin
+              state_next[i] = ST_IDLE;
+              free_now[i]   = 1'b1;
+            end else if (ans_here && ans_write_take) begin
+              state_next[i] = ST_DONE;
+              resp_next[i]  = ans.resp;
+              done_now[i]   = 1'b1;
+            end
+          end
+
+          ST_RET: begin
+            state_next[i] = ST_IDLE;
+            free_now[i]   = 1'b1;
+          end
+
+          ST_DONE: begin
+            if (b_open && b_grant[i]) begin
+              state_next[i] = ST_BRESP;
+            end
+          end
+
+          ST_BRESP: begin
+            if (b_take && b_entry == RT_IDX_W'(i)) begin
+              state_next[i] = ST_IDLE;
+              free_now[i]   = 1'b1;
+            end
+          end
+
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= '{default: ST_IDLE};
+      full       <= '0;
+      data_ready <= '0;
+      reason     <= '{default: RSN_NONE};
+    end else begin
+      state      <= state_next;
+      full       <= full_next;
+      data_ready <= data_ready_next;
+      reason     <= reason_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rslot    <= rslot_next;
+    mshr_idx <= mshr_idx_next;
+    resp     <= resp_next;
+    for (int i = 0; i < Entries; i++) begin
+      if (alloc_ar[i]) begin
+        is_write[i] <= 1'b0;
+        err[i]      <= ar_err;
+        id[i]       <= ar_id;
+        line[i]     <= ar_line;
+        half[i]     <= ar_half;
+        len[i]      <= ar_len;
+      end else if (alloc_aw[i]) begin
+        is_write[i] <= 1'b1;
+        err[i]      <= aw_err;
+        id[i]       <= aw_id;
+        line[i]     <= aw_line;
+        half[i]     <= 1'b0;
+        len[i]      <= '0;
+        wbuf[i]     <= aw_wbuf;
+      end
+    end
+  end
+
+  // DEPENDENCY VECTORS
+  logic [Entries-1:0] pending;
+  logic [Entries-1:0] pending_next;
+  logic [Entries-1:0] ar_line_match;
+  logic [Entries-1:0] aw_line_match;
+  logic [Entries-1:0] ar_id_match;
+  logic [Entries-1:0] aw_id_match;
+  logic [Entries-1:0] ar_line_row;
+  logic [Entries-1:0] aw_line_row;
+  logic [Entries-1:0] ar_id_row;
+  logic [Entries-1:0] aw_id_row;
+  logic [Entries-1:0] kept;
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_match
+    // A write stops blocking its line once it is done, a read once it leaves the table.
+    assign pending[i] = entry_valid[i] && !err[i]
+        && !(is_write[i] && (state[i] == ST_DONE || state[i] == ST_BRESP));
+    assign pending_next[i] = pending[i] && !free_now[i] && !done_now[i];
+    assign kept[i] = entry_valid[i] && !free_now[i];
+    assign ar_line_match[i] = line[i] == ar_line;
+    assign aw_line_match[i] = line[i] == aw_line;
+    assign ar_id_match[i] = id[i] == ar_id && !is_write[i];
+    assign aw_id_match[i] = id[i] == aw_id && is_write[i];
+  end
+
+  assign ar_line_row = ar_err ? '0 : ar_line_match & is_write & pending_next;
+  assign aw_line_row = aw_err ? '0
+      : (aw_line_match & pending_next) | ((ar_take && !ar_err && ar_line == aw_line) ? alloc_ar : '0);
+  assign ar_id_row = ar_id_match & kept;
+  assign aw_id_row = aw_id_match & kept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_dep <= '0;
+      id_dep   <= '0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        if (alloc_ar[i]) begin
+          line_dep[i] <= ar_line_row;
+          id_dep[i]   <= ar_id_row;
+        end else if (alloc_aw[i]) begin
+          line_dep[i] <= aw_line_row;
+          id_dep[i]   <= aw_id_row;
+        end else begin
+          line_dep[i] <= line_dep[i] & pending_next;
+          id_dep[i]   <= id_dep[i] & kept;
+        end
+      end
+    end
+  end
+
+endmodule
