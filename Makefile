@@ -136,7 +136,7 @@ suite-run:
 		|| { echo "$(SUITE): SUITE_TOPLEVEL and SUITE_TEST_MODULES must be set in $(SUITE_DIR)/suite.mk"; exit 1; }
 	@command -v cocotb-config > /dev/null || { echo "$(SUITE): cocotb not found, run make venv"; exit 1; }
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
-	@for list in $(SUITE_FILELISTS); do test -f $$list || { echo "$(SUITE): missing $$list"; exit 1; }; \
+	@for list in $(SUITE_FILELISTS); do test -f $$list || { echo "$(SUITE): missing $$list" >&2; exit 1; }; \
 		$(call absolute_list,$$list); done > $(RUN_DIR)/sources.f
 	@for source in $(SUITE_SOURCES); do echo $(CURDIR)/$$source; done >> $(RUN_DIR)/sources.f
 	@echo "$(SUITE): seed $(SUITE_SEED), logs in $(RUN_DIR)"

@@ -126,7 +126,7 @@ def summary(args):
     for name in args.suites:
         path = Path(args.dir) / name / args.subdir / "outcome.txt"
         if not path.exists():
-            bad.append((name, "no outcome, the suite did not finish"))
+            bad.append((name, "no outcome, the suite stopped before its results were read"))
             continue
         lines = path.read_text().splitlines()
         try:
