@@ -1,0 +1,265 @@
+// AXI handshake, burst length and occupancy checks of the request front end.
+module coo_frontend_chk
+  import coo_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4 slave
+    input logic [    S_ID_W-1:0] s_axi_awid,
+    input logic [    ADDR_W-1:0] s_axi_awaddr,
+    input logic [           7:0] s_axi_awlen,
+    input logic [           2:0] s_axi_awsize,
+    input logic [           1:0] s_axi_awburst,
+    input logic                  s_axi_awvalid,
+    input logic                  s_axi_awready,
+    input logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    input logic                  s_axi_wlast,
+    input logic                  s_axi_wvalid,
+    input logic                  s_axi_wready,
+    input logic [    S_ID_W-1:0] s_axi_bid,
+    input logic [           1:0] s_axi_bresp,
+    input logic                  s_axi_bvalid,
+    input logic                  s_axi_bready,
+    input logic [    S_ID_W-1:0] s_axi_arid,
+    input logic [    ADDR_W-1:0] s_axi_araddr,
+    input logic [           7:0] s_axi_arlen,
+    input logic [           2:0] s_axi_arsize,
+    input logic [           1:0] s_axi_arburst,
+    input logic                  s_axi_arvalid,
+    input logic                  s_axi_arready,
+    input logic [    S_ID_W-1:0] s_axi_rid,
+    input logic [AXI_DATA_W-1:0] s_axi_rdata,
+    input logic [           1:0] s_axi_rresp,
+    input logic                  s_axi_rlast,
+    input logic                  s_axi_rvalid,
+    input logic                  s_axi_rready,
+
+    // Internal state
+    input logic                       front_valid,
+    input logic                       front_ready,
+    input op_t                        front_op,
+    input logic                       issue_withdraw,
+    input logic      [RT_ENTRIES-1:0] issue_grant,
+    input logic                       issue_open,
+    input logic      [RT_ENTRIES-1:0] entry_valid,
+    input logic      [WBUF_LINES-1:0] wbuf_busy,
+    input logic      [    R_SLOT_W:0] slot_count,
+    input logic      [  R_SLOT_W-1:0] slot_head,
+    input logic                       slot_alloc,
+    input logic                       slot_alloc_fill,
+    input logic      [  R_SLOT_W-1:0] slot_tail,
+    input logic                       slot_fail,
+    input logic      [  R_SLOT_W-1:0] slot_fail_idx,
+    input logic                       byp_valid,
+    input data_dst_t                  byp_dst,
+    input logic      [  TAG_ID_W-1:0] byp_idx,
+    input logic                       full_valid,
+    input data_dst_t                  full_dst,
+    input logic      [  TAG_ID_W-1:0] full_idx,
+    input logic      [CQ_ENTRIES-1:0] cq_busy,
+    input logic                       merge_valid,
+    input logic                       merge_ready
+);
+
+  localparam int unsigned Ids = 2 ** S_ID_W;
+  localparam int unsigned Depth = RT_ENTRIES;
+  localparam int unsigned DepthW = $clog2(Depth);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // CHANNEL STABILITY
+  a_ar_stable :
+  assert property (s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
+      {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}
+  ));
+
+  a_aw_stable :
+  assert property (s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
+      {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
+  ));
+
+  a_w_stable :
+  assert property (s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
+      {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
+  ));
+
+  a_r_stable :
+  assert property (s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ));
+
+  a_b_stable :
+  assert property (s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  ));
+
+  // BURST LENGTH PER ID
+  // Same-ID reads return in order, so one length queue per ID is enough.
+  logic [7:0] burst_len[Ids][Depth];
+  logic [DepthW-1:0] len_head[Ids];
+  logic [DepthW-1:0] len_tail[Ids];
+  logic [7:0] r_beat;
+  logic in_burst;
+  logic [S_ID_W-1:0] burst_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Ids; i++) begin
+        len_head[i] <= '0;
+        len_tail[i] <= '0;
+      end
+      r_beat   <= '0;
+      in_burst <= 1'b0;
+      burst_id <= '0;
+    end else begin
+      if (s_axi_arvalid && s_axi_arready) begin
+        burst_len[s_axi_arid][len_tail[s_axi_arid]] <= s_axi_arlen;
+        len_tail[s_axi_arid] <= len_tail[s_axi_arid] + 1'b1;
+      end
+      if (s_axi_rvalid && s_axi_rready) begin
+        if (s_axi_rlast) begin
+          len_head[s_axi_rid] <= len_head[s_axi_rid] + 1'b1;
+          r_beat <= '0;
+          in_burst <= 1'b0;
+        end else begin
+          r_beat   <= r_beat + 1'b1;
+          in_burst <= 1'b1;
+          burst_id <= s_axi_rid;
+        end
+      end
+    end
+  end
+
+  a_r_requested :
+  assert property (s_axi_rvalid |-> len_head[s_axi_rid] != len_tail[s_axi_rid]);
+
+  a_rlast :
+  assert property (s_axi_rvalid |->
+      s_axi_rlast == (r_beat == burst_len[s_axi_rid][len_head[s_axi_rid]]));
+
+  a_r_no_interleave :
+  assert property (s_axi_rvalid && in_burst |-> s_axi_rid == burst_id);
+
+  // R SLOT CONTENTS
+  logic [R_SLOTS-1:0] slot_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_written <= '0;
+    end else begin
+      for (int s = 0; s < R_SLOTS; s++) begin
+        if (slot_alloc && slot_tail == R_SLOT_W'(s)) begin
+          slot_written[s] <= slot_alloc_fill;
+        end else if ((byp_valid && byp_dst == DST_R && R_SLOT_W'(byp_idx) == R_SLOT_W'(s))
+            || (full_valid && full_dst == DST_R && R_SLOT_W'(full_idx) == R_SLOT_W'(s))
+            || (slot_fail && slot_fail_idx == R_SLOT_W'(s))) begin
+          slot_written[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_r_slot_filled :
+  assert property (s_axi_rvalid |-> slot_written[slot_head]);
+
+  a_two_line_writes :
+  assert property (byp_valid && full_valid && byp_dst == DST_R && full_dst == DST_R
+      |-> byp_idx != full_idx);
+
+  // OCCUPANCY
+  a_slot_count :
+  assert property (slot_count <= (R_SLOT_W + 1)'(R_SLOTS));
+
+  a_slot_overflow :
+  assert property (slot_alloc |-> slot_count < (R_SLOT_W + 1)'(R_SLOTS));
+
+  a_table_room_ar :
+  assert property (s_axi_arready |-> !(&entry_valid));
+
+  a_table_room_aw :
+  assert property (s_axi_awready |-> $countones(~entry_valid) >= 2);
+
+  a_wbuf_room :
+  assert property (s_axi_awready |-> !(&wbuf_busy));
+
+  a_cq_bound :
+  assert property ($countones(cq_busy) <= CQ_ENTRIES);
+
+  // ISSUE
+  a_one_issue :
+  assert property ($onehot0(issue_grant & {RT_ENTRIES{issue_open}}));
+
+  a_issue_hold :
+  assert property (front_valid && !front_ready && !issue_withdraw |=> front_valid && $stable(
+      front_op
+  ));
+
+  a_withdraw_read :
+  assert property (issue_withdraw |-> front_valid && front_op.kind == OP_READ);
+
+  a_merge_taken :
+  assert property (merge_valid |-> merge_ready);
+
+endmodule
+
+bind coo_frontend coo_frontend_chk u_frontend_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axi_awid     (s_axi_awid),
+    .s_axi_awaddr   (s_axi_awaddr),
+    .s_axi_awlen    (s_axi_awlen),
+    .s_axi_awsize   (s_axi_awsize),
+    .s_axi_awburst  (s_axi_awburst),
+    .s_axi_awvalid  (s_axi_awvalid),
+    .s_axi_awready  (s_axi_awready),
+    .s_axi_wdata    (s_axi_wdata),
+    .s_axi_wstrb    (s_axi_wstrb),
+    .s_axi_wlast    (s_axi_wlast),
+    .s_axi_wvalid   (s_axi_wvalid),
+    .s_axi_wready   (s_axi_wready),
+    .s_axi_bid      (s_axi_bid),
+    .s_axi_bresp    (s_axi_bresp),
+    .s_axi_bvalid   (s_axi_bvalid),
+    .s_axi_bready   (s_axi_bready),
+    .s_axi_arid     (s_axi_arid),
+    .s_axi_araddr   (s_axi_araddr),
+    .s_axi_arlen    (s_axi_arlen),
+    .s_axi_arsize   (s_axi_arsize),
+    .s_axi_arburst  (s_axi_arburst),
+    .s_axi_arvalid  (s_axi_arvalid),
+    .s_axi_arready  (s_axi_arready),
+    .s_axi_rid      (s_axi_rid),
+    .s_axi_rdata    (s_axi_rdata),
+    .s_axi_rresp    (s_axi_rresp),
+    .s_axi_rlast    (s_axi_rlast),
+    .s_axi_rvalid   (s_axi_rvalid),
+    .s_axi_rready   (s_axi_rready),
+    .front_valid    (front_op.valid),
+    .front_ready    (front_op.ready),
+    .front_op       (front_op.op),
+    .issue_withdraw (u_table.issue_withdraw),
+    .issue_grant    (u_table.issue_grant),
+    .issue_open     (u_table.issue_open),
+    .entry_valid    (u_table.entry_valid),
+    .wbuf_busy      (u_wbuf.busy),
+    .slot_count     (u_rret.count),
+    .slot_head      (u_rret.head),
+    .slot_alloc     (slot_alloc),
+    .slot_alloc_fill(slot_alloc_fill),
+    .slot_tail      (slot_tail),
+    .slot_fail      (slot_fail),
+    .slot_fail_idx  (slot_fail_idx),
+    .byp_valid      (byp_line.valid),
+    .byp_dst        (byp_line.line.dst),
+    .byp_idx        (byp_line.line.dst_idx),
+    .full_valid     (full_line.valid),
+    .full_dst       (full_line.line.dst),
+    .full_idx       (full_line.line.dst_idx),
+    .cq_busy        (u_commit.busy),
+    .merge_valid    (merge_req.valid),
+    .merge_ready    (merge_req.ready)
+);
