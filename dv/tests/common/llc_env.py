@@ -266,6 +266,7 @@ class DownstreamMonitor:
         self.writebacks = {}  # awid -> line
         self.w_beats = 0
         self.fill_count = {}
+        self.fill_done = {}  # line -> cycle of its last fill's final R beat
         self.writeback_count = {}
         self.max_fills = 0
         self.max_writebacks = 0
@@ -299,8 +300,11 @@ class DownstreamMonitor:
 
         if sample(s["rvalid"]) and sample(s["rready"]) and sample(s["rlast"]):
             rid = sample(s["rid"])
-            if self.fills.pop(rid, None) is None:
+            line = self.fills.pop(rid, None)
+            if line is None:
                 env.error(f"cycle {cycle}: downstream R with ID {rid} and no fill outstanding")
+            else:
+                self.fill_done[line] = cycle
 
         # WRITE-BACKS
         if sample(s["awvalid"]) and sample(s["awready"]):
