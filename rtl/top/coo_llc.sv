@@ -93,7 +93,7 @@ module coo_llc
   coo_op_if mshr_op ();
   coo_op_if maint_op ();
   coo_op_if front_op ();
-  coo_res_if res ();
+  coo_res_if res_bus ();
   coo_fg_if fg ();
   coo_bg_if bg ();
   coo_rdret_if rd_ret ();
@@ -159,7 +159,7 @@ module coo_llc
       .s_axi_rready(s_axi_rready),
       .front_op(front_op),
       .commit_op(commit_op),
-      .res(res),
+      .res(res_bus),
       .byp_line(byp_line),
       .full_line(full_line),
       .merge_req(merge_req),
@@ -179,7 +179,7 @@ module coo_llc
       .mshr_op(mshr_op),
       .maint_op(maint_op),
       .front_op(front_op),
-      .res(res),
+      .res(res_bus),
       .fg(fg),
       .mshr(mshr),
       .wb(wb),
@@ -195,7 +195,7 @@ module coo_llc
       .cfg(cfg),
       .engine(engine),
       .engine_op(engine_op),
-      .res(res),
+      .res(res_bus),
       .bg(bg),
       .status_out(status),
       .pool_avail(status.pool_avail)
@@ -236,7 +236,7 @@ module coo_llc
       .cfg(cfg),
       .pipe(mshr),
       .install_op(mshr_op),
-      .res(res),
+      .res(res_bus),
       .fill_req(fill_req),
       .comp_res(comp_res),
       .ans(ans),
@@ -319,7 +319,7 @@ module coo_llc
       .irq(irq),
       .cfg(cfg),
       .maint_op(maint_op),
-      .res(res),
+      .res(res_bus),
       .fill_err_valid(fill_err_valid),
       .fill_err_addr(fill_err_addr),
       .wb_err_valid(wb_err_valid),

@@ -1,0 +1,3 @@
+-f rtl/coo_llc.f
+-f rtl/ram/models.f
+-f rtl/coo_llc_chk.f
