@@ -1,0 +1,293 @@
+"""Tag pipeline smoke tests against the set-state model."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from tag_model import DST, OP, RES, RSN, SRC, TagModel, addr_set, make_addr
+
+SETS = 1024
+SOURCES = 5
+ENGINE_PORT, COMMIT_PORT, MSHR_PORT, MAINT_PORT, FRONT_PORT = range(SOURCES)
+
+OP_FIELDS = [("kind", 4), ("src", 3), ("tag_id", 6), ("rslot", 3), ("axi_id", 8), ("addr", 34),
+             ("size", 3), ("data", 512), ("strb", 64), ("dirty", 1), ("flush", 1), ("way", 3),
+             ("evict_mode", 2), ("orig_kind", 4)]
+RES_FIELDS = [("valid", 1), ("src", 3), ("kind", 4), ("tag_id", 6), ("res", 3), ("reason", 4),
+              ("mshr_idx", 5), ("size", 3), ("addr", 34)]
+FG_FIELDS = [("write", 1), ("set", 10), ("start", 6), ("size", 3), ("data", 512), ("dst", 2),
+             ("dst_idx", 6)]
+OP_W = sum(width for _, width in OP_FIELDS)
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+def random_payload(rng, size):
+    return rng.getrandbits(128 * size) if size else 0
+
+
+class Bench:
+    def __init__(self, dut, seed_offset=0):
+        self.dut = dut
+        self.rng = random.Random(cocotb.RANDOM_SEED + seed_offset)
+        self.cycle = 0
+        self.queues = [deque() for _ in range(SOURCES)]
+        self.in_flight = deque()   # (op, accept cycle) in grant order
+        self.resolutions = []      # (op, res, tags, free, accesses, wb allocations, cycle)
+        self.accesses = []         # foreground accesses taken since the last resolution
+        self.wb_allocs = []
+        self.mshr_allocs = []
+        self.ready_cycles = []
+        self.stall_rate = 0.0
+        self.engine_idle = 0
+        self.pool_avail = 16
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.drive_idle()
+        self.dut.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.src_valid.value = 0
+        dut.src_op.value = 0
+        dut.engine_idle.value = 0
+        dut.fg_stall.value = 0
+        dut.pool_avail.value = self.pool_avail
+        dut.engine_pool_wait.value = 0
+        dut.lock_valid.value = 0
+        dut.lock_set.value = 0
+        dut.resv_valid.value = 0
+        dut.resv_set.value = 0
+        dut.mshr_release.value = 0
+        dut.mshr_release_idx.value = 0
+
+    async def wait_init(self, limit=1100):
+        for _ in range(limit):
+            await self.step()
+            if int(self.dut.init_done.value):
+                return
+        raise AssertionError("initialization walk did not finish")
+
+    # ONE CYCLE
+    async def step(self, release=None):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+
+        valid = 0
+        ops = 0
+        for port, queue in enumerate(self.queues):
+            if queue:
+                valid |= 1 << port
+                ops |= pack(OP_FIELDS, queue[0]) << (OP_W * port)
+        dut.src_valid.value = valid
+        dut.src_op.value = ops
+        dut.fg_stall.value = int(self.rng.random() < self.stall_rate)
+        dut.engine_idle.value = self.engine_idle
+        dut.pool_avail.value = self.pool_avail
+        dut.mshr_release.value = int(release is not None)
+        dut.mshr_release_idx.value = release or 0
+
+        await ReadOnly()
+        ready = int(dut.src_ready.value)
+        if ready:
+            self.ready_cycles.append(self.cycle)
+        for port in range(SOURCES):
+            if ready >> port & 1:
+                assert valid >> port & 1, f"port {port} ready without valid"
+                self.in_flight.append((self.queues[port].popleft(), self.cycle))
+
+        if int(dut.fg_valid.value) and not (int(dut.fg_stall.value)):
+            self.accesses.append(unpack(FG_FIELDS, int(dut.fg_req.value)))
+        if int(dut.wb_alloc_valid.value):
+            self.wb_allocs.append((int(dut.wb_alloc_addr.value), int(dut.wb_alloc_use_resv.value)))
+        if int(dut.mshr_alloc_valid.value):
+            self.mshr_allocs.append((int(dut.mshr_alloc_new.value), int(dut.mshr_alloc_idx.value)))
+
+        # Fields of an idle resolution bus may be unknown, so only a valid one is converted.
+        if str(dut.res.value)[0] == "1":
+            res = unpack(RES_FIELDS, int(dut.res.value))
+            assert self.in_flight, "resolution without an accepted op"
+            op, accepted = self.in_flight.popleft()
+            self.resolutions.append(dict(
+                op=op, res=res, tags=int(dut.res_tags.value), free=int(dut.res_free.value),
+                accesses=self.accesses, wb_allocs=self.wb_allocs, mshr_allocs=self.mshr_allocs,
+                resv_return=int(dut.wb_resv_return.value), handoff=int(dut.handoff_valid.value),
+                latency=self.cycle - accepted))
+            self.accesses, self.wb_allocs, self.mshr_allocs = [], [], []
+
+    async def drain(self, limit=200):
+        for _ in range(limit):
+            if not any(self.queues) and not self.in_flight:
+                return
+            await self.step()
+        raise AssertionError("pipeline did not drain")
+
+
+def check(model, record):
+    """Compare one resolution with the model's outcome for the same op."""
+    op, res = record["op"], record["res"]
+    want = model.apply(op)
+    name = f"op kind {op['kind']} addr {op['addr']:#x}"
+    assert res["kind"] == op["kind"] and res["tag_id"] == op["tag_id"], f"{name}: wrong op resolved"
+    assert res["src"] == op["src"], f"{name}: source {res['src']}"
+    assert res["res"] == want.res, f"{name}: resolution {res['res']}, model {want.res}"
+    assert res["reason"] == want.reason, f"{name}: reason {res['reason']}, model {want.reason}"
+    if want.res == RES["HIT"]:
+        assert res["size"] == want.size, f"{name}: size {res['size']}, model {want.size}"
+    if want.mshr_idx is not None:
+        assert res["mshr_idx"] == want.mshr_idx, f"{name}: MSHR {res['mshr_idx']}, model {want.mshr_idx}"
+
+    tags, free = model.packed_state(addr_set(op["addr"]))
+    assert record["free"] == free, f"{name}: free map {record['free']:#x}, model {free:#x}"
+    assert record["tags"] == tags, f"{name}: set tags differ from the model"
+
+    victims = [(addr, int(use)) for addr, _, _, use in want.victims]
+    assert record["wb_allocs"] == victims, f"{name}: write-backs {record['wb_allocs']}, model {victims}"
+    expect = [dict(write=0, start=start, size=size, dst=DST["WB"]) for _, start, size, _ in want.victims]
+    if want.access:
+        expect.append(want.access)
+    got = record["accesses"]
+    assert len(got) == len(expect), f"{name}: {len(got)} data accesses, model {len(expect)}"
+    for access, wanted in zip(got, expect):
+        assert access["set"] == addr_set(op["addr"]), f"{name}: data access to the wrong set"
+        for key, value in wanted.items():
+            assert access[key] == value, f"{name}: data access {key} {access[key]}, model {value}"
+    assert record["resv_return"] == int(want.resv_return), f"{name}: reservation return"
+    assert record["handoff"] == int(want.handoff), f"{name}: engine hand-off"
+
+
+def front_op(bench, kind, addr, size=0, tag_id=0, axi_id=0):
+    return dict(kind=OP[kind], src=SRC["FRONT"], addr=addr, size=size, tag_id=tag_id,
+                rslot=tag_id % 8, axi_id=axi_id, data=random_payload(bench.rng, size))
+
+
+@cocotb.test()
+async def test_init_walk(dut):
+    """No source is taken during the walk, which leaves every set empty and free."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.queues[FRONT_PORT].append(front_op(bench, "READ", make_addr(5, 1023, 2), tag_id=1, axi_id=1))
+    bench.queues[ENGINE_PORT].append(dict(kind=OP["LOCK"], src=SRC["ENGINE"], addr=make_addr(1, 3, 0)))
+    cycles = 0
+    while True:
+        await bench.step()
+        cycles += 1
+        if int(dut.init_done.value):
+            break
+        assert not bench.ready_cycles, f"source taken in walk cycle {cycles}"
+        assert cycles <= 1100, "walk did not finish"
+    assert 1024 <= cycles <= 1026, f"walk took {cycles} cycles"
+
+    for number, set_index in enumerate((0, 1, 511, 1022)):
+        bench.queues[FRONT_PORT].append(front_op(bench, "READ", make_addr(7, set_index, 0),
+                                                 tag_id=2 + number, axi_id=2 + number))
+    await bench.drain()
+    model = TagModel()
+    for record in bench.resolutions:
+        if record["op"]["kind"] == OP["LOCK"]:
+            assert record["res"]["res"] == RES["DONE"]
+            continue
+        check(model, record)
+
+
+@cocotb.test()
+async def test_hit_latency_and_rate(dut):
+    """Read hits to one set resolve four cycles after grant, one per cycle."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    await bench.wait_init()
+    model = TagModel()
+    set_index = 17
+    for line in range(4):
+        bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", make_addr(3, set_index, line),
+                                                 size=line + 1, tag_id=line))
+    await bench.drain()
+    bench.ready_cycles.clear()
+    for number in range(32):
+        bench.queues[FRONT_PORT].append(front_op(bench, "READ", make_addr(3, set_index, number % 4),
+                                                 tag_id=number % 64, axi_id=number))
+    first = bench.cycle + 1
+    await bench.drain()
+    for record in bench.resolutions:
+        check(model, record)
+    reads = [record for record in bench.resolutions if record["op"]["kind"] == OP["READ"]]
+    assert all(record["res"]["res"] == RES["HIT"] for record in reads)
+    assert all(record["latency"] == 4 for record in reads), [record["latency"] for record in reads]
+    assert bench.ready_cycles == list(range(first, first + 32)), "read hits were not taken every cycle"
+
+
+@cocotb.test()
+async def test_random_stream(dut):
+    """Back-to-back reads, writes and commits over a few sets, with data-array stalls."""
+    bench = Bench(dut, 2)
+    await bench.start()
+    await bench.wait_init()
+    bench.stall_rate = 0.2
+    model = TagModel()
+    rng = bench.rng
+    sets = [5, 6, 5 + 64]
+    for block in range(6):
+        for number in range(80):
+            kind = rng.choice(["READ", "READ", "WRITE", "WRITE", "COMMIT"])
+            addr = make_addr(rng.randrange(14), rng.choice(sets), rng.randrange(4))
+            size = rng.choice([0, 1, 2, 2, 3, 4, 4])
+            op = front_op(bench, kind, addr, size=size, tag_id=number % 64, axi_id=number)
+            if kind == "COMMIT":
+                op["src"] = SRC["COMMIT"]
+                bench.queues[COMMIT_PORT].append(op)
+            else:
+                bench.queues[FRONT_PORT].append(op)
+        await bench.drain(2000)
+        for record in bench.resolutions:
+            check(model, record)
+        bench.resolutions.clear()
+        for index in sorted(model.mshrs):
+            await bench.step(release=index)
+            model.release(index)
+        await bench.step()
+    dut._log.info("random stream passed with %d ops", 6 * 80)
+
+
+@cocotb.test()
+async def test_install_victims(dut):
+    """INSTALLs that evict dirty super-blocks pay the first victim with their reservation."""
+    bench = Bench(dut, 3)
+    await bench.start()
+    await bench.wait_init()
+    model = TagModel()
+    set_index = 200
+    for tag in range(8):
+        for line in range(4):
+            bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", make_addr(tag, set_index, line),
+                                                     size=2, tag_id=line))
+    await bench.drain(500)
+    for tag in range(8, 12):
+        op = dict(kind=OP["INSTALL"], src=SRC["MSHR"], tag_id=tag, addr=make_addr(tag, set_index, 1),
+                  size=4, data=random_payload(bench.rng, 4), dirty=0)
+        bench.queues[MSHR_PORT].append(op)
+    await bench.drain(500)
+    for record in bench.resolutions:
+        check(model, record)
+    installs = [record for record in bench.resolutions if record["op"]["kind"] == OP["INSTALL"]]
+    assert any(record["wb_allocs"] for record in installs), "no INSTALL evicted a dirty line"
