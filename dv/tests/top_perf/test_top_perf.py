@@ -1,0 +1,114 @@
+"""Latency and throughput targets, measured at the ports with the slice otherwise idle."""
+
+import random
+
+import cocotb
+
+import cover_points
+from coo_model.axi import INCR, WRAP
+from llc_env import LlcEnv
+from traffic import FULL_STROBES, address, mixed_line, random_line
+
+RAW_HIT_LIMIT = 10
+COMPRESSED_HIT_LIMIT = 12
+ACCEPT_SHARE = 0.98  # allowance for filling and draining the pipeline over a long run
+
+
+async def start(dut, **options):
+    env = await LlcEnv.create(dut, **options)
+    return env, random.Random(env.rng.random())
+
+
+async def finish(env):
+    await env.drain()
+    env.check()
+    cover_points.export()
+
+
+async def warm(env, rng, lines, contents=random_line):
+    for line in lines:
+        env.preload(line, contents(rng))
+    await env.read_back(lines)
+    await env.cycles(50)
+
+
+@cocotb.test()
+async def test_raw_hit_latency(dut):
+    env, rng = await start(dut)
+    lines = [address(0x10 + index, 20 * index + 3, index % 4) for index in range(24)]
+    await warm(env, rng, lines, mixed_line)
+
+    latencies = {"raw": [], "compressed": []}
+    shapes = [(0, 1, 5, INCR), (32, 1, 5, WRAP), (0, 1, 5, WRAP), (40, 0, 5, INCR), (13, 0, 0, INCR), (8, 0, 3, WRAP)]
+    for round_ in range(3):
+        for index, line in enumerate(lines):
+            offset, length, size, burst = shapes[(index + round_) % len(shapes)]
+            identifier = (index * 37 + round_) % 256 if round_ else 0
+            read = env.read(line + offset, identifier=identifier, length=length, size=size, burst=burst)
+            await env.wait([read])
+            await env.cycles(20)
+            latencies[env.model.hit_class(line)].append(read.latency)
+
+    for name, limit in (("raw", RAW_HIT_LIMIT), ("compressed", COMPRESSED_HIT_LIMIT)):
+        values = latencies[name]
+        if not values:
+            continue
+        env.result(f"{name}_hit_latency", max(values), "cycles")
+        if max(values) > limit or len(set(values)) != 1:
+            env.error(f"{name} hit latencies {sorted(set(values))}, expected one value of at most {limit}")
+    await finish(env)
+
+
+async def offer_every_cycle(env, rng, lines, identifiers, count):
+    """Offer one read or full-line write per cycle and measure how fast they are accepted."""
+    requests = []
+    first = env.cycle + 4
+    for index in range(count):
+        line = rng.choice(lines)
+        identifier = rng.choice(identifiers)
+        if index % 3 == 2:
+            data = random_line(rng)
+            beats = [(int.from_bytes(data[:32], "little"), FULL_STROBES),
+                     (int.from_bytes(data[32:], "little"), FULL_STROBES)]
+            requests.append(env.write(line, beats, identifier, delay=first - env.cycle + index))
+        else:
+            requests.append(env.read(line + 32 * rng.randrange(2), identifier, length=0,
+                                     delay=first - env.cycle + index))
+    await env.wait(requests)
+    handshakes = [t.handshake_cycle for t in requests]
+    return count / (max(handshakes) - min(handshakes) + 1)
+
+
+@cocotb.test()
+async def test_throughput_mixed_one_per_cycle(dut):
+    env, rng = await start(dut)
+    lines = [address(0x30, set_index, line) for set_index in range(100, 116) for line in range(4)]
+    await warm(env, rng, lines)
+
+    for name, identifiers in (("one_id", [5]), ("many_ids", list(range(64)))):
+        rate = await offer_every_cycle(env, rng, lines, identifiers, 3000)
+        env.result(f"accepted_requests_per_cycle_{name}", f"{rate:.3f}", "requests/cycle")
+        if rate < ACCEPT_SHARE:
+            env.error(f"{name}: {rate:.3f} requests accepted per cycle, expected one")
+        await env.cycles(50)
+    await env.read_back(lines)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_hit_every_two_cycles(dut):
+    env, rng = await start(dut)
+    lines = [address(0x50, set_index, line) for set_index in range(200, 216) for line in range(4)]
+    await warm(env, rng, lines)
+
+    for name, identifiers in (("one_id", [1]), ("many_ids", list(range(16)))):
+        reads = [env.read(rng.choice(lines), identifier=rng.choice(identifiers)) for _ in range(1000)]
+        await env.wait(reads)
+        first = min(t.first_beat_cycle for t in reads)
+        last = max(t.done_cycle for t in reads)
+        rate = len(reads) / ((last - first + 1) / 2)
+        env.result(f"hit_lines_per_two_cycles_{name}", f"{rate:.3f}", "lines")
+        if rate < ACCEPT_SHARE:
+            env.error(f"{name}: {rate:.3f} lines per two cycles, expected one")
+        await env.cycles(50)
+    await finish(env)
