@@ -57,13 +57,13 @@ module coo_compressor
 
   for (genvar e = 0; e < BDI_ENCS; e++) begin : gen_bdi
     coo_comp_bdi #(
-        .ELEM_BYTES(bdi_elem_bytes(bdi_enc_t'(e))),
-        .CODE_BYTES(bdi_code_bytes(bdi_enc_t'(e))),
+        .ELEM_BYTES(BDI_ELEM_BYTES[e]),
+        .CODE_BYTES(BDI_CODE_BYTES[e]),
         .ENC       (bdi_enc_t'(e))
     ) u_bdi (
         .clk    (clk),
         .line   (in_req.data),
-        .base_q (s1_line[8*bdi_elem_bytes(bdi_enc_t'(e))-1:0]),
+        .base_q (s1_line[8*BDI_ELEM_BYTES[e]-1:0]),
         .fit_q  (bdi_fit[e]),
         .payload(bdi_payload[e])
     );

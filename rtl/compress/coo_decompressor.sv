@@ -22,12 +22,12 @@ module coo_decompressor
 
   // STAGE 1 DECODE
   logic [BDI_ENCS-1:0] is_bdi;
-  logic [$bits(bdi_enc_t)-1:0] header;
+  logic [MASK_LSB-1:0] header;
 
-  assign header = rd_ret.ret.data[$bits(bdi_enc_t)-1:0];
+  assign header = rd_ret.ret.data[MASK_LSB-1:0];
 
   for (genvar e = 0; e < BDI_ENCS; e++) begin : gen_decode
-    assign is_bdi[e] = (rd_ret.ret.size == bdi_size(bdi_enc_t'(e))) & (header == e);
+    assign is_bdi[e] = (rd_ret.ret.size == BDI_SIZE[e]) & (header == e);
   end
 
   logic                     s1_valid;
@@ -60,15 +60,15 @@ module coo_decompressor
   line_t [BDI_ENCS-1:0] bdi_line;
 
   for (genvar e = 0; e < BDI_ENCS; e++) begin : gen_bdi
-    localparam int unsigned ElemW = 8 * bdi_elem_bytes(bdi_enc_t'(e));
-    localparam int unsigned CodeW = 8 * bdi_code_bytes(bdi_enc_t'(e));
-    localparam int unsigned Elems = bdi_elems(bdi_enc_t'(e));
-    localparam int unsigned BaseLsb = bdi_base_lsb(bdi_enc_t'(e));
-    localparam int unsigned CodeLsb = bdi_code_lsb(bdi_enc_t'(e));
+    localparam int unsigned ElemW = 8 * BDI_ELEM_BYTES[e];
+    localparam int unsigned CodeW = 8 * BDI_CODE_BYTES[e];
+    localparam int unsigned Elems = LINE_BYTES / BDI_ELEM_BYTES[e];
+    localparam int unsigned BaseLsb = MASK_LSB + Elems;
+    localparam int unsigned CodeLsb = BaseLsb + ElemW;
 
     coo_decomp_bdi #(
-        .ELEM_BYTES(bdi_elem_bytes(bdi_enc_t'(e))),
-        .CODE_BYTES(bdi_code_bytes(bdi_enc_t'(e)))
+        .ELEM_BYTES(BDI_ELEM_BYTES[e]),
+        .CODE_BYTES(BDI_CODE_BYTES[e])
     ) u_bdi (
         .clk        (clk),
         .base_low   (rd_ret.ret.data[BaseLsb+:CodeW]),
