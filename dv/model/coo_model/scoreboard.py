@@ -94,6 +94,7 @@ class Scoreboard:
             self.error(f"cycle {cycle}: {transaction.describe()} beat {beat} RRESP {RESP_NAMES[resp]},"
                        f" expected {RESP_NAMES[expected_resp]}")
         if expected_data is not None and data != expected_data:
+            self._explain_order(transaction, beat, data, cycle)
             self.error(f"cycle {cycle}: {transaction.describe()} beat {beat} RDATA {data:064x},"
                        f" expected {expected_data:064x}")
         final = beat == len(transaction.expected) - 1
@@ -106,6 +107,13 @@ class Scoreboard:
         self.current_read = None
         transaction.done_cycle = cycle
         return transaction
+
+    def _explain_order(self, transaction, beat, data, cycle):
+        for position, other in enumerate(self.reads[transaction.id]):
+            if other is not transaction and other.expected[beat][0] == data:
+                self.error(f"cycle {cycle}: same-ID order, the data of {other.describe()} (position {position}"
+                           f" among ID {transaction.id:#x} reads) came ahead of {transaction.describe()}")
+                return
 
     def write_response(self, bid, resp, cycle):
         if not self.writes[bid]:

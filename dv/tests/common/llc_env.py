@@ -2,6 +2,7 @@
 
 import itertools
 import logging
+import os
 import random
 from collections import deque
 
@@ -116,6 +117,8 @@ class UpstreamAgent:
         self.idle_low()
 
     def _finish(self, transaction, cycle):
+        self.env.trace(cycle, transaction.request.line, f"done {transaction.describe()} resp {transaction.resp}"
+                       f" data {[f'{value:064x}' for value in transaction.data]}")
         self.pending.discard(transaction)
         self.env.completed.append(transaction)
         cover_points.sample_transaction(transaction)
@@ -175,6 +178,7 @@ class UpstreamAgent:
         if ar is not None and sample(s["arready"]):
             ar.handshake_cycle = cycle
             ar.expected = env.model.read(ar.request)
+            env.trace(cycle, ar.request.line, f"AR {ar.describe()} expects {ar.expected}")
             board.expect_read(ar)
             ar.same_id_depth = len(board.reads[ar.id])
             self.active["ar"] = None
@@ -183,6 +187,8 @@ class UpstreamAgent:
         if aw is not None and sample(s["awready"]):
             aw.handshake_cycle = cycle
             aw.expected_resp = env.model.write(aw.request, aw.beats)
+            env.trace(cycle, aw.request.line, f"AW {aw.describe()} beats {aw.beats}, line now"
+                      f" {env.model.line(aw.request.line).hex()}")
             board.expect_write(aw)
             aw.same_id_depth = len(board.writes[aw.id])
             self.active["aw"] = None
@@ -294,6 +300,7 @@ class DownstreamMonitor:
             if addr in self.writebacks.values():
                 env.error(f"cycle {cycle}: fill of {addr:#x} while its write-back awaits B")
             self.fills[arid] = addr
+            env.trace(cycle, addr, f"fill ARID {arid}")
             self.fill_count[addr] = self.fill_count.get(addr, 0) + 1
             self.max_fills = max(self.max_fills, len(self.fills))
             cover_points.sample_downstream("fills", len(self.fills))
@@ -317,6 +324,7 @@ class DownstreamMonitor:
             if addr in self.writebacks.values():
                 env.error(f"cycle {cycle}: second write-back of {addr:#x} before the first one's B")
             self.writebacks[awid] = addr
+            env.trace(cycle, addr, f"write-back AWID {awid}, memory holds {bytes(env.ram.read(addr, 64)).hex()}")
             self.writeback_count[addr] = self.writeback_count.get(addr, 0) + 1
             self.max_writebacks = max(self.max_writebacks, len(self.writebacks))
             cover_points.sample_downstream("writebacks", len(self.writebacks))
@@ -355,6 +363,8 @@ class LlcEnv:
         self.reset_release_cycle = None
         self.errors = []
         self.completed = []
+        # Lines to log step by step, for example COO_TRACE_LINES=0x1006c0,0x2000
+        self.traced = {int(text, 0) & ~(LINE_BYTES - 1) for text in os.environ.get("COO_TRACE_LINES", "").split(",") if text}
 
         self.model = LlcModel(compression=False, fill_fails=lambda line: line >= error_base)
         self.scoreboard = Scoreboard(self.log)
@@ -365,6 +375,8 @@ class LlcEnv:
         self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, reset_active_level=False,
                           size=1 << 40)
         self.ram.read_if._read = failing_above(self.ram.read_if._read, error_base)
+        self.ram.read_if.log.setLevel(logging.WARNING)
+        self.ram.write_if.log.setLevel(logging.WARNING)
         self.ram.write_if._write = failing_above(self.ram.write_if._write, error_base)
         self.downstream = DownstreamMonitor(self)
         self.apb_bus = ApbBus.from_prefix(dut, "s_apb")
@@ -385,6 +397,10 @@ class LlcEnv:
         return env
 
     # REPORTING
+    def trace(self, cycle, line, message):
+        if line in self.traced:
+            self.log.info("cycle %d line %#x: %s", cycle, line, message)
+
     def error(self, message):
         self.errors.append(message)
         if len(self.errors) <= 20:

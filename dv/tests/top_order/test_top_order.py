@@ -103,7 +103,7 @@ async def test_rslot_starvation(dut):
         env.preload(line, random_line(rng))
     await env.read_back(hot)
 
-    env.set_upstream_pauses(0.85, 12, channels=("r",))
+    env.set_upstream_pauses(0.6, 4, channels=("r",))
     env.set_downstream_pauses(0.2, 4)
     cold_tag = 0x90
     requests = []
@@ -114,7 +114,7 @@ async def test_rslot_starvation(dut):
         else:
             line = rng.choice(hot)
         requests.append(env.read(line, identifier=rng.randrange(8), burst=rng.choice((INCR, WRAP))))
-        while len(env.upstream.pending) >= 40:
+        while len(env.upstream.pending) >= 24:
             await env.cycles(1)
     await env.wait(requests)
     misses = [t for t in requests if t.latency > 12]

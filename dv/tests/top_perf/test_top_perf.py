@@ -75,6 +75,9 @@ async def offer_every_cycle(env, rng, lines, identifiers, count):
             requests.append(env.read(line + 32 * rng.randrange(2), identifier, length=0,
                                      delay=first - env.cycle + index))
     await env.wait(requests)
+    for kind in ("read", "write"):
+        waits = [t.handshake_cycle - t.start_cycle for t in requests if t.kind == kind]
+        env.log.info("%s requests waited %d cycles for READY in all, %d at most", kind, sum(waits), max(waits))
     handshakes = [t.handshake_cycle for t in requests]
     return count / (max(handshakes) - min(handshakes) + 1)
 

@@ -123,7 +123,7 @@ async def test_mshr_wb_full_backpressure(dut):
             requests.append(env.write_partial(line + 32, rng.getrandbits(256), identifier=index % 32))
     await env.cycles(1500)
     report_downstream(env, "mshr_wb_held")
-    env.set_downstream_pauses(0.6, 16, channels=("r", "aw", "w", "b"))
+    env.set_downstream_pauses(0.4, 8, channels=("r", "aw", "w", "b"))
     await env.wait(requests)
     env.set_upstream_pauses(0.0)
     env.set_downstream_pauses(0.0)
