@@ -1,50 +1,162 @@
-Verification
-============
+Cooma-LLC verification
+======================
 
-Running the tests
------------------
+The slice is verified at its ports against a transaction-level reference model. The model and the top-level tests are written from the Cooma-LLC interface specification alone, and where a test and the design disagree, the specification decides which one is fixed. Expected values always come from the model, never from the design.
 
-Every cocotb suite is a folder under ``dv/`` that holds a ``suite.mk``, and
-the suite takes the name of its folder. The Python environment is made once
-with ``make venv``. After that, the commands below are run from the
-repository root.
+Environment
+-----------
 
-==================================  ==================================================
-Command                             Effect
-==================================  ==================================================
-``make test``                       every suite in parallel, then a summary
-``make test-NAME``                  one suite in ``build/test/NAME/``
-``make test-NAME SEED=7``           one suite with another seed
-``make test-NAME TEST_FILTER=RE``   only the tests whose names match ``RE``
-``make test-NAME SIM=verilator``    the same testbench under Verilator with coverage
-``make lint``                       Verilator and slang on the shipped build
-``make elab``                       synthesis front end on the whole design
-``make mutants``                    every row of the mutant table
-``make ci``                         lint, test, elab and mutants in that order
-==================================  ==================================================
+The testbench runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_llc``, with the bound checker modules compiled in. The clock period is 1.876 ns and every measurement counts clock cycles.
 
-A ``suite.mk`` sets these variables, with paths from the repository root:
+- The upstream agent is our own cycle-exact AXI4 master on ``s_axi_*``. It drives every channel from one clock loop, so an AR and an AW accepted in the same cycle reach the model read first. Requests can be held back to a given cycle, which lets a test offer one request per cycle or place two requests in consecutive cycles.
+- Main memory is a cocotbext-axi ``AxiRam`` on ``m_axi_*``. Addresses with bit 39 set answer SLVERR, which is how we inject fill and write-back errors. Every test preloads the model and the memory with the same contents.
+- A downstream monitor checks the fill and write-back forms, the uniqueness of ARID and AWID among outstanding transfers, that no fill of a line is issued while its write-back awaits B, that no line has two write-backs open, the outstanding limits (12 fills, 16 write-backs) and that RREADY and BREADY stay high. It also counts fills and write-backs per line.
+- The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses.
+- Back-pressure comes from pause generators on all five upstream channels (VALID gaps on AW, W and AR, READY gaps on R and B) and on all five channels of the memory model. A test can also hold a downstream channel completely and release it later.
+- A watchdog fails the test when any request has been presented for longer than its bound (4,000 cycles unless the test sets another) without its last response.
+- Every suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed.
 
-=======================  ========================================================
-Variable                 Meaning
-=======================  ========================================================
-``SUITE_TOPLEVEL``       HDL toplevel
-``SUITE_FILELISTS``      ``.f`` lists, one path a line
-``SUITE_SOURCES``        further HDL files
-``SUITE_TEST_MODULES``   Python test modules, separated by commas
-``SUITE_PYTHONPATH``     folders added to the Python path
-``SUITE_SEED``           fixed random seed (default 1)
-``SUITE_TIMEOUT``        wall-clock limit in seconds (default 900)
-``SUITE_RANDOM_INIT``    ``1`` starts all state from random two-state values
-=======================  ========================================================
+Reference model
+---------------
 
-Concurrent assertions are on in every run. A failed assertion fails the
-suite even when cocotb records every test as passed, and it is reported as
-the test ``simulator-exit``.
+The model lives in ``dv/model/coo_model`` and has no simulator dependency.
 
-A suite passes only when its results file exists, at least one test ran and
-no test failed. The closing line of every run has the form ``N passed, N
-failed``. Tests listed in ``dv/known_issues.txt`` as ``suite::test  reason``
-may fail without failing the suite, and they are printed as known issues.
-The logs of a run (``build.log``, ``sim.log`` and ``results.xml``) stay in
-its folder, and the Verilator build also leaves ``coverage.dat`` there.
+- ``compression`` encodes and decodes a line bit-exactly as the section Compression encodings defines, and gives the latency class of a stored size. Another unit testbench imports it.
+- ``llc`` holds memory contents as the truth. A request takes effect at its address handshake, in handshake order, and a write takes effect at its AW handshake with the data the testbench will send. It gives the beats and response of every read, the BRESP of every write, the SLVERR rules for unsupported bursts and the fill-error rules.
+- ``scoreboard`` keeps one queue per ID and direction. It checks that R bursts per ID and B responses per ID return in request order, that bursts are never interleaved, RLAST, the response codes, the full 256-bit data of every beat and that B follows the last W beat. When data arrive that belong to a younger read of the same ID, it names the order violation.
+
+After a reset the slice has dropped its dirty lines, so the model reloads its truth from the memory model.
+
+The model does not follow cache residency. Hits and misses are told apart only by latency, and the tests that need a hit make the line resident first and keep the working set small. A full-line write to a failing address is not modeled, because its outcome depends on when the line is evicted, and the model refuses it.
+
+Model self-checks run with ``python -m pytest dv/model/tests``. They check the encodings against payloads worked out by hand from the field tables, a random round trip over every encoding, the burst rules, merging and the scoreboard.
+
+Test plan
+---------
+
+Most tests end by reading back the lines they touched and comparing them with the model. Every test fails on any scoreboard, monitor or watchdog error.
+
+.. list-table:: top_basic
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_read_miss_then_hit
+     - Read misses fill once, and later hits with WRAP bursts and other IDs return the same data without a second fill
+   * - test_write_full_then_read
+     - Full-line writes to absent lines, upper half first included, allocate without a fill
+   * - test_partial_write_merge
+     - Strobed and narrow writes to cached and absent lines merge, a line written to zeros and then made nonzero again
+   * - test_narrow_and_wrap
+     - Every narrow size at aligned and odd offsets, WRAP from either half and single beats return the 32-byte half on the full bus
+   * - test_exclusive_okay
+     - Exclusive reads and writes act as normal accesses and get OKAY, never EXOKAY
+   * - test_unsupported_bursts
+     - FIXED, reserved, long, line-crossing, misaligned WRAP and narrow multi-beat requests get SLVERR with zero data and leave cache and memory untouched
+   * - test_unsupported_long_write_burst
+     - A 256-beat INCR write is accepted in full and gets one SLVERR, a 256-beat read gets 256 SLVERR beats, and the same ID works afterwards
+   * - test_error_behind_same_id_miss
+     - An SLVERR for an unsupported request waits behind an older miss of the same ID, for reads and writes
+   * - test_fill_error
+     - A failing fill gives SLVERR to every waiting read and to a partial write, which is not applied, and nothing is stored
+   * - test_reset_mid_traffic
+     - Three resets under traffic on both ports, READY low during reset and the initialization walk, an APB access in the first cycle after reset, and a read and a write accepted in the first cycle READY is high
+   * - test_apb_pslverr
+     - Every APB access completes in its access phase with PSLVERR and PRDATA zero, and ``irq`` stays low
+
+.. list-table:: top_order
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_same_id_order_random
+     - Random reads and writes to a few lines and sets with one ID, then three IDs, under back-pressure, for per-ID order and data
+   * - test_r6_write_after_fill_before_install
+     - A full-line or partial write to a line whose fill has just returned, placed 0 to 7 cycles later, is not lost to the install
+   * - test_r7_back_to_back_miss
+     - Two reads of an absent line 0 to 2 cycles apart, with equal or different IDs and bursts, cause exactly one fill
+   * - test_rslot_starvation
+     - With RREADY throttled, hits and misses of eight IDs all complete within the watchdog
+   * - test_hit_under_miss
+     - Hits of other IDs complete while an older miss waits for memory, and a hit of the same ID stays behind it
+   * - test_write_to_filling_line
+     - Narrow writes and reads queued behind outstanding fills of the same lines apply in order, with one fill per line
+
+.. list-table:: top_stress
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_r1_dirty_superblocks_wb_stalled
+     - Four sets full of dirty super-blocks take 32 misses to new super-blocks while the downstream write channels are stalled for 2,000 cycles and then released
+   * - test_r2_misses_to_growing_set
+     - One set receives 40 super-blocks one after another with mixed reads and writes, so evictions of dirty lines repeat
+   * - test_random_watchdog
+     - Three seeds of 2,500 random requests with 1, 4 or 16 IDs and back-pressure on both ports, each started from a reset
+   * - test_mshr_wb_full_backpressure
+     - 64 misses and partial writes to sets full of dirty lines while fills and write-backs are held, then released under back-pressure on both ports
+   * - test_evict_dirty_sblock_sibling_hit
+     - A dirty super-block is evicted by a miss while a hit to a sibling line arrives 4 cycles before to 4 cycles after it
+
+.. list-table:: top_perf
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_raw_hit_latency
+     - Unloaded read hits of every burst shape and many IDs take at most 10 cycles from AR handshake to first R beat, and the same number every time
+   * - test_throughput_mixed_one_per_cycle
+     - 3,000 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle with one ID and with 64 IDs
+   * - test_hit_every_two_cycles
+     - 1,000 full-line read hits with RREADY high return one line every two cycles
+
+We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
+
+Cover points
+------------
+
+Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`` in each run folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - top.request.form
+     - read and write of every supported shape (line, line WRAP from the upper half, half, narrow, narrow WRAP) and every unsupported shape (FIXED, reserved, long, crossing, misaligned WRAP)
+   * - top.request.response
+     - OKAY and SLVERR, for reads and writes
+   * - top.request.exclusive
+     - exclusive read, exclusive write
+   * - top.request.same_id_depth
+     - 1, 2, 3 and 4 or more requests of one ID open at the handshake, for reads and writes
+   * - top.request.read_latency
+     - at most 10 cycles, miss, miss over 400 cycles
+   * - top.downstream.fills
+     - 1, 2 to 11 and 12 fills outstanding
+   * - top.downstream.writebacks
+     - 1, 2 to 15 and 16 write-backs outstanding
+   * - top.apb.access
+     - read and write, with and without PSLVERR
+   * - top.reset.traffic
+     - reset when idle, with requests open, with requests and write-backs open
+
+Running
+-------
+
+Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress`` and ``top_perf``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+
+Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
+
+- ``raw_hit_latency`` and ``compressed_hit_latency`` from test_raw_hit_latency
+- ``accepted_requests_per_cycle_one_id`` and ``accepted_requests_per_cycle_many_ids`` from test_throughput_mixed_one_per_cycle
+- ``hit_lines_per_two_cycles_one_id`` and ``hit_lines_per_two_cycles_many_ids`` from test_hit_every_two_cycles
+- ``init_cycles`` after every reset, and the largest numbers of outstanding fills and write-backs from the stress tests
+
+Limits
+------
+
+- Compression cannot be enabled while the register block is not built, so every line is stored raw. The compressed hit latency, the capacity under the generated mix and the compaction limits are not measured yet, and test_apb_pslverr follows the current release of the Registers section.
+- The memory model serves one read burst and one write burst at a time and has no fixed latency. Long memory latency is imitated by holding and pausing its channels.
+- Write-back data are not compared when they leave the slice. Lost or stale write-backs show up in the read-back at the end of each test instead.
+- The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.

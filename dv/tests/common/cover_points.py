@@ -61,7 +61,7 @@ def sample_transaction(transaction):
 # DOWNSTREAM
 @CoverPoint("top.downstream.fills", xf=lambda kind, count: count if kind == "fills" else None,
             rel=lambda count, bounds: count is not None and bounds[0] <= count <= bounds[1],
-            bins=[(1, 1), (2, 11), (12, 12), (13, 32)])
+            bins=[(1, 1), (2, 11), (12, 12)])
 @CoverPoint("top.downstream.writebacks", xf=lambda kind, count: count if kind == "writebacks" else None,
             rel=lambda count, bounds: count is not None and bounds[0] <= count <= bounds[1],
             bins=[(1, 1), (2, 15), (16, 16)])

@@ -352,7 +352,9 @@ class LlcEnv:
         self.log = logging.getLogger("cocotb.tb")
         self.rng = random.Random(cocotb.RANDOM_SEED if seed is None else seed)
         self.watchdog = watchdog
-        self.max_fills = 32
+        # The specification allows 32 fills outstanding but only 12 in flight, and we read the
+        # second figure as the limit on fill ARs open on the downstream port.
+        self.max_fills = 12
         self.max_writebacks = 16
         self.cycle = 0
         self.reset_edges = 0
