@@ -10,12 +10,9 @@ module coo_seg_alloc #(
 );
 
   localparam int unsigned MAX_RUN = 4;
-  localparam int unsigned NODES = 2 * SEGS - 1;
 
   logic [MAX_RUN:1][SEGS-1:0] run_free;  // [k][i]: k free segments from i
   logic [SEGS-1:0] candidates;
-  logic [NODES-1:0] node_any;
-  logic [NODES-1:0][IDX_W-1:0] node_start;
 
   if (SEGS < MAX_RUN || (SEGS & (SEGS - 1)) != 0) begin : g_bad_segs
     $error("coo_seg_alloc: SEGS must be a power of two of at least 4");
@@ -43,19 +40,27 @@ module coo_seg_alloc #(
   end
 
   // LOWEST START
-  // A binary tree of 2:1 picks keeps the encoder at log2(SEGS) mux levels.
-  // Leaf i sits at node SEGS-1+i, and node n has children 2n+1 and 2n+2.
-  for (genvar seg = 0; seg < SEGS; seg++) begin : g_leaf
-    assign node_any[SEGS-1+seg]   = candidates[seg];
-    assign node_start[SEGS-1+seg] = IDX_W'(seg);
+  // Each level of the tree halves the candidates with 2:1 picks, so the encoder is IDX_W mux levels deep.
+  // Every level is its own vector to keep simulators from seeing a combinational loop.
+  for (genvar level = 0; level <= IDX_W; level++) begin : g_level
+    localparam int unsigned NODES = SEGS >> level;
+
+    logic [NODES-1:0] any;
+    logic [NODES-1:0][IDX_W-1:0] lowest;
+
+    for (genvar node = 0; node < NODES; node++) begin : g_node
+      if (level == 0) begin : g_leaf
+        assign any[node] = candidates[node];
+        assign lowest[node] = IDX_W'(node);
+      end else begin : g_pick
+        assign any[node] = g_level[level-1].any[2*node] | g_level[level-1].any[2*node+1];
+        assign lowest[node] = g_level[level-1].any[2*node] ? g_level[level-1].lowest[2*node]
+            : g_level[level-1].lowest[2*node+1];
+      end
+    end
   end
 
-  for (genvar node = 0; node < SEGS - 1; node++) begin : g_node
-    assign node_any[node]   = node_any[2*node+1] | node_any[2*node+2];
-    assign node_start[node] = node_any[2*node+1] ? node_start[2*node+1] : node_start[2*node+2];
-  end
-
-  assign found = size == 3'd0 || node_any[0];
-  assign start = size == 3'd0 ? '0 : node_start[0];
+  assign found = size == 3'd0 || g_level[IDX_W].any[0];
+  assign start = size == 3'd0 ? '0 : g_level[IDX_W].lowest[0];
 
 endmodule
