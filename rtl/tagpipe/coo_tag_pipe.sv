@@ -79,6 +79,7 @@ module coo_tag_pipe
   op_t                          t4_op;
   retire_t                      t4_ret;
   set_state_t                   t4_state;
+  set_state_t                   t4_final;
   set_idx_t                     t4_set;
   logic                         victim_phase;
   logic       [  SB_LINE_W-1:0] victim_sel;
@@ -134,7 +135,7 @@ module coo_tag_pipe
       .rd_data(ram_state.tags),
       .wr_en  (t4_done && t4_ret.changes),
       .wr_addr(t4_set),
-      .wr_data(t4_state.tags),
+      .wr_data(t4_final.tags),
       .wr_mask({SET_TAGS_W{1'b1}})
   );
 
@@ -148,7 +149,7 @@ module coo_tag_pipe
       .rd_data(ram_state.free),
       .wr_en  (t4_done && t4_ret.changes),
       .wr_addr(t4_set),
-      .wr_data(t4_state.free),
+      .wr_data(t4_final.free),
       .wr_mask({SEGS{1'b1}})
   );
 
@@ -171,7 +172,7 @@ module coo_tag_pipe
       .t4_valid      (t4_valid),
       .t4_addr       (t4_op.addr),
       .t4_line_busy  (t4_ret.line_busy),
-      .t4_state      (t4_state),
+      .t4_state      (t4_final),
       .t5_valid      (t5_valid),
       .t5_set        (t5_set),
       .t5_state      (t5_state),
@@ -242,6 +243,10 @@ module coo_tag_pipe
   );
 
   // T4 SEQUENCE
+  // The placed run leaves the free map here, to keep the shift off the first-fit path of T3.
+  assign t4_final.tags = t4_state.tags;
+  assign t4_final.free = t4_state.free & ~run_mask(t4_ret.clear_start, t4_ret.clear_size);
+
   // Dirty victims are read one per cycle ahead of the op's own access, which comes last.
   assign t4_set = addr_set(t4_op.addr);
   assign victim_phase = t4_valid && t4_ret.victims != '0;
@@ -294,8 +299,8 @@ module coo_tag_pipe
 
   assign engine.handoff_valid = t4_done && t4_ret.handoff;
   assign engine.handoff_op = t4_op;
-  assign engine.handoff_tags = t4_state.tags;
-  assign engine.handoff_free = t4_state.free;
+  assign engine.handoff_tags = t4_final.tags;
+  assign engine.handoff_free = t4_final.free;
 
   // RESOLUTION
   always_comb begin
@@ -311,8 +316,8 @@ module coo_tag_pipe
     res.res.addr     = t4_op.addr;
   end
 
-  assign res.set_tags = t4_state.tags;
-  assign res.free_map = t4_state.free;
+  assign res.set_tags = t4_final.tags;
+  assign res.free_map = t4_final.free;
 
   // STAGE REGISTERS
   always_ff @(posedge clk) begin
@@ -388,7 +393,7 @@ module coo_tag_pipe
   always_ff @(posedge clk) begin
     if (t4_done) begin
       t5_set   <= t4_set;
-      t5_state <= t4_state;
+      t5_state <= t4_final;
     end
   end
 

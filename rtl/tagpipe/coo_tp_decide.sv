@@ -27,47 +27,50 @@ module coo_tp_decide
     output set_state_t                   state_out
 );
 
-  set_idx_t                  set;
-  logic     [ SB_LINE_W-1:0] line;
-  logic     [     WAY_W-1:0] hit_way;
-  logic     [ SEG_IDX_W-1:0] hit_start;
-  logic     [    SIZE_W-1:0] hit_size;
-  logic     [      WAYS-1:0] resident;
-  logic     [      WAYS-1:0] free_ways;
-  logic     [     WAY_W-1:0] free_way;
-  logic                      locked;
-  logic                      reserved;
-  logic                      same_id;
-  logic                      grows;
-  logic                      mshr_found;
-  logic     [MSHR_IDX_W-1:0] mshr_free_idx;
+  set_idx_t                   set;
+  logic      [ SB_LINE_W-1:0] line;
+  logic      [     WAY_W-1:0] hit_way;
+  logic      [ SEG_IDX_W-1:0] hit_start;
+  logic      [    SIZE_W-1:0] hit_size;
+  logic      [      WAYS-1:0] resident;
+  logic      [      WAYS-1:0] free_ways;
+  logic      [     WAY_W-1:0] free_way;
+  logic                       locked;
+  logic                       reserved;
+  logic                       same_id;
+  logic                       grows;
+  logic                       mshr_found;
+  logic      [MSHR_IDX_W-1:0] mshr_free_idx;
 
   // Placement target
-  logic                      target_found;
-  logic     [     WAY_W-1:0] target_way;
-  logic                      target_new;
-  logic                      target_victim;
-  logic                      place_alloc;
+  logic                       target_found;
+  logic      [     WAY_W-1:0] target_way;
+  logic                       target_new;
+  logic                       target_victim;
+  logic                       place_alloc;
 
   // RRIP victims
-  logic     [      WAYS-1:0] place_cand;
-  logic     [      WAYS-1:0] evict_cand;
-  logic     [     WAY_W-1:0] place_victim;
-  logic     [    RRPV_W-1:0] place_age;
-  logic     [     WAY_W-1:0] evict_victim;
-  logic     [    RRPV_W-1:0] evict_age;
-  logic                      line_found;
-  logic                      evict_whole;
-  logic     [     WAY_W-1:0] evict_way;
-  logic     [     WAY_W-1:0] line_way;
-  logic     [ SB_LINE_W-1:0] line_idx;
+  logic      [      WAYS-1:0] place_cand;
+  logic      [      WAYS-1:0] evict_cand;
+  logic      [     WAY_W-1:0] place_victim;
+  logic      [    RRPV_W-1:0] place_age;
+  logic      [     WAY_W-1:0] evict_victim;
+  logic      [    RRPV_W-1:0] evict_age;
+  logic                       line_found;
+  logic                       evict_whole;
+  logic      [     WAY_W-1:0] evict_way;
+  logic      [     WAY_W-1:0] line_way;
+  logic      [ SB_LINE_W-1:0] line_idx;
 
-  logic     [   VICTIMS-1:0] victims;
-  logic     [           2:0] victim_count;
-  logic     [    WB_CNT_W:0] pool_total;
-  logic                      pool_short;
-  logic                      is_install;
-  logic                      no_evict;
+  logic      [   VICTIMS-1:0] victims;
+  logic      [           2:0] victim_count;
+  logic      [    WB_CNT_W:0] pool_total;
+  logic                       pool_short;
+  free_map_t [      WAYS-1:0] way_runs;
+  free_map_t                  hit_run;
+  free_map_t                  line_run;
+  logic                       is_install;
+  logic                       no_evict;
 
   assign set  = addr_set(op.addr);
   assign line = addr_sb_line(op.addr);
@@ -158,8 +161,20 @@ module coo_tp_decide
     end
   end
 
+  // RUNS COUNTED FREE
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      way_runs[way] = sblock_runs(state.tags[way].lines);
+    end
+  end
+
+  assign hit_run = run_mask(hit_start, hit_size);
+  assign line_run = run_mask(
+      state.tags[line_way].lines[line_idx].start, state.tags[line_way].lines[line_idx].size
+  );
+
   // PLACEMENT TARGET
-  assign no_evict   = op.kind == OP_PLACE;
+  assign no_evict = op.kind == OP_PLACE;
   assign is_install = op.kind == OP_INSTALL || (op.kind == OP_PLACE && op.orig_kind == OP_INSTALL);
 
   always_comb begin
@@ -257,7 +272,6 @@ module coo_tp_decide
     plan.line_busy    = 1'b0;
     plan.read_hold    = 1'b0;
     plan.way          = hit_way;
-    plan.replace      = 1'b0;
     plan.keep_start   = 1'b0;
     plan.new_sblock   = 1'b0;
     plan.evict_sblock = 1'b0;
@@ -265,6 +279,7 @@ module coo_tp_decide
     plan.evict_idx    = '0;
     plan.age          = '0;
     plan.resident     = resident;
+    plan.free_extra   = '0;
     plan.line_dirty   = 1'b1;
     plan.victims      = '0;
     plan.use_resv     = 1'b0;
@@ -351,19 +366,19 @@ module coo_tp_decide
           plan.res    = RES_REPLAY;
           plan.reason = RSN_WB_POOL;
         end else begin
-          plan.changes      = 1'b1;
-          plan.alloc        = 1'b1;
-          plan.place        = 1'b1;
-          plan.way          = target_way;
-          plan.replace      = line_hit;
-          plan.keep_start   = line_hit && !grows;
-          plan.new_sblock   = target_new;
+          plan.changes = 1'b1;
+          plan.alloc = 1'b1;
+          plan.place = 1'b1;
+          plan.way = target_way;
+          plan.keep_start = line_hit && !grows;
+          plan.new_sblock = target_new;
           plan.evict_sblock = target_victim;
-          plan.age          = target_victim ? place_age : '0;
-          plan.line_dirty   = is_install ? op.dirty : 1'b1;
-          plan.victims      = victims;
-          plan.use_resv     = is_install && victim_count != '0;
-          plan.resv_return  = is_install && victim_count == '0;
+          plan.free_extra   = (line_hit ? hit_run : '0) | (target_victim ? way_runs[place_victim] : '0);
+          plan.age = target_victim ? place_age : '0;
+          plan.line_dirty = is_install ? op.dirty : 1'b1;
+          plan.victims = victims;
+          plan.use_resv = is_install && victim_count != '0;
+          plan.resv_return = is_install && victim_count == '0;
         end
         plan.line_busy = is_install;
       end
@@ -388,6 +403,7 @@ module coo_tp_decide
           plan.way          = evict_way;
           plan.evict_sblock = evict_whole;
           plan.evict_line   = !evict_whole;
+          plan.free_extra   = evict_whole ? way_runs[evict_victim] : line_run;
           plan.evict_idx    = line_idx;
           plan.age          = evict_whole ? evict_age : '0;
           plan.resident     = evict_cand;

@@ -32,7 +32,6 @@ package coo_tp_pkg;
     logic                  line_busy;     // same-line interlock
     logic                  read_hold;     // same-ID window
     logic [WAY_W-1:0]      way;
-    logic                  replace;       // line was valid, old run counted free
     logic                  keep_start;    // written in place
     logic                  new_sblock;
     logic                  evict_sblock;
@@ -40,6 +39,7 @@ package coo_tp_pkg;
     logic [SB_LINE_W-1:0]  evict_idx;
     logic [RRPV_W-1:0]     age;
     logic [WAYS-1:0]       resident;
+    free_map_t             free_extra;    // old run and evicted runs, counted free
     logic                  line_dirty;
     logic [VICTIMS-1:0]    victims;       // dirty lines leaving through the write-back buffer
     logic [WB_CNT_W-1:0]   pool_need;
@@ -71,6 +71,8 @@ package coo_tp_pkg;
     logic                              mshr_alloc;
     logic                              mshr_new;
     logic [MSHR_IDX_W-1:0]             mshr_idx;
+    logic [SEG_IDX_W-1:0]              clear_start;   // run taken from the free map at T4
+    logic [SIZE_W-1:0]                 clear_size;
     logic access;                                     // own foreground access
     fg_req_t                           access_req;
     logic [SIZE_W-1:0]                 res_size;

@@ -22,8 +22,6 @@ module coo_tp_place
   logic        [SEG_IDX_W-1:0] start;
   tag_t                        target_tag;
   line_state_t [ SB_LINES-1:0] target_lines;
-  free_map_t                   old_run;
-  free_map_t                   victim_runs;
   free_map_t                   fit_free;
   logic                        no_run;
 
@@ -33,10 +31,7 @@ module coo_tp_place
   assign target_lines = state.tags[plan.way].lines;
 
   // FIRST FIT
-  // The line's old run and the victim's runs count as free for the search.
-  assign old_run = plan.replace ? run_mask(plan.hit_start, plan.hit_size) : '0;
-  assign victim_runs = plan.evict_sblock ? sblock_runs(target_lines) : '0;
-  assign fit_free = state.free | old_run | victim_runs;
+  assign fit_free = state.free | plan.free_extra;
 
   coo_seg_alloc #(
       .SEGS(SEGS)
@@ -65,13 +60,10 @@ module coo_tp_place
 
       if (plan.evict_sblock) begin
         state_out.tags[plan.way].lines = '0;
-        state_out.free = state.free | victim_runs;
       end
 
       if (plan.evict_line) begin
         state_out.tags[plan.way].lines[plan.evict_idx] = '0;
-        state_out.free = state.free |
-            run_mask(target_lines[plan.evict_idx].start, target_lines[plan.evict_idx].size);
       end
 
       if (plan.place) begin
@@ -84,8 +76,9 @@ module coo_tp_place
         end
         state_out.tags[plan.way].lines[addr_sb_line(op.addr)] = '{
             valid: 1'b1, dirty: plan.line_dirty, start: start, size: op.size};
-        state_out.free = fit_free & ~run_mask(start, op.size);
       end
+
+      state_out.free = fit_free;
     end
 
     if (op.kind == OP_INIT) begin
@@ -111,6 +104,8 @@ module coo_tp_place
     retire.mshr_new    = plan.mshr_new;
     retire.mshr_idx    = plan.mshr_idx;
     retire.res_size    = plan.hit_size;
+    retire.clear_start = start;
+    retire.clear_size  = (plan.place && !no_run) ? op.size : '0;
 
     for (int sub = 0; sub < VICTIMS; sub++) begin
       retire.victim_start[sub] = target_lines[sub].start;
