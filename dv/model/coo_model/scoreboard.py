@@ -87,6 +87,10 @@ class Scoreboard:
             return None
 
         beat = len(transaction.data)
+        if beat >= len(transaction.expected):
+            self.error(f"cycle {cycle}: {transaction.describe()} got beat {beat} after its last one")
+            self.current_read = None
+            return None
         expected_data, expected_resp = transaction.expected[beat]
         transaction.data.append(data)
         transaction.resp.append(resp)
@@ -110,7 +114,7 @@ class Scoreboard:
 
     def _explain_order(self, transaction, beat, data, cycle):
         for position, other in enumerate(self.reads[transaction.id]):
-            if other is not transaction and other.expected[beat][0] == data:
+            if other is not transaction and beat < len(other.expected) and other.expected[beat][0] == data:
                 self.error(f"cycle {cycle}: same-ID order, the data of {other.describe()} (position {position}"
                            f" among ID {transaction.id:#x} reads) came ahead of {transaction.describe()}")
                 return

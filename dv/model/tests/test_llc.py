@@ -147,3 +147,12 @@ def test_scoreboard_b_after_last_w():
     board.expect_write(write)
     board.write_response(4, OKAY, 9)
     assert board.errors
+
+
+def test_scoreboard_survives_missing_rlast():
+    board = Scoreboard()
+    board.expect_read(read_transaction(3, [(1, OKAY)]))
+    board.read_beat(3, 1, OKAY, 0, 1, 1)
+    board.read_beat(3, 1, OKAY, 1, 2, 2)
+    assert any("RLAST" in error for error in board.errors)
+    assert any("no read outstanding" in error for error in board.errors)
