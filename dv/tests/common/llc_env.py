@@ -525,7 +525,9 @@ class LlcEnv:
         }
         for channel in channels:
             if probability <= 0:
+                # Clearing the generator leaves its last value, which may be a pause.
                 sources[channel].clear_pause_generator()
+                sources[channel].pause = False
             else:
                 sources[channel].set_pause_generator(pauses(self.rng, probability, longest))
 
