@@ -38,6 +38,7 @@ module coo_ram_1p #(
     localparam int unsigned PAD_W = COLUMNS * MACRO_WIDTH;
     localparam int unsigned GROUP_W = ROW_GROUPS > 1 ? $clog2(ROW_GROUPS) : 1;
 
+    localparam int unsigned GROUP_SLOTS = 1 << GROUP_W;
     localparam int unsigned WIDE_ADDR_W = MACRO_ADDR_W + GROUP_W;
 
     logic [WIDE_ADDR_W-1:0] wide_addr;
@@ -45,7 +46,7 @@ module coo_ram_1p #(
     logic [GROUP_W-1:0] group;
     logic [GROUP_W-1:0] read_group;
     logic [PAD_W-1:0] wr_data_padded;
-    logic [ROW_GROUPS-1:0][PAD_W-1:0] group_data;
+    logic [GROUP_SLOTS-1:0][PAD_W-1:0] group_data;
 
     // ADDRESS SPLIT
     always_comb begin
@@ -73,6 +74,11 @@ module coo_ram_1p #(
     end
 
     // READ MUX
+    // Unused select values read zeros, so the mux is fully defined.
+    for (genvar slot = ROW_GROUPS; slot < GROUP_SLOTS; slot++) begin : g_empty
+      assign group_data[slot] = '0;
+    end
+
     always_ff @(posedge clk) begin
       if (en && !wr) begin
         read_group <= group;

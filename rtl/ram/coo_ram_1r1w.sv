@@ -42,6 +42,7 @@ module coo_ram_1r1w #(
     localparam int unsigned PAD_W = COLUMNS * MACRO_WIDTH;
     localparam int unsigned GROUP_W = ROW_GROUPS > 1 ? $clog2(ROW_GROUPS) : 1;
 
+    localparam int unsigned GROUP_SLOTS = 1 << GROUP_W;
     localparam int unsigned WIDE_ADDR_W = MACRO_ADDR_W + GROUP_W;
 
     logic [WIDE_ADDR_W-1:0] wide_rd_addr;
@@ -53,7 +54,7 @@ module coo_ram_1r1w #(
     logic [GROUP_W-1:0] read_group;
     logic [PAD_W-1:0] wr_data_padded;
     logic [PAD_W-1:0] wr_mask_padded;
-    logic [ROW_GROUPS-1:0][PAD_W-1:0] group_data;
+    logic [GROUP_SLOTS-1:0][PAD_W-1:0] group_data;
 
     // ADDRESS SPLIT
     always_comb begin
@@ -94,6 +95,11 @@ module coo_ram_1r1w #(
     end
 
     // READ MUX
+    // Unused select values read zeros, so the mux is fully defined.
+    for (genvar slot = ROW_GROUPS; slot < GROUP_SLOTS; slot++) begin : g_empty
+      assign group_data[slot] = '0;
+    end
+
     always_ff @(posedge clk) begin
       if (rd_en) begin
         read_group <= rd_group;
