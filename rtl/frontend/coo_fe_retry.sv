@@ -15,7 +15,7 @@ module coo_fe_retry
   logic pool_full;
 
   assign mshr_free = ~(&status.mshr_busy);
-  assign pool_full = status.pool_avail == WB_CNT_W'(WB_POOL);
+  assign pool_full = status.pool_avail >= WB_CNT_W'(WB_POOL);
 
   for (genvar i = 0; i < ENTRIES; i++) begin : gen_entry
     logic locked;

@@ -10,6 +10,7 @@ interface coo_wb_if;
   line_addr_t          alloc_addr;
   logic                alloc_use_resv;  // consumes one fill reservation
   logic                resv_return;     // fill reservation returned unused
+  logic [WB_CNT_W:0]   pool_claims;     // pool entries claimed by operations in T3 and T4
 
   modport pipe(
       input pool_avail,
@@ -18,7 +19,8 @@ interface coo_wb_if;
       output alloc_valid,
       output alloc_addr,
       output alloc_use_resv,
-      output resv_return
+      output resv_return,
+      output pool_claims
   );
   modport wb(
       output pool_avail,
@@ -27,6 +29,7 @@ interface coo_wb_if;
       input alloc_valid,
       input alloc_addr,
       input alloc_use_resv,
-      input resv_return
+      input resv_return,
+      input pool_claims
   );
 endinterface

@@ -54,7 +54,10 @@ module coo_wb_buf
   logic take_resv;
   logic use_resv;
 
-  assign resv.gnt  = resv_q < WB_CNT_W'(WB_FILL_RESV_MAX) && free_count_q > resv_q;
+  // A reservation is granted only while the eviction pool keeps WB_POOL entries beyond the
+  // claims of operations between their pool check in T2 and their allocation in T4.
+  assign resv.gnt = resv_q < WB_CNT_W'(WB_FILL_RESV_MAX)
+      && {1'b0, free_count_q} > {1'b0, resv_q} + pipe.pool_claims + (WB_CNT_W + 1)'(WB_POOL);
   assign take_resv = resv.req && resv.gnt;
   assign use_resv  = alloc && pipe.alloc_use_resv;
 

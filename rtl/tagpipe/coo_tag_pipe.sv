@@ -201,6 +201,7 @@ module coo_tag_pipe
 
   assign pool_claims = (t3_valid ? {1'b0, t3_plan.pool_need} : '0)
       + (t4_valid ? {1'b0, t4_ret.pool_need} : '0);
+  assign wb.pool_claims = pool_claims;
 
   assign hist[0] = '{axi_id: t3_op.axi_id, valid: t3_valid && t3_plan.read_hold};
   assign hist[1] = '{axi_id: t4_op.axi_id, valid: t4_valid && t4_ret.read_hold};
