@@ -377,6 +377,10 @@ class LlcEnv:
         self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n, reset_active_level=False,
                           size=1 << 40)
         self.ram.read_if._read = failing_above(self.ram.read_if._read, error_base)
+        # Deep address queues let fills and write-backs pile up while a data channel is held.
+        self.ram.read_if.ar_channel.queue_occupancy_limit = 64
+        self.ram.write_if.aw_channel.queue_occupancy_limit = 32
+        self.ram.write_if.w_channel.queue_occupancy_limit = 64
         self.ram.read_if.log.setLevel(logging.WARNING)
         self.ram.write_if.log.setLevel(logging.WARNING)
         self.ram.write_if._write = failing_above(self.ram.write_if._write, error_base)

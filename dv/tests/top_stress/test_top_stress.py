@@ -40,7 +40,7 @@ async def test_r1_dirty_superblocks_wb_stalled(dut):
     sets = [600, 601, 602, 603]
     dirty = await dirty_sblocks(env, rng, sets, tags=range(0x10, 0x14))
 
-    env.hold_downstream(["aw", "w"])
+    env.hold_downstream(["aw", "w", "b"])
     misses = []
     for index in range(32):
         line = address(0x20 + index, sets[index % 4], index % 4)
@@ -49,7 +49,7 @@ async def test_r1_dirty_superblocks_wb_stalled(dut):
     await env.cycles(2000)
     env.log.info("%d of 32 misses answered with the write channel stalled", sum(t.done for t in misses))
     report_downstream(env, "r1_stalled")
-    env.hold_downstream(["aw", "w"], held=False)
+    env.hold_downstream(["aw", "w", "b"], held=False)
     await env.wait(misses)
     await env.read_back(dirty + [t.request.addr for t in misses])
     report_downstream(env, "r1")
@@ -112,7 +112,8 @@ async def test_mshr_wb_full_backpressure(dut):
     dirty = await dirty_sblocks(env, rng, sets, tags=range(0x30, 0x34))
 
     env.set_upstream_pauses(0.5, 8, channels=("r", "b"))
-    env.hold_downstream(["r", "aw", "w"])
+    # Held R and B keep fills and write-backs open on the bus, so both limits can be reached.
+    env.hold_downstream(["r", "b"])
     requests = []
     for index in range(64):
         line = address(0x40 + index // 16, sets[index % 16], rng.randrange(4))
@@ -121,6 +122,9 @@ async def test_mshr_wb_full_backpressure(dut):
             requests.append(env.read(line, identifier=index % 32, burst=rng.choice((INCR, WRAP))))
         else:
             requests.append(env.write_partial(line + 32, rng.getrandbits(256), identifier=index % 32))
+    await env.cycles(1500)
+    # Fills may now install and evict dirty victims, whose write-backs wait for B.
+    env.hold_downstream(["r"], held=False)
     await env.cycles(1500)
     report_downstream(env, "mshr_wb_held")
     env.set_downstream_pauses(0.4, 8, channels=("r", "aw", "w", "b"))
