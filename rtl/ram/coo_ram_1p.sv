@@ -37,14 +37,12 @@ module coo_ram_1p #(
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned PAD_W = COLUMNS * MACRO_WIDTH;
     localparam int unsigned GROUP_W = ROW_GROUPS > 1 ? $clog2(ROW_GROUPS) : 1;
-
-    localparam int unsigned GROUP_SLOTS = 1 << GROUP_W;
+    localparam int unsigned GROUP_SLOTS = ROW_GROUPS > 1 ? 1 << GROUP_W : 1;
     localparam int unsigned WIDE_ADDR_W = MACRO_ADDR_W + GROUP_W;
 
     logic [WIDE_ADDR_W-1:0] wide_addr;
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [GROUP_W-1:0] group;
-    logic [GROUP_W-1:0] read_group;
     logic [PAD_W-1:0] wr_data_padded;
     logic [GROUP_SLOTS-1:0][PAD_W-1:0] group_data;
 
@@ -74,18 +72,24 @@ module coo_ram_1p #(
     end
 
     // READ MUX
-    // Unused select values read zeros, so the mux is fully defined.
-    for (genvar slot = ROW_GROUPS; slot < GROUP_SLOTS; slot++) begin : g_empty
-      assign group_data[slot] = '0;
-    end
+    if (ROW_GROUPS == 1) begin : g_one_group
+      assign rd_data = group_data[0][WIDTH-1:0];
+    end else begin : g_group_mux
+      logic [GROUP_W-1:0] read_group;
 
-    always_ff @(posedge clk) begin
-      if (en && !wr) begin
-        read_group <= group;
+      // Unused select values read zeros, so the mux is fully defined.
+      for (genvar slot = ROW_GROUPS; slot < GROUP_SLOTS; slot++) begin : g_empty
+        assign group_data[slot] = '0;
       end
-    end
 
-    assign rd_data = group_data[read_group][WIDTH-1:0];
+      always_ff @(posedge clk) begin
+        if (en && !wr) begin
+          read_group <= group;
+        end
+      end
+
+      assign rd_data = group_data[read_group][WIDTH-1:0];
+    end
 
   end
 
