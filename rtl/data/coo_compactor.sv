@@ -164,7 +164,7 @@ module coo_compactor
         end
 
         POOL_WAIT: begin
-          if (pool_avail == WB_CNT_W'(WB_POOL)) begin
+          if (pool_avail >= WB_CNT_W'(WB_POOL)) begin
             state <= ANALYZE;
           end
         end
