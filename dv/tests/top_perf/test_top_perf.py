@@ -59,12 +59,15 @@ async def test_raw_hit_latency(dut):
     await finish(env)
 
 
-async def offer_every_cycle(env, rng, lines, identifiers, count):
-    """Offer one read or full-line write per cycle and measure how fast they are accepted."""
+async def offer_every_cycle(env, rng, lines, identifiers, count, distinct=False):
+    """Offer one read or full-line write per cycle and measure how fast they are accepted.
+
+    With distinct set, the lines are visited in turn, so no two requests within one pass meet on a line.
+    """
     requests = []
     first = env.cycle + 4
     for index in range(count):
-        line = rng.choice(lines)
+        line = lines[index % len(lines)] if distinct else rng.choice(lines)
         identifier = rng.choice(identifiers)
         if index % 3 == 2:
             data = random_line(rng)
@@ -88,12 +91,16 @@ async def test_throughput_mixed_one_per_cycle(dut):
     lines = [address(0x30, set_index, line) for set_index in range(100, 116) for line in range(4)]
     await warm(env, rng, lines)
 
-    for name, identifiers in (("one_id", [5]), ("many_ids", list(range(64)))):
-        rate = await offer_every_cycle(env, rng, lines, identifiers, 3000)
+    shortfalls = []
+    runs = (("one_id", [5], False), ("many_ids", list(range(64)), False), ("one_id_distinct_lines", [5], True))
+    for name, identifiers, distinct in runs:
+        rate = await offer_every_cycle(env, rng, lines, identifiers, 3000, distinct)
         env.result(f"accepted_requests_per_cycle_{name}", f"{rate:.3f}", "requests/cycle")
         if rate < ACCEPT_SHARE:
-            env.error(f"{name}: {rate:.3f} requests accepted per cycle, expected one")
+            shortfalls.append(f"{name}: {rate:.3f} requests accepted per cycle, expected one")
         await env.cycles(50)
+    for shortfall in shortfalls:
+        env.error(shortfall)
     await env.read_back(lines)
     await finish(env)
 
@@ -104,6 +111,7 @@ async def test_hit_every_two_cycles(dut):
     lines = [address(0x50, set_index, line) for set_index in range(200, 216) for line in range(4)]
     await warm(env, rng, lines)
 
+    shortfalls = []
     for name, identifiers in (("one_id", [1]), ("many_ids", list(range(16)))):
         reads = [env.read(rng.choice(lines), identifier=rng.choice(identifiers)) for _ in range(1000)]
         await env.wait(reads)
@@ -112,6 +120,8 @@ async def test_hit_every_two_cycles(dut):
         rate = len(reads) / ((last - first + 1) / 2)
         env.result(f"hit_lines_per_two_cycles_{name}", f"{rate:.3f}", "lines")
         if rate < ACCEPT_SHARE:
-            env.error(f"{name}: {rate:.3f} lines per two cycles, expected one")
+            shortfalls.append(f"{name}: {rate:.3f} lines per two cycles, expected one")
         await env.cycles(50)
+    for shortfall in shortfalls:
+        env.error(shortfall)
     await finish(env)
