@@ -190,8 +190,10 @@ module coo_fe_table
   logic err_credit;
   logic [Entries-1:0] retry_clear;
   logic [Entries-1:0] id_block;
+  logic [Entries-1:0] err_block;
   logic [Entries-1:0] b_block;
   logic [Entries-1:0] order_vec;
+  logic [Entries-1:0] read_busy_vec;
   logic [Entries-1:0] bresp_vec;
   logic [Entries-1:0] err_waiting;
   logic [2:0][Entries-1:0] request;
@@ -214,10 +216,15 @@ module coo_fe_table
     assign id_block[i] = |(id_dep[i] & order_vec);
     assign b_block[i] = |(id_dep[i] & ~bresp_vec);
 
+    // Error reads skip the pipeline and its same-ID replay, so they also wait for older same-ID
+    // reads still in flight.
+    assign read_busy_vec[i] = order_vec[i] || (state[i] == ST_ISSUE && !is_write[i]);
+    assign err_block[i] = |(id_dep[i] & read_busy_vec);
+
     assign request[0][i] = state[i] == ST_WAIT && !err[i] && data_ready[i] && retry_clear[i]
         && ~|line_dep[i] && !id_block[i]
         && (is_write[i] ? (full[i] || cq_avail) : read_credit);
-    assign err_waiting[i] = state[i] == ST_WAIT && err[i] && !is_write[i] && !id_block[i];
+    assign err_waiting[i] = state[i] == ST_WAIT && err[i] && !is_write[i] && !err_block[i];
     assign request[1][i] = err_waiting[i] && err_credit;
     assign request[2][i] = state[i] == ST_DONE && !b_block[i];
   end
