@@ -88,13 +88,13 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - Test
      - Checks
    * - test_r1_dirty_superblocks_wb_stalled
-     - Four sets full of dirty super-blocks take 32 misses to new super-blocks while the downstream write channels are stalled for 2,000 cycles and then released
+     - Four sets full of dirty super-blocks take 32 misses to new super-blocks while the downstream AW, W and B channels are held for 2,000 cycles and then released
    * - test_r2_misses_to_growing_set
      - One set receives 40 super-blocks one after another with mixed reads and writes, so evictions of dirty lines repeat
    * - test_random_watchdog
      - Three seeds of 2,500 random requests with 1, 4 or 16 IDs and back-pressure on both ports, each started from a reset
    * - test_mshr_wb_full_backpressure
-     - 64 misses and partial writes to sets full of dirty lines while fills and write-backs are held, then released under back-pressure on both ports
+     - 64 misses and partial writes to sets full of dirty lines. Fill data and write-back responses are held first, then fill data are released so that evictions fill the write-back side, and finally everything drains under back-pressure on both ports
    * - test_evict_dirty_sblock_sibling_hit
      - A dirty super-block is evicted by a miss while a hit to a sibling line arrives 4 cycles before to 4 cycles after it
 
@@ -106,7 +106,7 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - test_raw_hit_latency
      - Unloaded read hits of every burst shape and many IDs take at most 10 cycles from AR handshake to first R beat, and the same number every time
    * - test_throughput_mixed_one_per_cycle
-     - 3,000 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle with one ID and with 64 IDs
+     - 3,000 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle with one ID, with 64 IDs, and with one ID on lines visited in turn so that no two requests of a pass meet on a line
    * - test_hit_every_two_cycles
      - 1,000 full-line read hits with RREADY high return one line every two cycles
 
@@ -149,7 +149,7 @@ Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` 
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
 - ``raw_hit_latency`` and ``compressed_hit_latency`` from test_raw_hit_latency
-- ``accepted_requests_per_cycle_one_id`` and ``accepted_requests_per_cycle_many_ids`` from test_throughput_mixed_one_per_cycle
+- ``accepted_requests_per_cycle_one_id``, ``accepted_requests_per_cycle_many_ids`` and ``accepted_requests_per_cycle_one_id_distinct_lines`` from test_throughput_mixed_one_per_cycle
 - ``hit_lines_per_two_cycles_one_id`` and ``hit_lines_per_two_cycles_many_ids`` from test_hit_every_two_cycles
 - ``init_cycles`` after every reset, and the largest numbers of outstanding fills and write-backs from the stress tests
 
@@ -157,6 +157,6 @@ Limits
 ------
 
 - Compression cannot be enabled while the register block is not built, so every line is stored raw. The compressed hit latency, the capacity under the generated mix and the compaction limits are not measured yet, and test_apb_pslverr follows the current release of the Registers section.
-- The memory model serves one read burst and one write burst at a time and has no fixed latency. Long memory latency is imitated by holding and pausing its channels.
+- The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
 - Write-back data are not compared when they leave the slice. Lost or stale write-backs show up in the read-back at the end of each test instead.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.
