@@ -210,8 +210,11 @@ module coo_fe_table
     assign entry_set[i] = addr_set(line[i]);
 
     // A read waits for older same-ID reads without an R slot, a write for older same-ID writes not yet issued.
+    // A read voided in this cycle counts already, because a same-ID read loaded now could reach T2 after
+    // the window in which the pipeline replays it.
     assign order_vec[i] = (state[i] == ST_WAIT && !(err[i] && is_write[i]))
-        || (state[i] == ST_MISS && !is_write[i]);
+        || (state[i] == ST_MISS && !is_write[i])
+        || (res_read_void && res_entry == RT_IDX_W'(i));
     assign bresp_vec[i] = state[i] == ST_BRESP;
     assign id_block[i] = |(id_dep[i] & order_vec);
     assign b_block[i] = |(id_dep[i] & ~bresp_vec);
