@@ -64,8 +64,9 @@ module coo_frontend_chk
 );
 
   localparam int unsigned Ids = 2 ** S_ID_W;
-  localparam int unsigned Depth = RT_ENTRIES;
-  localparam int unsigned DepthW = $clog2(Depth);
+  localparam int unsigned Outstanding = RT_ENTRIES + R_SLOTS;  // answered reads leave the table
+  localparam int unsigned DepthW = $clog2(Outstanding + 1);
+  localparam int unsigned Depth = 2 ** DepthW;
 
   default clocking @(posedge clk);
   endclocking
@@ -136,6 +137,10 @@ module coo_frontend_chk
 
   a_r_requested :
   assert property (s_axi_rvalid |-> len_head[s_axi_rid] != len_tail[s_axi_rid]);
+
+  a_len_queue_room :
+  assert property (s_axi_arvalid && s_axi_arready
+      |-> len_tail[s_axi_arid] - len_head[s_axi_arid] < DepthW'(Outstanding));
 
   a_rlast :
   assert property (s_axi_rvalid |->
