@@ -48,6 +48,8 @@ module coo_tag_pipe
   logic       [       WAYS-1:0] t1_match;
   logic                         t1_line_hit;
   logic                         t1_ahead;
+  logic                         t1_same_id;  // older same-ID read in T3 to T7 now
+  logic                         t1_same_id_q;  // seen while held in T1
 
   // T2
   stage_op_t                    t2;
@@ -59,6 +61,7 @@ module coo_tag_pipe
   logic                         t2_mshr_hit;
   logic       [ MSHR_IDX_W-1:0] t2_mshr_idx;
   logic                         t2_mshr_full;
+  logic                         t2_same_id_q;
   logic       [      MSHRS-1:0] mshr_claims;
   logic       [     WB_CNT_W:0] pool_claims;
   hist_t      [HIST_STAGES-1:0] hist;
@@ -209,6 +212,27 @@ module coo_tag_pipe
   assign hist[3] = t6_hist;
   assign hist[4] = t7_hist;
 
+  // A read held in T1 watches the window every cycle and carries any match on to T2, because
+  // the window keeps moving while T1 waits and the older read could leave it unseen.
+  always_comb begin
+    t1_same_id = 1'b0;
+    for (int stage = 0; stage < HIST_STAGES; stage++) begin
+      t1_same_id |= hist[stage].valid && hist[stage].axi_id == t1.op.axi_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      t1_same_id_q <= 1'b0;
+      t2_same_id_q <= 1'b0;
+    end else if (t1_move) begin
+      t1_same_id_q <= 1'b0;
+      t2_same_id_q <= t1_same_id_q || t1_same_id;
+    end else if (t1.valid) begin
+      t1_same_id_q <= t1_same_id_q || t1_same_id;
+    end
+  end
+
   coo_tp_decide u_decide (
       .op              (t2.op),
       .from_engine     (t2.from_engine),
@@ -227,6 +251,7 @@ module coo_tag_pipe
       .resv_valid      (status.resv_valid),
       .resv_set        (status.resv_set),
       .hist            (hist),
+      .same_id_held    (t2_same_id_q),
       .plan            (t2_plan),
       .state_out       (t2_state_out)
   );

@@ -23,6 +23,7 @@ module coo_tp_decide
     input  logic                         resv_valid,
     input  set_idx_t                     resv_set,
     input  hist_t      [HIST_STAGES-1:0] hist,
+    input  logic                         same_id_held,      // window matched while held in T1
     output plan_t                        plan,
     output set_state_t                   state_out
 );
@@ -203,7 +204,7 @@ module coo_tp_decide
   assign reserved = resv_valid && resv_set == set && !from_engine;
 
   always_comb begin
-    same_id = 1'b0;
+    same_id = same_id_held;
     for (int stage = 0; stage < HIST_STAGES; stage++) begin
       same_id |= hist[stage].valid && hist[stage].axi_id == op.axi_id;
     end
