@@ -43,12 +43,13 @@ CHECK_RESULTS := $(PYTHON) dv/scripts/check_results.py
 absolute_list = sed -E -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
 	-e 's|^[[:space:]]*(\+incdir\+)?([^/+-])|\1$(CURDIR)/\2|' $(1)
 
-.PHONY: help lint elab test model mutants ci venv clean suite-run versions
+.PHONY: help lint elab synth test model mutants ci venv clean suite-run versions
 
 help:
 	@echo "Targets:"
 	@echo "  make lint             Verilator -Wall and slang on the shipped build"
 	@echo "  make elab             synthesis reads the design and refuses latches, loops, undriven and multiply driven nets"
+	@echo "  make synth            synthesis at the slow corner and 533 MHz, failing on negative setup slack"
 	@echo "  make test             every suite in parallel (JOBS=$(JOBS)), with a summary"
 	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
 	@echo "  make mutants          run every row of dv/mutants/mutants.tsv against its suite"
@@ -82,6 +83,25 @@ elab: $(INFRA)/macros.v
 	$(call elab_check,$(TOP),$(PRODUCT_LIST),$(INFRA)/macros.v,$(ELAB_BLACKBOXES)) > $(INFRA)/elab.log 2>&1 \
 		|| { cat $(INFRA)/elab.log; echo "elab: refused, see $(INFRA)/elab.log"; exit 1; }
 	@echo "elab: clean"
+
+# SYNTHESIS
+# Slow-corner RVT cells as the platform lists them, with its own cells not to use.
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_SDC := syn/constraints.sdc
+CELL_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+CELL_LIBS = $(addprefix $(CELL_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(MACRO_LIB_DIR)/fakeram_256x128.lib $(MACRO_LIB_DIR)/fakeregfile_128x64.lib
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
+	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "synth: missing $$lib"; exit 1; }; done
+	@mkdir -p $(SYNTH_DIR)
+	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(shell nproc),rst_n)
+	@$(call synth_summary,$(TOP),$(SYNTH_DIR))
+	$(PYTHON) syn/check_timing.py $(SYNTH_DIR)/$(TOP).rpt $(addprefix --macro ,$(basename $(notdir $(SYNTH_MACRO_LIBS))))
 
 # TESTS
 test:
