@@ -1,6 +1,8 @@
 """Register block against a cycle model of the register map."""
 
 import random
+import re
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -619,3 +621,28 @@ async def test_access_after_reset(dut):
     await bench.apb.wait()
     assert await bench.read(REGISTERS["CTRL"]) == 0x7
     bench.check()
+
+
+@cocotb.test()
+async def test_header(dut):
+    """The C header gives the same offsets and field positions as the register table."""
+    header = Path(__file__).resolve().parents[3] / "include" / "coo_llc_regs.h"
+    defines = {}
+    for line in header.read_text().splitlines():
+        match = re.match(r"#define\s+COO_LLC_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)u\b", line)
+        if match:
+            defines[match.group(1)] = int(match.group(2), 0)
+    for name, offset in REGISTERS.items():
+        assert defines.get(name) == offset, f"header offset of {name}: {defines.get(name)}"
+    assert defines["ID_VALUE"] == ID_VALUE
+    assert defines["CTRL_RESET"] == RESET_VALUES["CTRL"]
+    fields = {
+        "CTRL_ALLOC_EN": (0, 1), "CTRL_COMP_EN": (1, 1), "CTRL_COMPACT_EN": (2, 1),
+        "MAINT_CMD_SET": (0, 10), "MAINT_CMD_WAY": (16, 3), "MAINT_CMD_FLUSH": (24, 1),
+        "MAINT_STATUS_BUSY": (0, 1), "IRQ_FILL_ERR": (0, 1), "IRQ_WB_ERR": (1, 1),
+        "ERR_INFO_VALID": (0, 1), "ERR_INFO_TYPE": (1, 1), "ERR_INFO_COUNT": (8, 8),
+        "VERSION_MINOR": (0, 16), "VERSION_MAJOR": (16, 16), "ERR_ADDR_HI": (0, 8),
+    }
+    for field, (shift, width) in fields.items():
+        assert defines[f"{field}_SHIFT"] == shift, f"{field} shift"
+        assert defines[f"{field}_MASK"] == ((1 << width) - 1) << shift, f"{field} mask"
