@@ -293,7 +293,129 @@ Errors
 Registers
 ---------
 
-The register block is reached over APB. In the current release it is not yet built: every APB access completes in its access phase with PSLVERR and PRDATA zero, ``irq`` stays low, and the slice runs with allocation and compaction enabled and compression disabled, so every line is stored raw.
+The register block is an APB4 slave with a 12-bit address and 32-bit registers at word-aligned offsets. It holds the enables, the clean and flush command, the error log, the interrupt and the occupancy and compaction counters. Every transfer completes in its first access cycle, because PREADY is low only while reset is asserted and is high from the first rising edge of ``clk`` at which ``rst_n`` is sampled high. A transfer whose setup phase falls in the first cycle after reset is handled normally.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x434F4F31
+     - [31:0] identification value, ASCII "COO1"
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x010
+     - CTRL
+     - RW
+     - 0x00000007
+     - [0] ALLOC_EN, [1] COMP_EN, [2] COMPACT_EN
+   * - 0x020
+     - MAINT_CMD
+     - WO
+     - 0x00000000
+     - [9:0] SET, [18:16] WAY, [24] FLUSH (1 flush, 0 clean)
+   * - 0x024
+     - MAINT_STATUS
+     - RO
+     - 0x00000000
+     - [0] BUSY
+   * - 0x030
+     - IRQ_STATUS
+     - RW1C
+     - 0x00000000
+     - [0] FILL_ERR, [1] WB_ERR
+   * - 0x034
+     - IRQ_ENABLE
+     - RW
+     - 0x00000000
+     - [0] FILL_ERR, [1] WB_ERR
+   * - 0x040
+     - ERR_INFO
+     - RO, RW1C on bit 0
+     - 0x00000000
+     - [0] VALID, [1] TYPE (0 fill, 1 write-back), [15:8] COUNT
+   * - 0x044
+     - ERR_ADDR_LO
+     - RO
+     - 0x00000000
+     - [31:0] byte address bits [31:0] of the logged error
+   * - 0x048
+     - ERR_ADDR_HI
+     - RO
+     - 0x00000000
+     - [7:0] byte address bits [39:32] of the logged error
+   * - 0x050
+     - CNT_LINES
+     - RO
+     - 0x00000000
+     - [15:0] valid lines stored, 0 to 32,768
+   * - 0x054
+     - CNT_SEGS
+     - RO
+     - 0x00000000
+     - [16:0] segments in use, 0 to 65,536
+   * - 0x058
+     - CNT_COMPACTIONS
+     - RW
+     - 0x00000000
+     - [31:0] compactions finished
+   * - 0x05C
+     - CNT_COMPACT_STALL
+     - RW
+     - 0x00000000
+     - [31:0] cycles in which a request to a locked set is replayed or waits
+
+Bits not named in the table read as zero and ignore writes. MAINT_CMD reads as zero.
+
+Access rules
+~~~~~~~~~~~~
+
+Writes honour PSTRB, so a byte lane whose strobe is low keeps its old bits, and a write-1-to-clear bit is cleared only when its lane is strobed. PPROT is ignored. These accesses answer PSLVERR and have no effect, and a read among them returns zero:
+
+- any access to an offset that is not in the table, including offsets that are not word aligned;
+- a write to a register that is RO;
+- a write to MAINT_CMD while MAINT_STATUS.BUSY is 1.
+
+A write to CNT_COMPACTIONS or CNT_COMPACT_STALL with at least one strobe set clears the whole counter to zero, whatever the data. A write with no strobe set changes nothing.
+
+A written value takes effect from the cycle after the write's access phase, for the enables and the counters alike. When an event arrives in the same cycle as a write that clears the register it feeds, the clear is applied first and the event is kept. The counter then reads 1, the IRQ_STATUS bit stays set, and the error log holds the new event.
+
+Enables
+~~~~~~~
+
+The enables can be changed while traffic runs. Lines already stored stay valid and are read as usual.
+
+- With ALLOC_EN at 0, hits are still served. A miss is served from the fill buffer and its line is not stored, so a written line goes back to memory as a write-back.
+- With COMP_EN at 0, every new line is stored raw (4 segments). Lines stored compressed before the change keep their encoding.
+- With COMPACT_EN at 0, the compaction engine evicts further lines until a run fits instead of compacting the set.
+
+Clean and flush
+~~~~~~~~~~~~~~~
+
+A write to MAINT_CMD starts a command on one super-block, named by its set and way. A clean (FLUSH 0) writes back the dirty lines of the super-block and leaves them valid and clean. A flush (FLUSH 1) writes back the dirty lines and then invalidates the super-block. The fields follow PSTRB, and a lane that is not written keeps the value of the previous command.
+
+BUSY is set by the write and stays set until the command is finished, which is when every write-back of its set that was allocated before or by the command has received its B response. The slice retries a command that meets a locked set or a full eviction pool by itself, so software only waits for BUSY to clear. Only one command is held at a time.
+
+Interrupt and error log
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A fill or a write-back answered with SLVERR or DECERR sets FILL_ERR or WB_ERR in IRQ_STATUS. ``irq`` is a registered level equal to the OR of IRQ_STATUS AND IRQ_ENABLE in the previous cycle, so it is asserted two cycles after the error and falls two cycles after the write that clears the last enabled bit.
+
+The error log holds the first error since it was last cleared. VALID is set by that error, TYPE and ERR_ADDR give its kind and byte address (the line address shifted left by 6), and COUNT counts every error since the clear and saturates at 255. When a fill error and a write-back error arrive in the same cycle, the fill error is logged first and both are counted. A write with bit 0 set (lane 0 strobed) to ERR_INFO clears VALID, TYPE, COUNT and the address, and other bits of that write are ignored. Clearing the log does not clear IRQ_STATUS.
+
+Counters
+~~~~~~~~
+
+CNT_LINES and CNT_SEGS give the live occupancy of the whole slice, summed over every set. They are updated from every tag write, so once the slice is idle they equal the valid lines and the used segments of all sets. They cannot be cleared. CNT_COMPACTIONS counts compactions that have finished, and CNT_COMPACT_STALL counts the cycles in which at least one request to a locked set is replayed or waits. Both are 32 bits wide and wrap to zero.
 
 Reset and initialization
 ------------------------
