@@ -118,6 +118,19 @@ module coo_llc
   logic       wb_err_valid;
   line_addr_t wb_err_addr;
 
+  // OCCUPANCY AND COMPACTION EVENTS
+  logic              stat_delta_valid;
+  logic signed [6:0] stat_lines_delta;
+  logic signed [7:0] stat_segs_delta;
+  logic              compaction_done;
+  logic              compaction_stall;
+
+  assign stat_delta_valid = 1'b0;
+  assign stat_lines_delta = '0;
+  assign stat_segs_delta  = '0;
+  assign compaction_done  = 1'b0;
+  assign compaction_stall = 1'b0;
+
   // REQUEST FRONT END
   coo_frontend u_frontend (
       .clk(clk),
@@ -323,7 +336,13 @@ module coo_llc
       .fill_err_valid(fill_err_valid),
       .fill_err_addr(fill_err_addr),
       .wb_err_valid(wb_err_valid),
-      .wb_err_addr(wb_err_addr)
+      .wb_err_addr(wb_err_addr),
+      .status(status),
+      .delta_valid(stat_delta_valid),
+      .lines_delta(stat_lines_delta),
+      .segs_delta(stat_segs_delta),
+      .compaction_done(compaction_done),
+      .compaction_stall(compaction_stall)
   );
 
 endmodule
