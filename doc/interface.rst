@@ -59,11 +59,13 @@ The slice supports these transfers on the upstream port:
 - INCR or WRAP bursts of 32-byte beats (``size`` 5) with ``len`` 0 or 1 that stay within one line. An INCR burst of 2 beats must start in the first half of its line, and a WRAP burst of 2 beats must start at a 32-byte boundary.
 - Single-beat narrow transfers (``size`` below 5, ``len`` 0) of any burst type other than FIXED.
 
+A WRAP burst with ``len`` 0, which AXI does not define, is performed as a single-beat transfer.
+
 Every other request (FIXED bursts, the reserved burst type, longer bursts, bursts that cross a line, or ``size`` 5 bursts that are not aligned as above) is answered with SLVERR. A read gets ``len`` + 1 beats with RRESP SLVERR, RDATA zero and RLAST on the last. A write gets BRESP SLVERR after all its W beats have been accepted, and its data are discarded. Such a request never touches the cache or the downstream port.
 
 Read data appear on the byte lanes given by the address, as AXI defines. A 2-beat burst returns the two halves of its line in burst order, so a WRAP burst that starts in the upper half returns the upper half first. A single-beat transfer returns the 32-byte half of the line that holds its address, on the full bus.
 
-A write whose strobes cover all 64 bytes of its line is a full-line write. Every other write is a partial write, which the slice merges into the line. An exclusive access (``lock`` 1) is performed as a normal access and answered OKAY, which AXI defines as an exclusive failure, so the slice never reports EXOKAY.
+A write changes exactly the bytes whose strobes are set. A write whose strobes cover all 64 bytes of its line is a full-line write. Every other write is a partial write, which the slice merges into the line. An exclusive access (``lock`` 1) is performed as a normal access and answered OKAY, which AXI defines as an exclusive failure, so the slice never reports EXOKAY.
 
 BRESP and RRESP are OKAY for supported transfers, except where a fill fails (see Errors).
 
@@ -117,7 +119,7 @@ The slice reads a whole line from memory on a miss (a fill) and writes a whole l
    * - Write-back
      - AW with ``len`` 1, ``size`` 5, INCR, line-aligned address, AWID 0 to 15, two W beats with all strobes set, lower half first
 
-ARID values are unique among outstanding fills, and AWID values among outstanding write-backs. RREADY and BREADY are always high. The slice never issues a fill of a line while a write-back of that line has not received its B response, and never issues a second write-back of a line before the first one's B, so memory always returns the newest data. At most 32 fills and 16 write-backs are outstanding, and at most 12 fills can be in flight at once because each fill holds a write-back slot for the victim it may evict.
+ARID values are unique among outstanding fills, and AWID values among outstanding write-backs. RREADY and BREADY are always high. The slice never issues a fill of a line while a write-back of that line has not received its B response, and never issues a second write-back of a line before the first one's B, so memory always returns the newest data. At most 12 fills and 16 write-backs are outstanding downstream at once. Each fill holds a write-back reservation for the victim it may evict, which limits fills to 12, while up to 32 misses wait inside the slice.
 
 Latency and throughput
 ----------------------
@@ -420,5 +422,5 @@ CNT_LINES and CNT_SEGS give the live occupancy of the whole slice, summed over e
 Reset and initialization
 ------------------------
 
-A reset clears all state of the slice. It drops every outstanding transaction on both AXI ports, every cached line and all dirty data, so the AXI agents on both ports must be reset with the slice, as AXI requires. ARREADY, AWREADY and WREADY are low during reset and for the 1,024 cycles after it in which the slice writes every set empty. PREADY is low during reset. The slice never relies on the contents of its memories at reset, and a request in the first cycle in which the READY signals are high is handled normally.
+A reset clears all state of the slice. It drops every outstanding transaction on both AXI ports, every cached line and all dirty data, so the AXI agents on both ports must be reset with the slice, as AXI requires. ARREADY, AWREADY and WREADY are low during reset and while the slice writes every set empty, one set per cycle. They rise in the 1,025th cycle after the first cycle with ``rst_n`` high. PREADY is low during reset. The slice never relies on the contents of its memories at reset, and a request in the first cycle in which the READY signals are high is handled normally.
 
