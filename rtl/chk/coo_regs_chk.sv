@@ -59,7 +59,7 @@ module coo_regs_chk
   assert property (pslverr |-> psel && penable && pready)
   else $error("PSLVERR outside the last cycle of an access phase");
 
-  // The reset rule must hold while reset is asserted, so it is not disabled by it.
+  // Not disabled by reset, because it checks the outputs during reset.
   a_not_ready_in_reset :
   assert property (disable iff (1'b0) !rst_n |=> !pready)
   else $error("PREADY high during reset");

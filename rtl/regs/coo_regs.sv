@@ -95,8 +95,8 @@ module coo_regs
   endfunction
 
   // APB ACCESS
-  // The address is decoded in the setup phase and registered, so no path runs from PADDR to
-  // PRDATA. PADDR is stable through the access phase, so the registered select always matches.
+  // The address is decoded a cycle early and registered to keep PADDR off the PRDATA path. APB
+  // holds PADDR from the setup phase through the access phase, which keeps the select valid.
   logic ready_q;
   reg_sel_t sel_q;
   logic access;
@@ -167,7 +167,7 @@ module coo_regs
   logic maint_retry;
   logic set_blocked;
 
-  // Command fields follow PSTRB, so a byte lane that is not written keeps its last value.
+  // Byte lanes that are not strobed keep the fields of the previous command.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       maint_set_q   <= '0;
@@ -260,7 +260,7 @@ module coo_regs
   logic [IRQ_W-1:0] irq_clear;
   logic irq_q;
 
-  // A clear and a new event in the same cycle leave the bit set, so no event is lost.
+  // A new event wins over a clear in the same cycle to avoid losing it.
   assign irq_clear = write_irq_status ? s_apb_pwdata[IRQ_W-1:0] : '0;
 
   always_ff @(posedge clk) begin

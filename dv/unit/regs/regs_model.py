@@ -1,4 +1,4 @@
-"""Cycle model of the register map, written from the specification's register table."""
+"""Cycle model of the register map."""
 
 ID_VALUE = 0x434F_4F31
 VERSION_VALUE = 0x0001_0000
