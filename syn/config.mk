@@ -1,0 +1,30 @@
+REPO_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+export DESIGN_NAME = coo_llc
+export DESIGN_NICKNAME = coo_llc
+export PLATFORM = asap7
+
+# SOURCES
+# Layout starts from the netlist of make synth, so the RTL list is given for reference runs only.
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell sed -e 's|//.*||' -e '/^[[:space:]]*$$/d' $(REPO_ROOT)/rtl/coo_llc.f))
+export SYNTH_NETLIST_FILES = $(REPO_ROOT)/build/synth/coo_llc.v
+export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc
+
+# RAM MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+# The 336 macros take about 87% of the synthesized area, so the core is sized for them.
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
