@@ -43,7 +43,7 @@ CHECK_RESULTS := $(PYTHON) dv/scripts/check_results.py
 absolute_list = sed -E -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
 	-e 's|^[[:space:]]*(\+incdir\+)?([^/+-])|\1$(CURDIR)/\2|' $(1)
 
-.PHONY: help lint elab synth test model mutants ci venv clean suite-run versions
+.PHONY: help lint elab synth test model formal mutants ci venv clean suite-run versions
 
 help:
 	@echo "Targets:"
@@ -55,6 +55,7 @@ help:
 	@echo "  make mutants          run every row of dv/mutants/mutants.tsv against its suite"
 	@echo "  make ci               lint, test, elab and mutants, stopping at the first failure"
 	@echo "  make model            protocol models (not part of ci)"
+	@echo "  make formal           SymbiYosys proofs of the allocator and the set invariant (not part of ci)"
 	@echo "  make venv             Python environment in $(VENV)"
 	@echo "  make versions         versions of the team tools"
 	@echo "  make clean            remove $(BUILD)/ but the Python environment"
@@ -185,6 +186,10 @@ mutants:
 model:
 	@test -x model/run.sh || { echo "model: model/run.sh is missing or not executable"; exit 1; }
 	model/run.sh
+
+# FORMAL PROOFS
+formal:
+	formal/run.sh $(BUILD)/formal
 
 # CONTINUOUS INTEGRATION
 ci:
