@@ -160,3 +160,61 @@ Limits
 - The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
 - Write-back data are not compared when they leave the slice. Lost or stale write-backs show up in the read-back at the end of each test instead.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.
+
+Formal proofs
+-------------
+
+We prove the segment allocator and the set invariant with SymbiYosys on an 8-segment set. Yosys reads the sources through ``read_slang``, whose proofs take immediate assertions or a clocked assertion of one expression, so every proved property is written as an immediate assertion in a proof wrapper under ``formal/``. The same properties run in simulation. The allocator's are deferred immediate assertions in ``coo_seg_alloc_chk``, because the allocator has no clock, and the set invariant is asserted on every tag write by ``coo_tag_pipe_chk``.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Proof
+     - Wrapper
+     - Segments
+     - Method
+     - Assertions
+     - Time
+   * - seg_alloc_fit
+     - coo_seg_alloc_fit
+     - 8
+     - bounded, depth 1
+     - 5
+     - 1 s
+   * - seg_alloc_fit_64
+     - coo_seg_alloc_fit
+     - 64
+     - bounded, depth 1
+     - 5
+     - 2 s
+   * - set_invariant
+     - coo_set_invariant
+     - 8
+     - k-induction, depth 2
+     - 4
+     - 40 s
+
+The allocator proof leaves ``free_map`` and all eight codes of ``size`` free. The wrapper computes its reference from shifted run masks and asserts:
+
+- ``a_found``: ``found`` is 1 exactly when ``size`` is at most 4 and some run of ``size`` free segments fits without wrapping.
+- ``a_lowest``: no such run starts below ``start``.
+- ``a_in_range`` and ``a_run_free``: the run [``start``, ``start`` + ``size``) lies inside the set and every segment of it is free.
+- ``a_size_zero``: size 0 gives ``found`` 1 and ``start`` 0.
+
+The allocator holds no state, so a bounded proof of depth 1 covers every input and is complete. We run it at the shipped 64 segments as well, which takes two seconds.
+
+The set proof holds a free map and four line entries (valid, start and size). Its first state is arbitrary apart from the assumption that it meets the set invariant. Each cycle applies one operation to one entry, with any size from 0 to 7, and the allocator places the run:
+
+- A place gives an invalid entry the first-fit run, when one is found.
+- A free returns the run of a valid entry.
+- A grow moves a valid entry to a new first-fit run with its old run counted as free, as the tag pipeline does. The new size may be any size, not only a larger one.
+- A shrink keeps the start of a valid entry and returns the segments past its new size.
+
+An operation whose condition fails leaves the set unchanged. The invariant has four assertions: ``a_set_count`` (the sizes of valid lines plus the free segments equal 8), ``a_set_overlap`` (no segment in two lines), ``a_set_valid_free`` (no segment of a valid line is free) and ``a_set_wrap`` (no valid run past the last segment). The last one is needed for induction, because a run past the end would hand back fewer segments than its size when freed. Induction at depth 1 already succeeds. We run depth 2 so that the base case covers one whole operation, and a broken step then ends in a counterexample from a valid set instead of an undecided induction. The set proof uses Bitwuzla, which decides it in about half the time Yices needs.
+
+``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. The target is not part of ``make ci`` yet.
+
+The proofs leave out the following:
+
+- Compaction is not built yet, so its invariants are not proved.
+- The set proof checks the allocator inside a model of the set update. The tag pipeline's own update, which forms the free map in T3 and clears the placed run in T4, is checked only by ``coo_tag_pipe_chk`` in simulation.
