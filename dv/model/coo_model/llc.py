@@ -24,13 +24,17 @@ class LlcModel:
 
     Every request takes effect at its address handshake, in handshake order, with an AR ordered
     ahead of an AW accepted in the same cycle. The caller keeps that order.
+
+    The model does not follow residency. A line counts as stored by its first read or by any write,
+    and a test that evicts or flushes lines calls forget_residency for them.
     """
 
-    def __init__(self, compression=False, fill_fails=None):
+    def __init__(self, compression=True, fill_fails=None):
         self.memory = LineMemory()
-        self.compression = compression
+        self.compression = compression  # COMP_EN, which resets to 1
         self.fill_fails = fill_fails or (lambda line: False)
         self.full_written = set()
+        self.stored_compressed = {}  # line -> COMP_EN when the line was last stored
 
     # CONTENTS
     def preload(self, addr, data: bytes):
@@ -40,7 +44,21 @@ class LlcModel:
         return self.memory.line(addr)
 
     def stored_size(self, addr):
-        return compress(self.memory.line(addr), self.compression)[0]
+        """Segments of the line as last stored: its current data under the COMP_EN of that store."""
+        line = addr & LINE_MASK
+        enabled = self.stored_compressed.get(line, self.compression)
+        return compress(self.memory.line(line), enabled)[0]
+
+    def store(self, addr):
+        """Record that the line was stored again (a fill or a write) under the current COMP_EN."""
+        self.stored_compressed[addr & LINE_MASK] = self.compression
+
+    def forget_residency(self, lines=None):
+        """Lines that left the cache, so that their next fill stores them again."""
+        if lines is None:
+            self.stored_compressed.clear()
+        for line in lines or ():
+            self.stored_compressed.pop(line & LINE_MASK, None)
 
     def hit_class(self, addr):
         return line_class(self.stored_size(addr))
@@ -59,6 +77,7 @@ class LlcModel:
             return [(0, SLVERR)] * request.beats
         if self._fill_error(request.line):
             return [(None, SLVERR)] * request.beats
+        self.stored_compressed.setdefault(request.line, self.compression)
         return [(self.memory.half(request.addr, half), OKAY) for half in beat_halves(request)]
 
     def write(self, request: Burst, beats):
@@ -77,9 +96,17 @@ class LlcModel:
         for half, (data, strobe) in zip(beat_halves(request), beats):
             self.memory.merge(request.addr & LINE_MASK, BEAT_BYTES * half,
                               data.to_bytes(BEAT_BYTES, "little"), strobe)
+        self.store(request.line)
         return OKAY
+
+    def lose(self, addr, data: bytes):
+        """A failed write-back leaves memory's older data as the truth of the line."""
+        self.memory.set_line(addr, data)
+        self.stored_compressed.pop(addr & LINE_MASK, None)
 
     def reset(self):
         """A reset of the slice loses every dirty line, so the truth becomes the memory behind it."""
         self.memory.clear()
         self.full_written.clear()
+        self.stored_compressed.clear()
+        self.compression = True

@@ -109,6 +109,36 @@ def test_hit_class_follows_compression():
     assert model.hit_class(LINE) == "compressed"
 
 
+def test_compression_on_after_reset():
+    model = LlcModel()
+    model.preload(LINE, bytes(64))
+    assert model.stored_size(LINE) == 0 and model.hit_class(LINE) == "compressed"
+
+
+def test_encoding_follows_comp_en_of_last_store():
+    model = LlcModel()
+    small = (5).to_bytes(8, "little") * 8
+    model.preload(LINE, small)
+    model.read(Burst(LINE, 1))
+    model.compression = False
+    assert model.stored_size(LINE) == 1  # stored compressed before the change
+    model.write(Burst(LINE, 0), [(7, 0xFF)])
+    assert model.stored_size(LINE) == 4
+    model.compression = True
+    model.read(Burst(LINE, 1))
+    assert model.stored_size(LINE) == 4  # a hit does not store the line again
+    model.forget_residency([LINE])
+    model.read(Burst(LINE, 1))
+    assert model.hit_class(LINE) == "compressed"
+
+
+def test_lost_writeback():
+    model = LlcModel()
+    model.write(Burst(LINE, 1), [(1, FULL), (2, FULL)])
+    model.lose(LINE, pattern(2))
+    assert model.line(LINE) == pattern(2)
+
+
 # SCOREBOARD
 def read_transaction(identifier, beats):
     transaction = Transaction("read", identifier, Burst(LINE, len(beats) - 1))

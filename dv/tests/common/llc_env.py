@@ -12,14 +12,16 @@ from cocotb.triggers import Event, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
 
-from coo_model import INCR, LlcModel, Scoreboard, Transaction
+from coo_model import INCR, OKAY, LlcModel, Scoreboard, Transaction
 from coo_model.axi import BEAT_BYTES, LINE_BYTES, Burst, beat_halves, lane_strobes
+from coo_model.registers import MAINT_BUSY, OFFSET, access_error, maint_command
 
 import cover_points
 
 CLOCK_PS = 1876
 INIT_CYCLES = 1024
 ERROR_BASE = 1 << 39  # fills and write-backs from here up get SLVERR
+WRITEBACK_ERROR_BASE = 1 << 38  # write-backs from here up get SLVERR, fills below ERROR_BASE do not
 FULL_STROBES = (1 << BEAT_BYTES) - 1
 UPSTREAM_CHANNELS = ("aw", "w", "ar", "r", "b")
 DOWNSTREAM_CHANNELS = ("aw", "w", "b", "ar", "r")
@@ -276,6 +278,13 @@ class DownstreamMonitor:
         self.writeback_count = {}
         self.max_fills = 0
         self.max_writebacks = 0
+        self.aw_offered = set()  # write-back lines seen with AWVALID, accepted or not
+        self.w_pending = deque()  # accepted write-backs still owing W beats, in AW order
+        self.w_done = {}  # line -> cycle of the last W beat of its latest write-back
+        self.b_done = {}  # line -> cycle of the B of its latest write-back
+        self.fill_errors = []  # (first beat cycle, last beat cycle, line) of fills answered with an error
+        self.writeback_errors = []  # (cycle, line) of write-backs answered with an error
+        self.fill_error_first = {}  # arid -> first error beat cycle
 
     def _check_form(self, cycle, kind, addr, length, size, burst, extra):
         if addr is None or addr % LINE_BYTES or length != 1 or size != 5 or burst != INCR or any(extra):
@@ -305,15 +314,23 @@ class DownstreamMonitor:
             self.max_fills = max(self.max_fills, len(self.fills))
             cover_points.sample_downstream("fills", len(self.fills))
 
-        if sample(s["rvalid"]) and sample(s["rready"]) and sample(s["rlast"]):
+        if sample(s["rvalid"]) and sample(s["rready"]):
             rid = sample(s["rid"])
-            line = self.fills.pop(rid, None)
-            if line is None:
-                env.error(f"cycle {cycle}: downstream R with ID {rid} and no fill outstanding")
-            else:
-                self.fill_done[line] = cycle
+            if sample(s["rresp"]) != OKAY:
+                self.fill_error_first.setdefault(rid, cycle)
+            if sample(s["rlast"]):
+                line = self.fills.pop(rid, None)
+                if line is None:
+                    env.error(f"cycle {cycle}: downstream R with ID {rid} and no fill outstanding")
+                else:
+                    self.fill_done[line] = cycle
+                first_error = self.fill_error_first.pop(rid, None)
+                if first_error is not None and line is not None:
+                    self.fill_errors.append((first_error, cycle, line))
 
         # WRITE-BACKS
+        if sample(s["awvalid"]):
+            self.aw_offered.add(sample(s["awaddr"]))
         if sample(s["awvalid"]) and sample(s["awready"]):
             awid = sample(s["awid"])
             addr = sample(s["awaddr"])
@@ -326,6 +343,7 @@ class DownstreamMonitor:
             self.writebacks[awid] = addr
             env.trace(cycle, addr, f"write-back AWID {awid}, memory holds {bytes(env.ram.read(addr, 64)).hex()}")
             self.writeback_count[addr] = self.writeback_count.get(addr, 0) + 1
+            self.w_pending.append(addr)
             self.max_writebacks = max(self.max_writebacks, len(self.writebacks))
             cover_points.sample_downstream("writebacks", len(self.writebacks))
 
@@ -335,11 +353,18 @@ class DownstreamMonitor:
                 env.error(f"cycle {cycle}: write-back W beat {self.w_beats} with WSTRB {sample(s['wstrb'])}"
                           f" and WLAST {last}")
             self.w_beats = 0 if last else self.w_beats + 1
+            if last and self.w_pending:
+                self.w_done[self.w_pending.popleft()] = cycle
 
         if sample(s["bvalid"]) and sample(s["bready"]):
             bid = sample(s["bid"])
-            if self.writebacks.pop(bid, None) is None:
+            line = self.writebacks.pop(bid, None)
+            if line is None:
                 env.error(f"cycle {cycle}: downstream B with ID {bid} and no write-back outstanding")
+            else:
+                self.b_done[line] = cycle
+                if sample(s["bresp"]) != OKAY:
+                    self.writeback_errors.append((cycle, line))
 
         if len(self.fills) > env.max_fills or len(self.writebacks) > env.max_writebacks:
             env.error(f"cycle {cycle}: {len(self.fills)} fills and {len(self.writebacks)} write-backs outstanding")
@@ -347,7 +372,8 @@ class DownstreamMonitor:
 
 # ENVIRONMENT
 class LlcEnv:
-    def __init__(self, dut, seed=None, watchdog=4000, error_base=ERROR_BASE):
+    def __init__(self, dut, seed=None, watchdog=4000, error_base=ERROR_BASE,
+                 writeback_error_base=WRITEBACK_ERROR_BASE):
         self.dut = dut
         self.log = logging.getLogger("cocotb.tb")
         self.rng = random.Random(cocotb.RANDOM_SEED if seed is None else seed)
@@ -368,7 +394,8 @@ class LlcEnv:
         # Lines to log step by step, for example COO_TRACE_LINES=0x1006c0,0x2000
         self.traced = {int(text, 0) & ~(LINE_BYTES - 1) for text in os.environ.get("COO_TRACE_LINES", "").split(",") if text}
 
-        self.model = LlcModel(compression=False, fill_fails=lambda line: line >= error_base)
+        # CTRL resets to ALLOC_EN, COMP_EN and COMPACT_EN set.
+        self.model = LlcModel(compression=True, fill_fails=lambda line: line >= error_base)
         self.scoreboard = Scoreboard(self.log)
         self.scoreboard.error = self.error
 
@@ -383,7 +410,7 @@ class LlcEnv:
         self.ram.write_if.w_channel.queue_occupancy_limit = 64
         self.ram.read_if.log.setLevel(logging.WARNING)
         self.ram.write_if.log.setLevel(logging.WARNING)
-        self.ram.write_if._write = failing_above(self.ram.write_if._write, error_base)
+        self.ram.write_if._write = failing_above(self.ram.write_if._write, min(error_base, writeback_error_base))
         self.downstream = DownstreamMonitor(self)
         self.apb_bus = ApbBus.from_prefix(dut, "s_apb")
         self._apb_master = None
@@ -642,3 +669,51 @@ class LlcEnv:
         self.apb_idle()
         self.error(f"APB access to {addr:#x} got no PREADY in {limit} cycles")
         return None, None, limit
+
+    def _int(self, value):
+        return int.from_bytes(value, "little") if isinstance(value, (bytes, bytearray)) else int(value)
+
+    async def reg_read(self, name_or_offset, busy=False):
+        """Register read through the cocotbext-apb master, PSLVERR as the register model predicts."""
+        offset = OFFSET.get(name_or_offset, name_or_offset)
+        error = access_error(offset, False, busy)
+        value = self._int(await self.apb.read(offset, error_expected=error))
+        cover_points.sample_apb(False, int(error))
+        return value
+
+    async def reg_write(self, name_or_offset, value, strobes=0xF, busy=False):
+        offset = OFFSET.get(name_or_offset, name_or_offset)
+        error = access_error(offset, True, busy)
+        await self.apb.write(offset, value & 0xFFFFFFFF, strb=strobes, error_expected=error)
+        cover_points.sample_apb(True, int(error))
+
+    async def set_ctrl(self, value):
+        """Write CTRL and let the model follow COMP_EN from the same edge on."""
+        await self.reg_write("CTRL", value)
+        self.model.compression = bool(value & 0x2)
+
+    async def wait_maint(self, limit=20000):
+        """Poll MAINT_STATUS until BUSY clears. Returns the cycles waited."""
+        start = self.cycle
+        while await self.reg_read("MAINT_STATUS") & MAINT_BUSY:
+            if self.cycle - start > limit:
+                self.error(f"MAINT_STATUS.BUSY still set {limit} cycles after the command")
+                self.check()
+        return self.cycle - start
+
+    async def maint(self, set_index, way, flush, limit=20000):
+        await self.reg_write("MAINT_CMD", maint_command(set_index, way, flush))
+        return await self.wait_maint(limit)
+
+    async def maint_set(self, set_index, flush, limit=20000):
+        """Clean or flush every way of a set, one command at a time."""
+        for way in range(8):
+            await self.maint(set_index, way, flush, limit)
+
+    def memory_line(self, addr):
+        return bytes(self.ram.read(addr & ~(LINE_BYTES - 1), LINE_BYTES))
+
+    def occupancy(self, lines):
+        """CNT_LINES and CNT_SEGS the model expects when exactly these lines are resident."""
+        lines = {line & ~(LINE_BYTES - 1) for line in lines}
+        return len(lines), sum(self.model.stored_size(line) for line in lines)

@@ -7,6 +7,7 @@ TAG_SHIFT = 18
 SETS = 1024
 LINES_PER_SBLOCK = 4
 ERROR_BASE = 1 << 39  # the downstream memory answers SLVERR from here up
+WRITEBACK_ERROR_BASE = 1 << 38  # write-backs from here up get SLVERR, fills only from ERROR_BASE up
 FULL_STROBES = (1 << 32) - 1
 
 
@@ -30,6 +31,18 @@ def small_integer_line(rng):
 def pointer_line(rng, base=None):
     base = rng.randrange(1 << 35) * 4096 if base is None else base
     return b"".join((base + 8 * rng.randint(0, 15)).to_bytes(8, "little") for _ in range(8))
+
+
+def compressible_line(rng):
+    """Contents that every encoding but RAW may take."""
+    kind = rng.randrange(4)
+    if kind == 0:
+        return bytes(64)
+    if kind == 1:
+        return rng.getrandbits(64).to_bytes(8, "little") * 8
+    if kind == 2:
+        return small_integer_line(rng)
+    return pointer_line(rng)
 
 
 def mixed_line(rng):

@@ -6,6 +6,7 @@ import cocotb
 
 import cover_points
 from coo_model.axi import FIXED, INCR, OKAY, RESERVED, SLVERR, WRAP, lane_strobes, Burst
+from coo_model.registers import BY_NAME, BY_OFFSET, OFFSET, REGISTERS
 from llc_env import LlcEnv
 from traffic import (ERROR_BASE, FULL_STROBES, address, issue_random, mixed_line, random_line,
                      random_read_shape, random_write_beats)
@@ -273,8 +274,8 @@ async def test_reset_mid_traffic(dut):
             env.error("the reset found no traffic outstanding")
 
         await env.reset(wait_ready=False)
-        prdata, pslverr, waited = await env.apb_access(False, 0x000)
-        if (prdata, pslverr, waited) != (0, 1, 1):
+        prdata, pslverr, waited = await env.apb_access(False, OFFSET["ID"])
+        if (prdata, pslverr, waited) != (BY_NAME["ID"].reset, 0, 1):
             env.error(f"APB access after reset gave PRDATA {prdata}, PSLVERR {pslverr} after {waited} cycles")
 
         # Present a read and a write before READY rises, so they meet its first cycle.
@@ -293,19 +294,44 @@ async def test_reset_mid_traffic(dut):
 
 
 # REGISTERS
+UNMAPPED = [0x008, 0x00C, 0x014, 0x018, 0x01C, 0x028, 0x02C, 0x038, 0x03C, 0x04C, 0x060, 0x100, 0x800, 0xFFC]
+UNALIGNED = [0x001, 0x002, 0x003, 0x011, 0x012, 0x022, 0x033, 0x041, 0x051, 0x05E, 0xFFF]
+
+
 @cocotb.test()
-async def test_apb_pslverr(dut):
+async def test_apb_unmapped_pslverr(dut):
     env, rng = await start(dut)
-    for addr in list(range(0, 0x40, 4)) + [rng.randrange(1 << 10) * 4 for _ in range(16)]:
+    offsets = UNMAPPED + UNALIGNED + [offset for offset in (rng.randrange(1 << 12) for _ in range(24))
+                                      if offset not in BY_OFFSET]
+    for offset in offsets:
         for write in (False, True):
-            prdata, pslverr, waited = await env.apb_access(write, addr, rng.getrandbits(32))
-            if (prdata, pslverr, waited) != (0, 1, 1):
-                env.error(f"APB {'write' if write else 'read'} of {addr:#05x}: PRDATA {prdata},"
+            prdata, pslverr, waited = await env.apb_access(write, offset, rng.getrandbits(32))
+            if (prdata if not write else 0, pslverr, waited) != (0, 1, 1):
+                env.error(f"APB {'write' if write else 'read'} of unmapped {offset:#05x}: PRDATA {prdata},"
                           f" PSLVERR {pslverr}, {waited} access cycles")
-    await env.apb.write(0x10, 0x1, error_expected=True)
-    value = await env.apb.read(0x10, error_expected=True)
-    if int.from_bytes(value, "little") if isinstance(value, bytes) else value:
-        env.error("APB read returned nonzero PRDATA")
+
+    # Writes to read-only registers answer PSLVERR and change nothing.
+    for register in REGISTERS:
+        if register.access != "RO":
+            continue
+        prdata, pslverr, waited = await env.apb_access(True, register.offset, 0xFFFFFFFF)
+        if (pslverr, waited) != (1, 1):
+            env.error(f"APB write of RO {register.name}: PSLVERR {pslverr}, {waited} access cycles")
+        prdata, pslverr, waited = await env.apb_access(False, register.offset)
+        if (prdata, pslverr, waited) != (register.reset, 0, 1):
+            env.error(f"{register.name} reads {prdata:#010x} with PSLVERR {pslverr} after a refused write,"
+                      f" expected {register.reset:#010x} with OKAY")
+
+    # Every mapped register answers OKAY to a read.
+    for register in REGISTERS:
+        prdata, pslverr, waited = await env.apb_access(False, register.offset)
+        if (pslverr, waited) != (0, 1):
+            env.error(f"APB read of {register.name}: PSLVERR {pslverr}, {waited} access cycles")
     if int(dut.irq.value):
         env.error("irq is high")
+
+    # The refused accesses left the slice working.
+    line = address(0xA00, 70)
+    env.preload(line, mixed_line(rng))
+    await env.read_back([line])
     await finish(env)

@@ -36,7 +36,13 @@ async def warm(env, rng, lines, contents=random_line):
 async def test_raw_hit_latency(dut):
     env, rng = await start(dut)
     lines = [address(0x10 + index, 20 * index + 3, index % 4) for index in range(24)]
-    await warm(env, rng, lines, mixed_line)
+    # Both classes must be present, zero lines included.
+    contents = [bytes(64), bytes(64), random_line(rng), random_line(rng)]
+    contents += [mixed_line(rng) for _ in lines[len(contents):]]
+    for line, data in zip(lines, contents):
+        env.preload(line, data)
+    await env.read_back(lines)
+    await env.cycles(50)
 
     latencies = {"raw": [], "compressed": []}
     shapes = [(0, 1, 5, INCR), (32, 1, 5, WRAP), (0, 1, 5, WRAP), (40, 0, 5, INCR), (13, 0, 0, INCR), (8, 0, 3, WRAP)]
@@ -52,10 +58,26 @@ async def test_raw_hit_latency(dut):
     for name, limit in (("raw", RAW_HIT_LIMIT), ("compressed", COMPRESSED_HIT_LIMIT)):
         values = latencies[name]
         if not values:
+            env.error(f"no {name} hit was measured")
             continue
         env.result(f"{name}_hit_latency", max(values), "cycles")
         if max(values) > limit or len(set(values)) != 1:
             env.error(f"{name} hit latencies {sorted(set(values))}, expected one value of at most {limit}")
+
+    # A raw hit issued one cycle behind a compressed hit of the same ID returns after it.
+    raw = [line for line in lines if env.model.hit_class(line) == "raw"]
+    compressed = [line for line in lines if env.model.hit_class(line) == "compressed"]
+    for identifier, (older, younger) in enumerate(zip(compressed, raw)):
+        first = env.read(older, identifier=identifier, delay=2)
+        second = env.read(younger, identifier=identifier, delay=3)
+        await env.wait([first, second])
+        if second.handshake_cycle - first.handshake_cycle != 1:
+            env.error(f"the pair of ID {identifier} was accepted {second.handshake_cycle - first.handshake_cycle}"
+                      " cycles apart instead of one")
+        if second.first_beat_cycle <= first.done_cycle:
+            env.error(f"raw hit of {younger:#x} returned in cycle {second.first_beat_cycle}, ahead of the older"
+                      f" compressed hit of {older:#x} with ID {identifier} done in cycle {first.done_cycle}")
+        await env.cycles(20)
     await finish(env)
 
 
