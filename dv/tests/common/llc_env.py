@@ -651,6 +651,10 @@ class LlcEnv:
     async def apb_access(self, write, addr, data=0, strobes=0xF, limit=64):
         """Cycle-exact APB access started at the next edge: (prdata, pslverr, access cycles)."""
         dut = self.dut
+        if self._apb_master is not None:
+            # The master drops PSEL one edge after its last access, which would cut into this one.
+            await self._apb_master.wait()
+            await self.cycles(2)
         dut.s_apb_psel.value = 1
         dut.s_apb_penable.value = 0
         dut.s_apb_pwrite.value = int(write)
@@ -717,3 +721,17 @@ class LlcEnv:
         """CNT_LINES and CNT_SEGS the model expects when exactly these lines are resident."""
         lines = {line & ~(LINE_BYTES - 1) for line in lines}
         return len(lines), sum(self.model.stored_size(line) for line in lines)
+
+    async def evict_until(self, rng, set_index, first_tag, condition, limit=64, contents=None):
+        """Write new lines into the set one at a time until the condition holds. Returns the lines."""
+        lines = []
+        for index in range(limit):
+            line = (first_tag + index // 4) << 18 | set_index << 8 | (index % 4) << 6
+            data = contents(rng) if contents else bytes(rng.getrandbits(8) for _ in range(LINE_BYTES))
+            lines.append(line)
+            self.write_line(line, data, identifier=index % 4)
+            await self.cycles(8)
+            if condition():
+                return lines
+        self.error(f"the condition was not met after {limit} writes to set {set_index}")
+        self.check()

@@ -1,0 +1,7 @@
+SUITE_TOPLEVEL := coo_llc
+SUITE_FILELISTS := rtl/coo_llc_sim.f
+SUITE_TEST_MODULES := test_top_review
+SUITE_PYTHONPATH := dv/model dv/tests/common dv/tests/top_review
+SUITE_SEED := 606
+SUITE_TIMEOUT := 900
+SUITE_RANDOM_INIT := 1

@@ -1,0 +1,178 @@
+"""Directed cases from the design review: write-back races, flushes, full MSHRs, compaction, no-allocate."""
+
+import random
+
+import cocotb
+
+import cover_points
+from coo_model.compression import compress
+from coo_model.registers import ALLOC_EN, COMP_EN, COMPACT_EN, MAINT_BUSY, maint_command
+from llc_env import LlcEnv
+from traffic import ERROR_BASE, address, random_line, sblock_lines
+
+
+async def start(dut, **options):
+    env = await LlcEnv.create(dut, **options)
+    return env, random.Random(env.rng.random())
+
+
+async def finish(env):
+    await env.drain()
+    env.check()
+    cover_points.export()
+
+
+async def until(env, condition, limit, what):
+    start = env.cycle
+    while not condition():
+        if env.cycle - start > limit:
+            env.error(f"{what} did not happen within {limit} cycles")
+            env.check()
+        await env.cycles(1)
+
+
+def sized_line(rng, size):
+    """Random contents that compress to exactly the given number of segments."""
+    while True:
+        if size == 1:
+            data = rng.getrandbits(64).to_bytes(8, "little") * 8
+        elif size == 2:
+            base = rng.getrandbits(63) | 1 << 40
+            data = b"".join((base + rng.randint(-100, 100)).to_bytes(8, "little") for _ in range(8))
+        elif size == 3:
+            data = b"".join((rng.randint(-(1 << 31), (1 << 31) - 1) & (1 << 64) - 1).to_bytes(8, "little")
+                            for _ in range(8))
+        else:
+            data = random_line(rng)
+        if compress(data)[0] == size:
+            return data
+
+
+# CASE 1: FILL WAITS FOR THE B OF ITS OWN WRITE-BACK
+@cocotb.test()
+async def test_review_fill_waits_for_writeback_b(dut):
+    env, rng = await start(dut, watchdog=6000)
+    set_index = 210
+    victim = address(0x10, set_index)
+    await env.wait([env.write_line(victim, random_line(rng), identifier=5)])
+
+    env.hold_downstream(["b"])
+    touched = [victim]
+    touched += await env.evict_until(rng, set_index, 0x20, lambda: victim in env.downstream.w_done)
+    second = len(env.downstream.w_done)
+    touched += await env.evict_until(rng, set_index, 0x40, lambda: len(env.downstream.w_done) > second)
+    env.log.info("write-backs with W done and B held: %s", [hex(line) for line in env.downstream.w_done])
+
+    # The monitor fails a fill of the victim issued before its B, and the scoreboard checks the data.
+    env.model.forget_residency([victim])
+    read = env.read(victim, identifier=6)
+    await env.cycles(300)
+    env.hold_downstream(["b"], held=False)
+    await env.wait([read])
+    await env.read_back(touched)
+    await finish(env)
+
+
+# CASE 2: FLUSH WAITS FOR A WRITE-BACK STILL IN THE BUFFER
+@cocotb.test()
+async def test_review_flush_with_writeback_in_buffer(dut):
+    env, rng = await start(dut, watchdog=6000)
+    set_index = 220
+    victim = address(0x10, set_index)
+    await env.wait([env.write_line(victim, random_line(rng), identifier=1)])
+
+    env.hold_downstream(["aw"])
+    touched = [victim]
+    touched += await env.evict_until(rng, set_index, 0x20, lambda: victim in env.downstream.aw_offered)
+    await env.reg_write("MAINT_CMD", maint_command(set_index, 0, True))
+    await env.cycles(200)
+    if not await env.reg_read("MAINT_STATUS") & MAINT_BUSY:
+        env.error("BUSY cleared while a write-back of the set had not been accepted downstream")
+    env.hold_downstream(["aw"], held=False)
+    await env.wait_maint()
+    if env.memory_line(victim) != env.model.line(victim):
+        env.error(f"memory does not hold {victim:#x} when BUSY of the flush clears")
+    for way in range(1, 8):
+        await env.maint(set_index, way, True)
+        if env.memory_line(victim) != env.model.line(victim):
+            env.error(f"memory does not hold {victim:#x} after flushing way {way}")
+    await env.drain()
+    for line in touched:
+        if env.memory_line(line) != env.model.line(line):
+            env.error(f"memory does not hold {line:#x} after flushing every way of its set")
+    env.model.forget_residency(touched)
+    await env.read_back(touched)
+    await finish(env)
+
+
+# CASE 3: PARTIAL MISS THEN FULL-LINE HIT PER ID WITH EVERY MSHR BUSY
+@cocotb.test()
+async def test_review_full_mshrs_partial_then_full_write(dut):
+    env, rng = await start(dut, watchdog=8000)
+    hits = [address(0x30, 230 + index) for index in range(8)]
+    for line in hits:
+        env.preload(line, random_line(rng))
+    await env.read_back(hits)
+
+    env.hold_downstream(["r"])
+    misses = []
+    for index in range(32):
+        line = address(0x40 + index, 240 + index % 16, index % 4)
+        env.preload(line, random_line(rng))
+        misses.append(env.read(line, identifier=0x20 + index % 8))
+    await env.cycles(100)
+    # Odd IDs write to lines whose fill fails, so their B order shows in BRESP.
+    writes = []
+    for identifier in range(8):
+        line = address(0x80 + identifier, 250 + identifier, 1) | (ERROR_BASE if identifier % 2 else 0)
+        env.preload(line, random_line(rng))
+        writes.append(env.write_partial(line + 8, rng.getrandbits(256), identifier=identifier, size=3))
+        writes.append(env.write_line(hits[identifier], random_line(rng), identifier=identifier))
+    await env.cycles(300)
+    env.hold_downstream(["r"], held=False)
+    await env.wait(misses + writes)
+    await env.read_back(hits + [t.request.line for t in writes + misses if t.request.line < ERROR_BASE])
+    await finish(env)
+
+
+# CASE 4: GROWING LINE WITH ENOUGH FREE SEGMENTS BUT NO RUN
+@cocotb.test()
+async def test_review_grow_without_run(dut):
+    env, rng = await start(dut)
+    set_index = 260
+    # 21 lines of 3 segments fill 63 of the 64 segments, in six super-blocks.
+    lines = [address(0x50 + index // 4, set_index, index % 4) for index in range(21)]
+    writes = [env.write_line(line, sized_line(rng, 3), identifier=1) for line in lines]
+    await env.wait(writes)
+    # Free a run of 3 away from the line that grows, then grow it from 3 to 4 segments.
+    await env.wait([env.write_line(lines[5], bytes(64), identifier=2)])
+    await env.cycles(20)
+    compactions = await env.reg_read("CNT_COMPACTIONS")
+    grow = env.write_line(lines[0], sized_line(rng, 4), identifier=3)
+    placed = env.write_line(lines[5], sized_line(rng, 2), identifier=4, delay=1)
+    behind = env.write_line(lines[1], sized_line(rng, 1), identifier=5, delay=2)
+    await env.wait([grow, placed, behind])
+    await env.cycles(100)
+    env.result("review_grow_compactions", await env.reg_read("CNT_COMPACTIONS") - compactions, "compactions")
+    await env.read_back(lines)
+    await finish(env)
+
+
+# CASE 5: NO-ALLOCATE READS OF ONE ABSENT LINE
+@cocotb.test()
+async def test_review_no_allocate_double_read(dut):
+    env, rng = await start(dut)
+    await env.set_ctrl(COMP_EN | COMPACT_EN)
+    good = address(0x60, 270)
+    bad = ERROR_BASE | address(0x61, 271)
+    env.preload(good, random_line(rng))
+    for line in (good, bad):
+        for gap in (1, 2):
+            reads = [env.read(line, identifier=1, delay=2), env.read(line + 32, identifier=2, length=0, delay=2 + gap)]
+            await env.wait(reads)
+            apart = reads[1].handshake_cycle - reads[0].handshake_cycle
+            env.log.info("reads of %#x accepted %d cycles apart, %d fills", line, apart,
+                         env.downstream.fill_count.get(line, 0))
+    await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
+    await env.read_back([good])
+    await finish(env)
