@@ -9,9 +9,9 @@ Environment
 The testbench runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_llc``, with the bound checker modules compiled in. The clock period is 1.876 ns and every measurement counts clock cycles.
 
 - The upstream agent is our own cycle-exact AXI4 master on ``s_axi_*``. It drives every channel from one clock loop, so an AR and an AW accepted in the same cycle reach the model read first. Requests can be held back to a given cycle, which lets a test offer one request per cycle or place two requests in consecutive cycles.
-- Main memory is a cocotbext-axi ``AxiRam`` on ``m_axi_*``. Addresses with bit 39 set answer SLVERR, which is how we inject fill and write-back errors. Every test preloads the model and the memory with the same contents.
-- A downstream monitor checks the fill and write-back forms, the uniqueness of ARID and AWID among outstanding transfers, that no fill of a line is issued while its write-back awaits B, that no line has two write-backs open, the outstanding limits (12 fills, 16 write-backs) and that RREADY and BREADY stay high. It also counts fills and write-backs per line.
-- The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses.
+- Main memory is a cocotbext-axi ``AxiRam`` on ``m_axi_*``. Addresses with bit 39 set answer SLVERR to reads and writes, and addresses with bit 38 set answer SLVERR to writes only. This is how we inject fill errors and write-back errors of lines that were filled normally. Every test preloads the model and the memory with the same contents.
+- A downstream monitor checks the fill and write-back forms, the uniqueness of ARID and AWID among outstanding transfers, that no fill of a line is issued while its write-back awaits B, that no line has two write-backs open, the outstanding limits (12 fills, 16 write-backs) and that RREADY and BREADY stay high. It also counts fills and write-backs per line, and records when each write-back is offered, when its W beats and its B complete, and the cycles of error responses.
+- The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses. The master expects PSLVERR exactly where the register model predicts it.
 - Back-pressure comes from pause generators on all five upstream channels (VALID gaps on AW, W and AR, READY gaps on R and B) and on all five channels of the memory model. A test can also hold a downstream channel completely and release it later.
 - A watchdog fails the test when any request has been presented for longer than its bound (4,000 cycles unless the test sets another) without its last response.
 - Every suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed.
@@ -22,14 +22,17 @@ Reference model
 The model lives in ``dv/model/coo_model`` and has no simulator dependency.
 
 - ``compression`` encodes and decodes a line bit-exactly as the section Compression encodings defines, and gives the latency class of a stored size. Another unit testbench imports it.
+- ``registers`` holds the register map with reset values, access types and field masks, and predicts which APB accesses answer PSLVERR.
 - ``llc`` holds memory contents as the truth. A request takes effect at its address handshake, in handshake order, and a write takes effect at its AW handshake with the data the testbench will send. It gives the beats and response of every read, the BRESP of every write, the SLVERR rules for unsupported bursts and the fill-error rules.
 - ``scoreboard`` keeps one queue per ID and direction. It checks that R bursts per ID and B responses per ID return in request order, that bursts are never interleaved, RLAST, the response codes, the full 256-bit data of every beat and that B follows the last W beat. When data arrive that belong to a younger read of the same ID, it names the order violation.
 
-After a reset the slice has dropped its dirty lines, so the model reloads its truth from the memory model.
+After a reset the slice has dropped its dirty lines, so the model reloads its truth from the memory model, and COMP_EN is 1 again because CTRL resets to 0x7.
 
-The model does not follow cache residency. Hits and misses are told apart only by latency, and the tests that need a hit make the line resident first and keep the working set small. A full-line write to a failing address is not modeled, because its outcome depends on when the line is evicted, and the model refuses it.
+A line's stored size is the size of its current data under the COMP_EN that was in force when the line was last stored, which is its first read or its latest write. Its latency class follows from that size. Tests that change CTRL write it through ``set_ctrl``, so the model follows COMP_EN from the same point. A failed write-back makes memory's older data the truth of the line again, which a test applies once the monitor has seen the error.
 
-Model self-checks run with ``python -m pytest dv/model/tests``. They check the encodings against payloads worked out by hand from the field tables, a random round trip over every encoding, the burst rules, merging and the scoreboard.
+The model does not follow cache residency. Hits and misses are told apart only by latency, and the tests that need a hit make the line resident first and keep the working set small. A test that evicts or flushes lines tells the model, so their next fill stores them again. A full-line write to a failing address is not modeled, because its outcome depends on when the line is evicted, and the model refuses it.
+
+Model self-checks run with ``python -m pytest dv/model/tests``. They check the encodings against payloads worked out by hand from the field tables, a random round trip over every encoding, the burst rules, merging, the stored size under changing COMP_EN and the scoreboard.
 
 Test plan
 ---------
@@ -60,9 +63,9 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - test_fill_error
      - A failing fill gives SLVERR to every waiting read and to a partial write, which is not applied, and nothing is stored
    * - test_reset_mid_traffic
-     - Three resets under traffic on both ports, READY low during reset and the initialization walk, an APB access in the first cycle after reset, and a read and a write accepted in the first cycle READY is high
-   * - test_apb_pslverr
-     - Every APB access completes in its access phase with PSLVERR and PRDATA zero, and ``irq`` stays low
+     - Three resets under traffic on both ports, READY low during reset and the initialization walk, a read of ID in the first cycle after reset, and a read and a write accepted in the first cycle READY is high
+   * - test_apb_unmapped_pslverr
+     - Unmapped and unaligned offsets and writes to RO registers complete in their access phase with PSLVERR, a read among them returns zero, and they change nothing. Reads of every mapped register answer OKAY
 
 .. list-table:: top_order
    :header-rows: 1
@@ -104,11 +107,75 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - Test
      - Checks
    * - test_raw_hit_latency
-     - Unloaded read hits of every burst shape and many IDs take at most 10 cycles from AR handshake to first R beat, and the same number every time
+     - Unloaded read hits of every burst shape and many IDs, on lines of both classes (zero lines included). Raw hits take at most 10 cycles from AR handshake to first R beat and compressed hits at most 12, each the same number every time. A raw hit issued one cycle behind a compressed hit of the same ID returns after it
    * - test_throughput_mixed_one_per_cycle
      - 3,000 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle with one ID, with 64 IDs, and with one ID on lines visited in turn so that no two requests of a pass meet on a line
    * - test_hit_every_two_cycles
      - 1,000 full-line read hits with RREADY high return one line every two cycles
+
+.. list-table:: top_regs
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_reset_values_and_access
+     - Every register reads its reset value. RO registers refuse writes, CTRL and IRQ_ENABLE honour PSTRB and keep only their fields, RW1C bits and the log ignore ones with nothing logged, a counter write clears it, MAINT_CMD reads zero
+   * - test_apb_first_cycle_after_reset
+     - A read of ID, a write of CTRL and a read of CTRL placed in the first cycle after reset complete in one access cycle with the expected data
+   * - test_enables_mid_traffic
+     - CTRL is changed eight times under random traffic with back-pressure, each enable alone, all off and all on. Every read matches the model, and after flushing every set memory holds every line
+   * - test_error_log_and_irq
+     - A fill error and a write-back error released together set both IRQ_STATUS bits, COUNT 2, the first error's type and address and ``irq``. The written data are lost as specified. Clearing the log keeps IRQ_STATUS, and clearing the last enabled bit drops ``irq``
+   * - test_writeback_error_logged
+     - Two dirty lines whose write-backs fail are logged as write-back errors with the first address and COUNT 2, WB_ERR is set, ``irq`` stays low while disabled, and the lines read back memory's older data
+   * - test_occupancy_counters
+     - CNT_LINES and CNT_SEGS equal the distinct lines and the sum of their stored sizes after fills, full-line and partial writes, writes with COMP_EN 0 and a flush of one set, with nothing evicted
+   * - test_clean_and_flush
+     - Clean and flush of every way of a set holding a clean super-block, a dirty one, one of compressed and zero lines, and one with a fill outstanding. Memory holds every dirty line afterwards, cleaned lines hit and flushed lines miss
+   * - test_maint_under_miss_stream
+     - A flush of every way of a set under a steady stream of misses to that set finishes within the watchdog
+
+.. list-table:: top_compress
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_zero_line_transitions
+     - Full-line and partial writes turn lines to all zeros and back, on cached and absent lines, and CNT_SEGS follows
+   * - test_every_encoding_round_trip
+     - One line of each encoding is written whole and another is filled, and both read back twice with the counters as the model predicts
+   * - test_partial_grow_and_shrink
+     - Partial writes take a line from 1 segment to 2, 3 and 4 and back, next to compressed neighbours, with a read-back and a counter check after each step
+   * - test_grow_in_fragmented_set_dirty_victims
+     - In a set with all eight tags in use and lines of 1 to 3 segments, all dirty, strobed partial writes grow single-segment lines to four segments
+   * - test_r2_misses_to_growing_set_compressed
+     - As test_r2_misses_to_growing_set with compressible contents only
+   * - test_evict_dirty_sblock_sibling_hit_compressed
+     - As test_evict_dirty_sblock_sibling_hit with compressible dirty lines and all eight tags in use
+
+.. list-table:: top_review
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_review_fill_waits_for_writeback_b
+     - A dirty line is evicted and its write-back's B is held after its W beats, a second dirty victim follows, then the line is read. No fill of it is issued before its B and the read returns its written data
+   * - test_review_flush_with_writeback_in_buffer
+     - A dirty line is evicted while AWREADY is low, then every way of its set is flushed. BUSY stays set while the write-back is held, and when it clears memory holds the line
+   * - test_review_full_mshrs_partial_then_full_write
+     - With 32 misses waiting on held fill data, each of IDs 0 to 7 sends a partial write that misses and a full-line write that hits. Odd IDs write to lines whose fill fails, so the per-ID B order shows in BRESP
+   * - test_review_grow_without_run
+     - A set with 63 of 64 segments used has a run of 3 freed, then one line grows from 3 to 4 segments while two more writes to the set follow one cycle apart. Data are checked, and the number of compactions is reported
+   * - test_review_no_allocate_double_read
+     - With ALLOC_EN 0, two reads of one absent line with different IDs one and two cycles apart are both answered, with data and with a failing fill
+
+.. list-table:: top_capacity
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_capacity_mix
+     - 3 MiB of the page mix (768 pages in equal shares of zero, small-integer and pointer pages) written with full-line writes over all sets. Once idle, CNT_LINES must be at least 1.7 times 16,384. The same run with COMP_EN written to 0 after reset is reported beside it
 
 We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
 
@@ -144,7 +211,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress`` and ``top_perf``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review`` and ``top_capacity``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
@@ -152,11 +219,15 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``accepted_requests_per_cycle_one_id``, ``accepted_requests_per_cycle_many_ids`` and ``accepted_requests_per_cycle_one_id_distinct_lines`` from test_throughput_mixed_one_per_cycle
 - ``hit_lines_per_two_cycles_one_id`` and ``hit_lines_per_two_cycles_many_ids`` from test_hit_every_two_cycles
 - ``init_cycles`` after every reset, and the largest numbers of outstanding fills and write-backs from the stress tests
+- ``capacity_lines_compressed``, ``capacity_lines_raw`` and ``capacity_ratio`` from test_capacity_mix
+- ``occupancy_lines``, ``flush_under_miss_stream`` and ``review_grow_compactions`` from the register and review suites
 
 Limits
 ------
 
-- Compression cannot be enabled while the register block is not built, so every line is stored raw. The compressed hit latency, the capacity under the generated mix and the compaction limits are not measured yet, and test_apb_pslverr follows the current release of the Registers section.
+- The compaction limits (48 cycles in its own set, 2 cycles added elsewhere) are not measured yet, because the specification leaves compaction to a later release. test_review_grow_without_run only reports CNT_COMPACTIONS.
+- The order of a fill error and a write-back error in the log is checked only when their responses are apart by more than the fill's two beats, because the specification does not say which beat of a fill carries its error. Inside that window either order is accepted.
+- Failing tests are listed with their reason in ``dv/known_issues.txt``.
 - The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
 - Write-back data are not compared when they leave the slice. Lost or stale write-backs show up in the read-back at the end of each test instead.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.

@@ -99,8 +99,10 @@ async def test_zero_line_transitions(dut):
     await env.read_back(lines[2:3])
 
     # A zero line that misses, turned nonzero by a partial write.
-    env.preload(lines[3], bytes(64))
-    await write_partial_bytes(env, lines[3] + 0, 17, b"\xFE\xFF")
+    absent = address(0x11, 23)
+    env.preload(absent, bytes(64))
+    await write_partial_bytes(env, absent, 17, b"\xFE\xFF")
+    lines.append(absent)
     await env.read_back(lines)
     await expect_segments(env, lines, "after the zero-line writes")
     await finish(env)
