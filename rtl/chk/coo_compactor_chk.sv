@@ -2,21 +2,30 @@
 module coo_compactor_chk
   import coo_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     idle,
-    input logic     handoff_valid,
-    input op_kind_t handoff_kind,
-    input logic     op_valid,
-    input logic     op_ready,
-    input op_t      op,
-    input logic     result_valid,
-    input op_src_t  result_src,
-    input op_kind_t result_kind,
-    input logic     engine_busy,
-    input logic     pool_wait,
-    input logic     resv_valid,
-    input set_idx_t resv_set
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 idle,
+    input logic                 handoff_valid,
+    input op_kind_t             handoff_kind,
+    input logic                 op_valid,
+    input logic                 op_ready,
+    input op_t                  op,
+    input logic                 result_valid,
+    input op_src_t              result_src,
+    input op_kind_t             result_kind,
+    input logic                 engine_busy,
+    input logic                 pool_wait,
+    input logic                 resv_valid,
+    input set_idx_t             resv_set,
+    input logic                 lock_valid,
+    input set_idx_t             lock_set,
+    input logic     [BANKS-1:0] bg_valid,
+    input logic     [BANKS-1:0] bg_write,
+    input logic     [BANKS-1:0] bg_force,
+    input logic     [BANKS-1:0] bg_grant,
+    input set_idx_t             bg_set,
+    input logic                 done,
+    input logic                 stall
 );
 
   default clocking @(posedge clk);
@@ -33,7 +42,7 @@ module coo_compactor_chk
 
   // OPERATION IN FLIGHT
   assign own_result = in_flight && result_valid && result_kind == in_flight_kind
-      && (in_flight_kind == OP_PLACE || result_src == SRC_ENGINE);
+      && (in_flight_kind inside {OP_PLACE, OP_CCOMMIT} || result_src == SRC_ENGINE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -70,8 +79,22 @@ module coo_compactor_chk
   else $error("engine operation while another awaits its resolution");
 
   a_op_kind :
-  assert property (op_valid |-> op.kind == OP_EVICT || op.kind == OP_PLACE)
+  assert property (op_valid |-> op.kind inside {OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT})
   else $error("engine operation of kind %0d", op.kind);
+
+  a_lock_fields :
+  assert property (op_valid && op.kind == OP_LOCK |-> op.src == SRC_ENGINE && addr_set(
+      op.addr
+  ) == resv_set && !lock_valid)
+  else $error("LOCK with a wrong source or set, or while a lock is held");
+
+  a_commit_fields :
+  assert property (op_valid && op.kind == OP_CCOMMIT |-> placeable(
+      op.orig_kind
+  ) && op.src != SRC_ENGINE && addr_set(
+      op.addr
+  ) == lock_set && lock_valid)
+  else $error("CCOMMIT with a wrong original kind, source or set, or outside the lock");
 
   a_evict_fields :
   assert property (op_valid && op.kind == OP_EVICT |-> op.src == SRC_ENGINE && addr_set(
@@ -96,6 +119,36 @@ module coo_compactor_chk
   assert property (pool_wait |-> !idle)
   else $error("pool claim held while idle");
 
+  // LOCK
+  a_lock_busy :
+  assert property (lock_valid |-> !idle && lock_set == resv_set)
+  else $error("lock held while idle or on another set than the reservation");
+
+  a_lock_stable :
+  assert property (lock_valid && $past(lock_valid) |-> $stable(lock_set))
+  else $error("locked set changed during a lock");
+
+  a_done_pulse :
+  assert property (done |-> !lock_valid && $past(lock_valid) && !$past(done))
+  else $error("compaction done outside the end of a lock");
+
+  a_stall_locked :
+  assert property (stall |-> lock_valid)
+  else $error("compaction stall outside a lock");
+
+  // BACKGROUND PORT
+  a_bg_locked :
+  assert property (|bg_valid |-> lock_valid && bg_set == lock_set)
+  else $error("background access outside the lock or to another set");
+
+  a_bg_force :
+  assert property ((bg_force & ~bg_valid) == '0)
+  else $error("forced grant without a request");
+
+  a_bg_forced_grant :
+  assert property ((bg_force & ~bg_grant) == '0)
+  else $error("forced background request not granted");
+
 endmodule
 
 bind coo_compactor coo_compactor_chk u_compactor_chk (
@@ -113,5 +166,14 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .engine_busy  (status_out.engine_busy),
     .pool_wait    (status_out.engine_pool_wait),
     .resv_valid   (status_out.resv_valid),
-    .resv_set     (status_out.resv_set)
+    .resv_set     (status_out.resv_set),
+    .lock_valid   (status_out.lock_valid),
+    .lock_set     (status_out.lock_set),
+    .bg_valid     (bg.valid),
+    .bg_write     (bg.write),
+    .bg_force     (bg.force_grant),
+    .bg_grant     (bg.grant),
+    .bg_set       (bg.set),
+    .done         (compaction_done),
+    .stall        (compaction_stall)
 );

@@ -1,28 +1,39 @@
-// Compaction engine: takes an operation that found no run and evicts until it can be placed.
+// Compaction engine: takes an operation that found no run, then evicts or compacts its set until it fits.
 module coo_compactor
   import coo_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    // Compaction enable is not read until in-place compaction is built.
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // Only the compaction enable is read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t                               cfg,
+    input  cfg_t                               cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-          coo_engine_if.engine                engine,
-          coo_op_if.source                    engine_op,
-          coo_res_if.sink                     res,
-          coo_bg_if.engine                    bg,
-          coo_status_if.engine                status_out,
-    input logic                [WB_CNT_W-1:0] pool_avail
+           coo_engine_if.engine                engine,
+           coo_op_if.source                    engine_op,
+           coo_res_if.sink                     res,
+           coo_bg_if.engine                    bg,
+           coo_status_if.engine                status_out,
+    input  logic                [WB_CNT_W-1:0] pool_avail,
+    output logic                               compaction_done,
+    output logic                               compaction_stall
 );
+
+  localparam int unsigned ROWS = SEGS / BANKS;
+  localparam int unsigned ENTRIES = WAYS * SB_LINES;
+  localparam int unsigned COUNT_W = SEG_IDX_W + 1;
+  localparam int unsigned LAYOUT_FREE_LSB = ENTRIES * SEG_IDX_W;  // 192
+  localparam int unsigned LAYOUT_WAY_LSB = LAYOUT_FREE_LSB + SEGS;  // 256
+  localparam int unsigned LAYOUT_NEW_WAY = LAYOUT_WAY_LSB + WAY_W;  // 259
 
   typedef enum logic [2:0] {
     IDLE      = 3'd0,
     ANALYZE   = 3'd1,  // residency and usable segments from the held state
-    CHOOSE    = 3'd2,  // first fit, then EVICT or PLACE
-    ISSUE     = 3'd3,
-    WAIT      = 3'd4,
-    POOL_WAIT = 3'd5
+    MEASURE   = 3'd2,  // first fit and free segment count
+    CHOOSE    = 3'd3,  // EVICT, LOCK or PLACE, or the verdict on a locked set
+    ISSUE     = 3'd4,
+    WAIT      = 3'd5,
+    POOL_WAIT = 3'd6,
+    COMPACT   = 3'd7
   } state_t;
 
   state_t state;
@@ -31,27 +42,74 @@ module coo_compactor
   free_map_t held_free;
   logic need_tag_q;
   free_map_t usable_map_q;
+  logic fits_q;
+  logic enough_q;
+  logic [WAY_W-1:0] held_way_q;
+  logic new_way_q;
   logic pool_wait_q;
   logic op_valid_q;
   op_t op_q;
+
+  // Compaction progress
+  logic lock_q;
+  logic stall_seen_q;
+  logic done_q;
+  logic layout_done_q;
+  logic commit_sent_q;
+  logic commit_done_q;
+  logic writing_q;
+  logic pack_q;
+  logic [$clog2(ROWS)-1:0] pack_row_q;
 
   tag_t held_tag;
   logic [SB_LINE_W-1:0] held_line;
   logic [WAYS-1:0] way_valid;
   logic [WAYS-1:0] way_resident;
+  logic [WAY_W-1:0] resident_way;
+  logic [WAY_W-1:0] free_way;
+  logic [WAY_W-1:0] held_way;
   line_state_t old_line;
   logic free_old_run;
   free_map_t old_run;
   free_map_t usable_map;
   logic need_tag;
   logic fits;
+  logic [COUNT_W-1:0] usable_count;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SEG_IDX_W-1:0] fit_start;  // the pipeline picks the run itself at PLACE
   /* verilator lint_on UNUSEDSIGNAL */
   op_t evict_op;
   op_t place_op;
+  op_t lock_op;
+  op_t commit_op;
   logic own_result;
   logic result_replay;
+  logic lock_result;
+  logic commit_result;
+  logic compact_ok;
+  logic finish;
+  logic start_pack;
+  logic send_commit;
+  logic abort;
+
+  // Layout and set buffer
+  logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0][SEG_IDX_W-1:0] entry_start;
+  logic [ENTRIES-1:0][SIZE_W-1:0] entry_size;
+  logic [ENTRIES-1:0] entry_held;
+  logic layout_ready;
+  logic [ENTRIES-1:0][SEG_IDX_W-1:0] new_start;
+  logic [COUNT_W-1:0] used;
+  free_map_t new_free;
+  free_map_t moved;
+  logic [BANKS-1:0][ROWS-1:0] read_rows;
+  logic [BANKS-1:0][ROWS-1:0] write_rows;
+  logic [ROWS-1:0] packed_rows;
+  logic port_load;
+  logic port_done;
+  logic [BANKS-1:0] port_valid;
+  logic [BANKS-1:0][$clog2(ROWS)-1:0] port_row;
+  logic [BANKS-1:0] port_force;
 
   // RESIDENCY
   assign held_tag  = addr_tag(held_op.addr);
@@ -71,7 +129,21 @@ module coo_compactor
     end
   end
 
+  always_comb begin
+    resident_way = '0;
+    free_way = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (way_resident[way]) begin
+        resident_way = WAY_W'(way);
+      end
+      if (!way_valid[way]) begin
+        free_way = WAY_W'(way);
+      end
+    end
+  end
+
   assign need_tag = !(|way_resident) && &way_valid;
+  assign held_way = |way_resident ? resident_way : free_way;
 
   // USABLE SEGMENTS
   // A write or commit gives up its own old run when it moves, so that run counts as free.
@@ -85,7 +157,7 @@ module coo_compactor
 
   assign usable_map = free_old_run ? held_free | old_run : held_free;
 
-  // FIRST FIT
+  // FIRST FIT AND SEGMENT COUNT
   coo_seg_alloc #(
       .SEGS(SEGS)
   ) u_fit (
@@ -95,6 +167,13 @@ module coo_compactor
       .start   (fit_start)
   );
 
+  always_comb begin
+    usable_count = '0;
+    for (int seg = 0; seg < SEGS; seg++) begin
+      usable_count += COUNT_W'(usable_map_q[seg]);
+    end
+  end
+
   // OPERATIONS
   always_comb begin
     evict_op = '0;
@@ -103,16 +182,41 @@ module coo_compactor
     evict_op.addr = held_op.addr;
     evict_op.evict_mode = need_tag_q ? EVICT_SBLOCK : EVICT_LINE;
 
+    lock_op = '0;
+    lock_op.kind = OP_LOCK;
+    lock_op.src = SRC_ENGINE;
+    lock_op.addr = held_op.addr;
+
     place_op = held_op;
     place_op.kind = OP_PLACE;
     place_op.orig_kind = held_op.kind;
+
+    commit_op = held_op;
+    commit_op.kind = OP_CCOMMIT;
+    commit_op.orig_kind = held_op.kind;
+    commit_op.dirty = held_op.kind == OP_INSTALL ? held_op.dirty : 1'b1;
+    commit_op.data = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      commit_op.data[entry*SEG_IDX_W+:SEG_IDX_W] = new_start[entry];
+    end
+    commit_op.data[LAYOUT_FREE_LSB+:SEGS] = new_free;
+    commit_op.data[LAYOUT_WAY_LSB+:WAY_W] = held_way_q;
+    commit_op.data[LAYOUT_NEW_WAY] = new_way_q;
   end
 
   // RESOLUTIONS
-  // Only the engine sends PLACE, and an EVICT resolution is told apart by its source.
+  // Only the engine sends PLACE and CCOMMIT; its other resolutions are told apart by their source.
   assign own_result = res.res.valid && res.res.kind == op_q.kind
-      && (op_q.kind == OP_PLACE || res.res.src == SRC_ENGINE);
+      && (op_q.kind inside {OP_PLACE, OP_CCOMMIT} || res.res.src == SRC_ENGINE);
   assign result_replay = res.res.res == RES_REPLAY;
+  assign lock_result = state == WAIT && own_result && op_q.kind == OP_LOCK;
+  assign commit_result = state == COMPACT && own_result && op_q.kind == OP_CCOMMIT;
+
+  assign compact_ok = enough_q && !need_tag_q;
+  assign abort = state == CHOOSE && lock_q && !compact_ok;
+  assign send_commit = state == COMPACT && layout_done_q && !commit_sent_q;
+  assign start_pack = state == COMPACT && !writing_q && port_done && layout_done_q;
+  assign finish = state == COMPACT && writing_q && port_done && commit_done_q;
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -120,7 +224,17 @@ module coo_compactor
       state <= IDLE;
       pool_wait_q <= 1'b0;
       op_valid_q <= 1'b0;
+      lock_q <= 1'b0;
+      done_q <= 1'b0;
+      commit_sent_q <= 1'b0;
+      commit_done_q <= 1'b0;
+      layout_done_q <= 1'b0;
+      writing_q <= 1'b0;
+      pack_q <= 1'b0;
+      pack_row_q <= '0;
     end else begin
+      done_q <= 1'b0;
+
       case (state)
         IDLE: begin
           if (engine.handoff_valid) begin
@@ -129,14 +243,27 @@ module coo_compactor
         end
 
         ANALYZE: begin
+          state <= MEASURE;
+        end
+
+        MEASURE: begin
           state <= CHOOSE;
         end
 
         CHOOSE: begin
-          state <= ISSUE;
-          op_valid_q <= 1'b1;
-          if (!need_tag_q && fits) begin
-            pool_wait_q <= 1'b0;
+          if (lock_q) begin
+            if (compact_ok) begin
+              state <= COMPACT;
+            end else begin
+              state  <= ANALYZE;
+              lock_q <= 1'b0;
+            end
+          end else begin
+            state <= ISSUE;
+            op_valid_q <= 1'b1;
+            if (!need_tag_q && (fits_q || (cfg.compact_en && enough_q))) begin
+              pool_wait_q <= 1'b0;
+            end
           end
         end
 
@@ -144,6 +271,9 @@ module coo_compactor
           if (engine_op.ready) begin
             state <= WAIT;
             op_valid_q <= 1'b0;
+            if (op_q.kind == OP_LOCK) begin
+              lock_q <= 1'b1;
+            end
           end
         end
 
@@ -169,6 +299,49 @@ module coo_compactor
           end
         end
 
+        COMPACT: begin
+          if (send_commit) begin
+            op_valid_q <= 1'b1;
+            commit_sent_q <= 1'b1;
+          end else if (op_valid_q && engine_op.ready) begin
+            op_valid_q <= 1'b0;
+          end
+
+          if (commit_result) begin
+            if (result_replay) begin
+              op_valid_q <= 1'b1;
+            end else begin
+              commit_done_q <= 1'b1;
+            end
+          end
+
+          if (layout_ready) begin
+            layout_done_q <= 1'b1;
+          end
+
+          if (start_pack) begin
+            writing_q  <= 1'b1;
+            pack_q     <= 1'b1;
+            pack_row_q <= '0;
+          end else if (pack_q) begin
+            pack_row_q <= pack_row_q + 1'b1;
+            if (&pack_row_q) begin
+              pack_q <= 1'b0;
+            end
+          end
+
+          if (finish) begin
+            state <= IDLE;
+            lock_q <= 1'b0;
+            done_q <= 1'b1;
+            commit_sent_q <= 1'b0;
+            commit_done_q <= 1'b0;
+            layout_done_q <= 1'b0;
+            writing_q <= 1'b0;
+            pack_q <= 1'b0;
+          end
+        end
+
         default: begin
           state <= IDLE;
         end
@@ -190,12 +363,132 @@ module coo_compactor
     if (state == ANALYZE) begin
       need_tag_q   <= need_tag;
       usable_map_q <= usable_map;
+      held_way_q   <= held_way;
+      new_way_q    <= !(|way_resident);
     end
 
-    if (state == CHOOSE) begin
-      op_q <= !need_tag_q && fits ? place_op : evict_op;
+    if (state == MEASURE) begin
+      fits_q   <= fits;
+      enough_q <= usable_count >= COUNT_W'(held_op.size);
+    end
+
+    if (state == CHOOSE && !lock_q) begin
+      if (!need_tag_q && fits_q) begin
+        op_q <= place_op;
+      end else if (!need_tag_q && cfg.compact_en && enough_q) begin
+        op_q <= lock_op;
+      end else begin
+        op_q <= evict_op;
+      end
+    end
+
+    if (send_commit) begin
+      op_q <= commit_op;
     end
   end
+
+  // LAYOUT
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      for (int line = 0; line < SB_LINES; line++) begin
+        entry_valid[way*SB_LINES+line] = held_tags[way].lines[line].valid;
+        entry_start[way*SB_LINES+line] = held_tags[way].lines[line].start;
+        entry_size[way*SB_LINES+line]  = held_tags[way].lines[line].size;
+      end
+    end
+    entry_held = ENTRIES'(1'b1) << {held_way, held_line};
+  end
+
+  coo_compact_layout #(
+      .SEGS(SEGS)
+  ) u_layout (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .calc     (state == ANALYZE && lock_q),
+      .valid    (entry_valid),
+      .start    (entry_start),
+      .size     (entry_size),
+      .held     (entry_held),
+      .held_size(held_op.size),
+      .ready    (layout_ready),
+      .new_start(new_start),
+      .used     (used),
+      .free_map (new_free),
+      .moved    (moved)
+  );
+
+  // BACKGROUND ROWS
+  // Reads start as soon as the LOCK returns, and a failed check drops them by loading an empty pass.
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        write_rows[bank][row] = moved[row*BANKS+bank];
+      end
+    end
+  end
+
+  assign read_rows = lock_result ? '1 : '0;
+  assign port_load = lock_result || abort || start_pack;
+
+  coo_compact_port u_port (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load       (port_load),
+      .load_first (lock_result),
+      .load_rows  (start_pack ? write_rows : read_rows),
+      .eligible   (writing_q ? packed_rows : '1),
+      .grant      (bg.grant),
+      .valid      (port_valid),
+      .row        (port_row),
+      .force_grant(port_force),
+      .done       (port_done)
+  );
+
+  coo_compact_buf u_buf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_row   (port_row),
+      .rvalid     (bg.rvalid),
+      .rdata      (bg.rdata),
+      .pack_clear (lock_result),
+      .pack       (pack_q),
+      .pack_row   (pack_row_q),
+      .live       (entry_valid & ~entry_held),
+      .old_start  (entry_start),
+      .size       (entry_size),
+      .new_start  (new_start),
+      .used       (used),
+      .held_size  (held_op.size),
+      .payload    (held_op.data),
+      .packed_rows(packed_rows),
+      .write_row  (port_row),
+      .wdata      (bg.wdata)
+  );
+
+  assign bg.valid = port_valid;
+  assign bg.write = {BANKS{writing_q}};
+  assign bg.force_grant = port_force;
+  assign bg.set = addr_set(held_op.addr);
+  assign bg.row = port_row;
+
+  // EVENTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_seen_q <= 1'b0;
+    end else if (!lock_q) begin
+      stall_seen_q <= 1'b0;
+    end else if (res.res.valid && res.res.res == RES_REPLAY && res.res.reason == RSN_SET_LOCKED
+        && addr_set(
+            res.res.addr
+        ) == addr_set(
+            held_op.addr
+        )) begin
+      stall_seen_q <= 1'b1;
+    end
+  end
+
+  assign compaction_done = done_q;
+  assign compaction_stall = lock_q && stall_seen_q;
 
   // OUTPUTS
   assign engine.idle = state == IDLE;
@@ -206,14 +499,7 @@ module coo_compactor
   assign status_out.engine_pool_wait = pool_wait_q;
   assign status_out.resv_valid = state != IDLE;
   assign status_out.resv_set = addr_set(held_op.addr);
-  assign status_out.lock_valid = 1'b0;
-  assign status_out.lock_set = '0;
-
-  assign bg.valid = '0;
-  assign bg.write = '0;
-  assign bg.force_grant = '0;
-  assign bg.set = '0;
-  assign bg.row = '0;
-  assign bg.wdata = '0;
+  assign status_out.lock_valid = lock_q;
+  assign status_out.lock_set = addr_set(held_op.addr);
 
 endmodule
