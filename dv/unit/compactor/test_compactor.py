@@ -135,6 +135,7 @@ class Bench:
         self.fg_expect = deque()
         self.traffic_sets = []
         self.traffic_rate = 0.0
+        self.aim = None
         self.stall_cycles = 0
         self.max_access_stalls = 0
         self.res_plan = {}
@@ -278,6 +279,15 @@ class Bench:
         set_index = self.rng.choice(self.traffic_sets)
         size = self.rng.randint(1, 4)
         start = self.rng.randint(0, SEGS - size)
+        if self.aim is not None:
+            # Every bank of a 4-segment run in row (row - offset) of set (set + offset) uses the
+            # sub-array that holds the aimed row of the compacted set.
+            target_set, target_row = self.aim
+            offset = (set_index - target_set) % SETS
+            offset = offset if offset < 16 else offset - SETS
+            if 0 <= target_row - offset < SEGS // 4:
+                size = 4
+                start = 4 * (target_row - offset)
         known = all((set_index, start + k) in self.shadow for k in range(size))
         if known and self.rng.random() < 0.6:
             return {"write": False, "set": set_index, "start": start, "size": size}
@@ -317,7 +327,7 @@ def traffic_around(set_index):
     return [(set_index + offset) % SETS for offset in range(-15, 16) if offset != 0]
 
 
-async def compact_once(bench, case, set_index, traffic, stall_replay=True):
+async def compact_once(bench, case, set_index, traffic, aimed=False, stall_replay=True):
     """Hands one operation to the engine and checks the whole compaction."""
     dut = bench.dut
     rng = bench.rng
@@ -338,7 +348,9 @@ async def compact_once(bench, case, set_index, traffic, stall_replay=True):
             for start in range(0, SEGS, 4):
                 bench.write_run(other, start, [rng.getrandbits(SEG_BITS) for _ in range(4)])
         await bench.drain()
-        bench.traffic_rate = 0.9
+        bench.traffic_rate = 1.0 if aimed else 0.9
+        if aimed:
+            bench.aim = (set_index, rng.randrange(SEGS // 4))
     bench.stall_cycles = 0
     bench.max_access_stalls = 0
     bench.ops.clear()
@@ -389,6 +401,7 @@ async def compact_once(bench, case, set_index, traffic, stall_replay=True):
     assert int(dut.idle.value) == 1, "engine not idle after the compaction"
     assert not bench.res_plan, f"resolutions left unsent: {sorted(bench.res_plan)}"
     bench.traffic_rate = 0.0
+    bench.aim = None
 
     check_commit(case, commit[1], held_addr, handoff)
     check_lock(bench, lock_grant, done, replay_cycle)
@@ -475,7 +488,7 @@ def check_lock(bench, grant, done, replay_cycle):
         f"foreground held {bench.stall_cycles} cycles during one compaction, limit {HIT_LOSS_LIMIT}")
 
 
-async def run_cases(dut, count, traffic):
+async def run_cases(dut, count, traffic, aimed=False):
     bench = Bench(dut)
     await bench.start()
     worst = 0
@@ -484,7 +497,7 @@ async def run_cases(dut, count, traffic):
         size = bench.rng.choice([2, 3, 4])
         case = Case(bench.rng, size, scenarios[index % 3])
         set_index = bench.rng.randrange(SETS)
-        interval = await compact_once(bench, case, set_index, traffic)
+        interval = await compact_once(bench, case, set_index, traffic, aimed)
         worst = max(worst, interval)
         dut._log.info(f"case {index}: {scenarios[index % 3]} size {size} set {set_index}, "
                       f"lock {interval} cycles, {bench.stall_cycles} foreground stall cycles")
@@ -501,6 +514,12 @@ async def test_compact_quiet(dut):
 async def test_compact_traffic(dut):
     """Random sets compacted while the foreground port serves sets sharing their sub-arrays."""
     await run_cases(dut, 24, traffic=True)
+
+
+@cocotb.test()
+async def test_compact_aimed(dut):
+    """Every foreground access uses the sub-array of one row of the compacted set, so its last reads and writes are forced."""
+    await run_cases(dut, 12, traffic=True, aimed=True)
 
 
 @cocotb.test()
