@@ -58,7 +58,8 @@ def join_segments(segments):
 class Case:
     """A set in which the held operation finds enough free segments but no run."""
 
-    def __init__(self, rng, size, scenario, segs=SEGS):
+    def __init__(self, rng, size, scenario, full=False, segs=SEGS):
+        self.full = full
         while not self.build(rng, size, scenario, segs):
             pass
 
@@ -67,6 +68,8 @@ class Case:
         position = 0
         while position < segs:
             gap = 2 if scenario == "fit" else size - 1
+            if self.full and rng.random() < 0.85:
+                gap = 0
             position += min(rng.randint(0, gap), segs - position)
             if position >= segs:
                 break
@@ -117,6 +120,8 @@ class Case:
         self.fits = first_fit(usable, size, segs) is not None
         self.enough = popcount(usable) >= size
         check_invariant(self.ways, self.free, segs)
+        if self.full and popcount(usable) != size:
+            return False
         return scenario == "fit" or (not self.fits and self.enough)
 
     @property
@@ -488,14 +493,14 @@ def check_lock(bench, grant, done, replay_cycle):
         f"foreground held {bench.stall_cycles} cycles during one compaction, limit {HIT_LOSS_LIMIT}")
 
 
-async def run_cases(dut, count, traffic, aimed=False):
+async def run_cases(dut, count, traffic, aimed=False, full=False):
     bench = Bench(dut)
     await bench.start()
     worst = 0
     scenarios = ["grow", "new_line", "new_way"]
     for index in range(count):
         size = bench.rng.choice([2, 3, 4])
-        case = Case(bench.rng, size, scenarios[index % 3])
+        case = Case(bench.rng, size, scenarios[index % 3], full)
         set_index = bench.rng.randrange(SETS)
         interval = await compact_once(bench, case, set_index, traffic, aimed)
         worst = max(worst, interval)
@@ -514,6 +519,12 @@ async def test_compact_quiet(dut):
 async def test_compact_traffic(dut):
     """Random sets compacted while the foreground port serves sets sharing their sub-arrays."""
     await run_cases(dut, 24, traffic=True)
+
+
+@cocotb.test()
+async def test_compact_full(dut):
+    """Sets that are full after compaction, so every row up to the last one is rewritten."""
+    await run_cases(dut, 12, traffic=False, full=True)
 
 
 @cocotb.test()
