@@ -153,3 +153,93 @@ Memories
 --------
 
 Every RAM sits behind a wrapper, ``coo_ram_1p`` (one port, no write mask) or ``coo_ram_1r1w`` (one read and one write port, bit write mask). An array over 4,096 bits maps to the ASAP7 platform macros, and smaller arrays become flip-flops. The data array uses one 256 x 128 macro per sub-array, 256 in all. Row r of set s lies in sub-array (s + r) mod 64 of its bank at address {s[9:6], r}, so the 16 rows of one set lie in 16 different macros of each bank. The tag array (1,024 x 544 bits) and the free map (1,024 x 64 bits) tile 128 x 64 register-file macros.
+
+Compaction
+----------
+
+When the held operation's size fits in the set's free segments but no run fits, we compact the set in place instead of evicting. The held line's old run counts as free when a WRITE or COMMIT grows a valid line. With compaction disabled (``compact_en`` 0) the engine keeps evicting single lines until a run fits.
+
+The engine issues a LOCK for the held address. From the cycle after the LOCK's grant in T0 the engine drives ``lock_valid`` and ``lock_set``, so every younger operation to the set is replayed at T2 with RSN_SET_LOCKED. An older one may be replayed too, which is harmless. When the LOCK leaves T4 every older operation has made its data access, and the set state on its resolution is final. The engine checks that state again before it moves anything. If the usable free segments are now fewer than the held size, or the line needs a tag and no way is free, it drops the lock and returns to eviction.
+
+Compaction then runs as four overlapping steps:
+
+- The 16 rows of each bank are read into a 1 KiB set buffer on the background port, one row per bank per cycle. The reads start in the cycle after the LOCK's resolution, before the check has finished, and a failed check discards them.
+- ``coo_compact_layout`` computes the new layout in four pipeline stages. Every valid line except the held one keeps its order by old start and is packed from segment 0, so its new start is the sum of the sizes of the valid lines below it. The held line takes ``[used, used + size)``, where ``used`` is the total size of the packed lines. A held line without a resident super-block takes the lowest free way.
+- ``coo_compact_buf`` packs the buffer in place, one row of four segments per cycle in ascending order, with the held operation's payload written into its run. This is safe because a packed segment never comes from below its new position.
+- Every segment whose contents change is written back, taking rows in any order as soon as they are packed. Segments that become free are not written.
+
+The CCOMMIT is sent as soon as the layout is known and usually completes long before the writes. The engine unlocks when the writes and the CCOMMIT are both done, pulses ``compaction_done`` and goes idle.
+
+The layout module has a ``SEGS`` parameter (64 in the product, 8 for proofs) and is checked at 8 segments against the model in the unit testbench.
+
+Background port
+~~~~~~~~~~~~~~~
+
+The background port yields to the foreground port. A refused request is retried with another row of the same bank in the next cycle. A bank's last row is held back until every bank is down to its last row, and any last row that is then refused is forced in the next cycle. All forced grants of one pass therefore fall in the same cycle, and a foreground access waits at most once per pass. Each bank requests its rows in rotating order, starting after the row it requested last, so a refused row is tried again only after the others.
+
+CCOMMIT operation
+~~~~~~~~~~~~~~~~~
+
+The CCOMMIT carries the held operation's ``src``, ``tag_id``, ``addr`` and ``size``, with ``orig_kind`` set to the held kind. ``dirty`` is 1 for a WRITE or COMMIT and the held INSTALL's own ``dirty`` otherwise. The new layout is carried in ``op.data``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of ``op.data``
+     - Field
+   * - ``[6*(4*way+line) +: 6]``
+     - new start of each line entry (way 0 to 7, line 0 to 3), the held line included and 0 for invalid entries
+   * - ``[255:192]``
+     - new free map
+   * - ``[258:256]``
+     - way of the held line
+   * - ``259``
+     - set when that way is newly taken for the held line's tag
+
+The tag pipeline applies it as one tag write. Starts of valid lines and the free map are replaced, the held line's entry is set to valid with the new start and size, and the way's tag is written with RRPV 2 for a new super-block and 0 otherwise. The resolution (RES_DONE, kind CCOMMIT) goes to the original source, which treats it as it treats a PLACE, and an INSTALL returns its fill reservation.
+
+Events
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``compaction_done``
+     - one-cycle pulse in the first cycle after the unlock
+   * - ``compaction_stall``
+     - high in every cycle of a lock that follows the first RES_REPLAY with reason RSN_SET_LOCKED for the locked set
+
+Lock timing
+~~~~~~~~~~~
+
+Cycles are counted from the cycle in which the LOCK is granted in T0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - LOCK granted in T0
+   * - 1
+     - ``lock_valid`` asserted
+   * - 2
+     - LOCK in T2, start of the interval the specification limits
+   * - 4
+     - LOCK resolution with the final set state
+   * - 5 to 20
+     - row reads, check and layout (layout ready in cycle 9)
+   * - 10
+     - CCOMMIT granted in T0 (resolved in cycle 14)
+   * - 22 to 39
+     - packing, one row per cycle (row 0 written into the buffer in cycle 24)
+   * - 25 to 40
+     - row writes, one row per bank per cycle
+   * - 42
+     - ``lock_valid`` low and ``compaction_done`` pulse
+
+With no refused request the lock therefore lasts 40 cycles from the LOCK's T2 (measured on sets that are full after compaction). Each refused request delays its bank by one cycle, and the final forced grant of a pass adds at most one. The specification's limit of 48 cycles leaves room for 8 such cycles in one compaction. Foreground traffic that refuses more requests than that can stretch the lock beyond the limit, because forcing is only used for a bank's last row.
+
+A hit in another set loses at most one cycle to a compaction. The LOCK and the CCOMMIT each take one T0 slot, and each pass adds at most one forced cycle. These four events lie at least 5 cycles apart, which is longer than a hit spends between T0 and T4, so no single hit meets two of them.
