@@ -231,8 +231,8 @@ Cycles are counted from the cycle in which the LOCK is granted in T0.
      - LOCK resolution with the final set state
    * - 5 to 20
      - row reads, check and layout (layout ready in cycle 9)
-   * - 10
-     - CCOMMIT granted in T0 (resolved in cycle 14)
+   * - 11
+     - CCOMMIT granted in T0 (resolved in cycle 15)
    * - 22 to 39
      - packing, one row per cycle (row 0 written into the buffer in cycle 24)
    * - 25 to 40
