@@ -175,7 +175,7 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - Test
      - Checks
    * - test_capacity_mix
-     - 3 MiB of the page mix (768 pages in equal shares of zero, small-integer and pointer pages) written with full-line writes over all sets. Once idle, CNT_LINES must be at least 1.7 times 16,384. The same run with COMP_EN written to 0 after reset is reported beside it
+     - 2.25 MiB of the page mix (576 pages in equal shares of zero, small-integer and pointer pages, nine super-blocks for each set) written with full-line writes over all sets. Once idle, CNT_LINES must be at least 1.7 times 16,384. The same run with COMP_EN written to 0 after reset is reported beside it
 
 We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
 

@@ -14,7 +14,7 @@ PAGE_BYTES = 4096
 LINES_PER_PAGE = 64
 RAW_LINES = 16384
 CAPACITY_RATIO = 1.7
-WORKLOAD_BYTES = 3 << 20  # three times the raw size
+WORKLOAD_BYTES = 9 << 18  # 2.25 MiB, nine super-blocks for each set's eight tags
 PAGE_BASE = 0x40 << 18
 IN_FLIGHT = 48
 
@@ -59,6 +59,7 @@ async def test_capacity_mix(dut):
     env = await LlcEnv.create(dut, watchdog=8000)
     rng = random.Random(env.rng.random())
     # Pages spread over every set, since 64 consecutive pages cover the 1,024 sets once.
+    # The size keeps both runs within a few minutes, because each full-line write takes two W beats.
     contents = page_mix(rng, WORKLOAD_BYTES // PAGE_BYTES)
     sizes = [compress(data)[0] for page in contents for data in page]
     env.log.info("workload of %d lines, %.2f segments per line on average", len(sizes), sum(sizes) / len(sizes))
