@@ -229,7 +229,7 @@ Limits
 - The order of a fill error and a write-back error in the log is checked only when their responses are apart by more than the fill's two beats, because the specification does not say which beat of a fill carries its error. Inside that window either order is accepted.
 - Failing tests are listed with their reason in ``dv/known_issues.txt``.
 - The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
-- Write-back data are not compared when they leave the slice. Lost or stale write-backs show up in the read-back at the end of each test instead.
+- Write-back data are not compared when they leave the slice. Lost or stale write-backs show up in the read-back at the end of each test, and in the memory checks after a clean or flush.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.
 
 Formal proofs
