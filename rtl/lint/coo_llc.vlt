@@ -6,5 +6,3 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // The address field functions take the whole address and read only their own field.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/coo_pkg.sv" -match "*function variable*'addr'*"
 
-// Compaction, which reads rows back through the background port, is not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/coo_bg_if.sv" -match "*'rdata'*"

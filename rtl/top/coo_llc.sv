@@ -128,8 +128,6 @@ module coo_llc
   assign stat_delta_valid = 1'b0;
   assign stat_lines_delta = '0;
   assign stat_segs_delta  = '0;
-  assign compaction_done  = 1'b0;
-  assign compaction_stall = 1'b0;
 
   // REQUEST FRONT END
   coo_frontend u_frontend (
@@ -211,7 +209,9 @@ module coo_llc
       .res(res_bus),
       .bg(bg),
       .status_out(status),
-      .pool_avail(status.pool_avail)
+      .pool_avail(status.pool_avail),
+      .compaction_done(compaction_done),
+      .compaction_stall(compaction_stall)
   );
 
   // DATA ARRAY
