@@ -49,7 +49,7 @@ Every address is cacheable, and main memory behind the downstream port holds unc
    * - [39:18]
      - tag (22 bits)
 
-Each set has 8 super-block tags and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16 raw lines. A line takes 0 to 4 segments depending on its encoding, and its segments form one contiguous run that never wraps. Replacement works on super-blocks with RRIP (2-bit re-reference values). A new super-block is inserted with value 2, a hit or a line fill sets 0, and the victim is the first way with value 3 after all ways are aged by the amount needed. A line can be filled into a resident super-block without evicting its tag. When a line needs more segments than any free run offers, other lines of the set are evicted, whole super-blocks last. A later release compacts the set in place when the free segments suffice but no run fits. Evicted dirty lines are written back uncompressed.
+Each set has 8 super-block tags and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16 raw lines. A line takes 0 to 4 segments depending on its encoding, and its segments form one contiguous run that never wraps. Replacement works on super-blocks with RRIP (2-bit re-reference values). A new super-block is inserted with value 2, a hit or a line fill sets 0, and the victim is the first way with value 3 after all ways are aged by the amount needed. A line can be filled into a resident super-block without evicting its tag. When a line needs more segments than any free run offers and the set's free segments suffice, the set is compacted in place, which slides its live runs down and takes the line's run above them. When the free segments do not suffice, or compaction is disabled, other lines of the set are evicted first, whole super-blocks last. Evicted dirty lines are written back uncompressed.
 
 Upstream transfers
 ------------------
@@ -65,7 +65,7 @@ Every other request (FIXED bursts, the reserved burst type, longer bursts, burst
 
 Read data appear on the byte lanes given by the address, as AXI defines. A 2-beat burst returns the two halves of its line in burst order, so a WRAP burst that starts in the upper half returns the upper half first. A single-beat transfer returns the 32-byte half of the line that holds its address, on the full bus.
 
-A write changes exactly the bytes whose strobes are set. A write whose strobes cover all 64 bytes of its line is a full-line write. Every other write is a partial write, which the slice merges into the line. An exclusive access (``lock`` 1) is performed as a normal access and answered OKAY, which AXI defines as an exclusive failure, so the slice never reports EXOKAY.
+A write changes exactly the bytes whose strobes are set. A partial write that misses gets its B response after its fill has returned and the merged line is stored. A write whose strobes cover all 64 bytes of its line is a full-line write. Every other write is a partial write, which the slice merges into the line. An exclusive access (``lock`` 1) is performed as a normal access and answered OKAY, which AXI defines as an exclusive failure, so the slice never reports EXOKAY.
 
 BRESP and RRESP are OKAY for supported transfers, except where a fill fails (see Errors).
 
@@ -286,7 +286,7 @@ Errors
    * - Unsupported upstream request
      - SLVERR as described under Upstream transfers, cache untouched
    * - Fill answered with SLVERR or DECERR
-     - Every read waiting for the line gets that response on all its beats, a partial write waiting for it gets BRESP SLVERR and is not applied, nothing is stored, and the error is logged
+     - Every read waiting for the line gets that response on all its beats, a partial write waiting for it gets BRESP SLVERR and is not applied, nothing is stored, and the error is logged when the fill's last beat arrives
    * - Write-back answered with SLVERR or DECERR
      - The line's data are lost, so a later read returns memory's older data. The error is logged with the line address and raises the interrupt if enabled
    * - APB access to an unmapped address

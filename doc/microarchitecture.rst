@@ -23,7 +23,7 @@ Units
      - single-cycle first-fit over the free map, 4 banks of 64 sub-arrays with a foreground and a background port
    * - Compaction engine
      - ``coo_compactor``
-     - eviction for space under a set reservation, placement of the held operation
+     - eviction for space under a set reservation, in-place compaction under a set lock, placement of the held operation
    * - Compressor and decompressor
      - ``coo_compress_unit``, ``coo_compressor``, ``coo_decompressor``
      - two fixed stages each, one shared compressor, a decompressor bypass for raw lines
@@ -32,7 +32,7 @@ Units
      - 32 MSHRs with fill buffers, 16-entry write-back buffer with fill reservations and an eviction pool, downstream AXI4 master
    * - Registers
      - ``coo_regs``
-     - APB slave (not built yet, answers PSLVERR)
+     - APB slave with enables, clean and flush, error log, interrupt and counters
 
 Units are connected by SystemVerilog interfaces (``rtl/if``) and share the types of ``coo_pkg``. The top level ``coo_llc`` has flat ports.
 
@@ -130,7 +130,7 @@ Operations
      - evicts lines or a super-block for space, then places the held operation
    * - LOCK, COMPACT_COMMIT
      - engine
-     - reserved for compaction, resolved with no effect in this release
+     - LOCK returns the set's final state before compaction. COMPACT_COMMIT writes every start pointer, the free map and the held line's entry in one tag write
    * - MAINT
      - registers
      - reserved for clean and flush, resolved with no effect in this release
