@@ -1,0 +1,201 @@
+Design review
+=============
+
+The architecture was reviewed before design work by readers who had only the requirements and the plan. They worked concrete cases through it and kept only faults they could demonstrate. A second review later checked the revised rules for the request table, the write-back buffer, maintenance, the compaction engine and the MSHR lifetime. Findings of the protocol models are listed with them. A test marked planned belongs to a part that is not built yet. Model A and model B are the Murphi models run by ``make model``.
+
+Serious findings
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Every victim super-block has 4 dirty lines and 16 misses to new super-blocks hold all 16 write-back slots, so no INSTALL can place its extra victims and all are replayed for ever
+     - deadlock
+     - At most 12 slots are fill reservations. The other 4 are an eviction pool, checked at T2 against the claims of operations in T3 and T4 and never held across a replay
+     - top_stress::test_r1_dirty_superblocks_wb_stalled, model A
+   * - R2
+     - The compaction engine locks a set and then waits for a write-back slot, while the fills for that set hold every slot and are replayed on the lock
+     - deadlock
+     - Evictions for space run before the lock under a set reservation that refuses only allocating operations, and the engine has first claim on the pool
+     - top_stress::test_r2_misses_to_growing_set
+   * - R3
+     - A partial write that grows a line from 1 to 4 segments in a full fragmented set needs three evictions under the lock, which pushes the lock past 48 cycles
+     - target missed
+     - The lock covers only LOCK, the data moves and COMPACT_COMMIT
+     - top_compaction::test_grow_one_to_four_fragmented (planned)
+   * - R4
+     - Hits to other sets that share a sub-array with the compacting set always win the data array, so the lock grows without bound
+     - target missed
+     - Row r of set s is placed in sub-array (s + r) mod 64. The engine reads and writes rows in any order and takes a cycle only when a bank's last row was refused
+     - top_compaction::test_compaction_under_hit_stream (planned)
+   * - R5
+     - An INSTALL replayed as engine busy in the cycle the engine goes idle misses that one-cycle event, and a read merged into its MSHR is never answered
+     - hang
+     - Sources retry only on conditions they re-check in every cycle
+     - model B, top_stress::test_random_watchdog
+   * - R6
+     - A fill answers its read, a full-line write to the line then installs and completes, and the late INSTALL writes the old fill data over it
+     - data corruption
+     - The MSHR owns its line until its INSTALL. Reads that match are answered from the fill buffer and writes that match are replayed until the MSHR is freed
+     - top_order::test_r6_write_after_fill_before_install, model A
+   * - R7
+     - Two misses to one line in consecutive cycles both miss the MSHR match and allocate two MSHRs, and the second INSTALL overwrites a later write
+     - data corruption
+     - An op is held in T1 while an older miss, INSTALL or RELEASE of its line is in T2 to T4. An MSHR's AR is gated by the write-back buffer at the moment of issue
+     - top_order::test_r7_back_to_back_miss, model B
+   * - R8
+     - Two writes with one AWID, the older one handed to the compaction engine, so the younger one's B is sent first
+     - protocol violation
+     - A B is sent only when no older write with the same ID still owes its B
+     - top_order::test_same_id_order_random, model A
+   * - R9
+     - All 8 tags are valid and free segments exist but no run, and a fill for a new super-block reaches the engine, which frees segments but never a tag
+     - hang
+     - The engine first evicts the RRIP victim super-block when the line needs a tag and none is free
+     - top_compaction::test_new_tag_no_run (planned)
+   * - R10
+     - Back-to-back read hits with one ARID each wait for the previous one to resolve, which gives one request every five cycles
+     - target missed
+     - Same-ID reads issue back to back and return in R-slot order. A read behind a same-ID read that missed or was replayed is itself replayed
+     - top_order::test_same_id_order_random (one ID), top_perf::test_throughput_mixed_one_per_cycle, model B
+   * - R11
+     - Each write needs a LOOKUP and a COMMIT, so a mix of reads and writes cannot reach one request per cycle
+     - target missed
+     - Full-line writes are compressed in the front end and placed in one pass. Partial writes keep two passes
+     - top_perf::test_throughput_mixed_one_per_cycle
+
+Less serious findings
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - An unsupported write burst of 256 beats fills the W buffer
+     - hang
+     - W beats of an unsupported burst are accepted and discarded
+     - top_basic::test_unsupported_long_write_burst
+   * - L2
+     - A clean or flush that needs 4 write-back slots never gets them while fills keep taking slots
+     - hang
+     - The pool is granted whole to the oldest waiter
+     - top_regs::test_maint_under_miss_stream (planned)
+   * - L3
+     - Miss answers and error responses wait for R slots behind new hits while RREADY is throttled
+     - hang
+     - Waiting answers are served before new reads issue
+     - top_order::test_rslot_starvation
+   * - L4
+     - An error response for an unsupported burst overtakes an older same-ID read on the miss path
+     - protocol violation
+     - Error responses follow the same-ID rules
+     - top_basic::test_error_behind_same_id_miss
+   * - L5
+     - COMMITs keep the engine busy and INSTALLs never reach it
+     - hang
+     - The engine serves waiting sources in rotation
+     - none yet, the engine's COMMIT and INSTALL service is not built
+   * - L6
+     - A write-back that gets an error response loses the dirty data, and a later read returns memory's older data
+     - minor
+     - None, this is how a write-back cache behaves. The specification states it, and the error is logged with the line address and raises the interrupt
+     - top_regs::test_writeback_error_logged (planned)
+   * - L7
+     - Fill reservations limit fills in flight to 12
+     - minor
+     - None, the limit follows from the reservation rule and is stated in the specification
+     - top_stress::test_mshr_wb_full_backpressure
+   * - L8
+     - Without zero lines the capacity gain is about 1.6, below the 1.7 target
+     - target missed
+     - None in the design. The specification states the generated mix, with page types in equal shares
+     - capacity measurement (planned)
+   * - L9
+     - T2 as first drawn was about 20 gate levels deep
+     - target missed
+     - T2 is split into T2 and T3, which leaves one cycle of margin on each hit latency limit
+     - top_perf::test_raw_hit_latency, synthesis timing
+   * - L10
+     - Two write-backs of one line could reach memory out of order
+     - data corruption
+     - Write-backs of one line go downstream one at a time in allocation order
+     - model A, top_stress::test_mshr_wb_full_backpressure
+   * - L11
+     - An op directly behind an allocating op on its set loses up to 2 cycles, where the plan allowed 1
+     - minor
+     - None, the interlock waits until the allocating op reaches T4. The throughput targets still hold
+     - top_perf::test_throughput_mixed_one_per_cycle
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A write-back entry loses its address before the B while its data slot is reused, so a fill of the line reads stale memory
+     - data corruption
+     - Fixed. An entry is freed only at its B response
+     - model A, top_stress::test_mshr_wb_full_backpressure
+   * - S2
+     - A clean or flush reports completion while older dirty data of its set are still in the write-back buffer
+     - protocol violation
+     - Rule in the specification. A maintenance operation completes only when every write-back of its set allocated before or by it has its B
+     - top_regs::test_maint_under_miss_stream (planned)
+   * - S3
+     - Replayed writes lose every B slot to younger same-ID writes and the write port hangs
+     - hang
+     - Handled. A write holds its request table entry as its B slot from AW acceptance to its B handshake
+     - model A, top_stress::test_random_watchdog
+   * - S4
+     - The engine compacts a set that no longer has room for the held line, because a younger op took segments or the last tag before the reservation took effect
+     - data corruption
+     - Rule in the specification. The engine checks the state returned by LOCK, and if it is short, unlocks and returns to eviction
+     - top_compaction::test_grow_one_to_four_fragmented (planned)
+   * - S5
+     - An MSHR that ends without an INSTALL is freed while a read merges into it
+     - hang
+     - Fixed. Every MSHR release is a pipeline operation (INSTALL or RELEASE)
+     - model A, model B, top_stress::test_random_watchdog
+
+Model findings
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - A younger same-ID read waits in the front end's issue register while other sources win T0. The older read misses and leaves T7 before the younger one reaches T2, so the younger one hits and is answered first
+     - protocol violation
+     - The front end returns a read from its issue register to the request table when an older same-ID read is resolved as a miss or a replay
+     - model B, top_order::test_same_id_order_random
+   * - M2
+     - A younger same-ID read granted in the cycle the older one resolves waits up to three cycles in T1 behind a same-line interlock and reaches T2 when the older read is in T8
+     - protocol violation
+     - The delayed copies of reads that missed or were replayed are kept up to T9
+     - model B (run cut at five minutes), top_order::test_same_id_order_random
