@@ -194,6 +194,8 @@ module coo_fe_table
   logic [Entries-1:0] b_block;
   logic [Entries-1:0] order_vec;
   logic [Entries-1:0] read_busy_vec;
+  logic [Entries-1:0] read_issue_vec;
+  logic [Entries-1:0] younger_block;
   logic [Entries-1:0] bresp_vec;
   logic [Entries-1:0] err_waiting;
   logic [2:0][Entries-1:0] request;
@@ -224,9 +226,20 @@ module coo_fe_table
     assign read_busy_vec[i] = order_vec[i] || (state[i] == ST_ISSUE && !is_write[i]);
     assign err_block[i] = |(id_dep[i] & read_busy_vec);
 
+    // A read sent back while younger same-ID reads are still in the pipeline waits until they
+    // are resolved. Those reads are replayed behind it, and a retry that reaches T2 while their
+    // replays sit in the same-ID window would be replayed in turn, round after round.
+    assign read_issue_vec[i] = state[i] == ST_ISSUE && !is_write[i];
+    always_comb begin
+      younger_block[i] = 1'b0;
+      for (int j = 0; j < Entries; j++) begin
+        younger_block[i] |= id_dep[j][i] && read_issue_vec[j];
+      end
+    end
+
     assign request[0][i] = state[i] == ST_WAIT && !err[i] && data_ready[i] && retry_clear[i]
         && ~|line_dep[i] && !id_block[i]
-        && (is_write[i] ? (full[i] || cq_avail) : read_credit);
+        && (is_write[i] ? (full[i] || cq_avail) : read_credit && !younger_block[i]);
     assign err_waiting[i] = state[i] == ST_WAIT && err[i] && !is_write[i] && !err_block[i];
     assign request[1][i] = err_waiting[i] && err_credit;
     assign request[2][i] = state[i] == ST_DONE && !b_block[i];
