@@ -47,6 +47,7 @@ module coo_tag_pipe
   set_state_t                   t1_state;
   logic       [       WAYS-1:0] t1_match;
   logic                         t1_line_hit;
+  logic                         t1_in_place;
   logic                         t1_ahead;
   logic                         t1_same_id;  // older same-ID read in T3 to T7 now
   logic                         t1_same_id_q;  // seen while held in T1
@@ -57,6 +58,7 @@ module coo_tag_pipe
   set_state_t                   t2_state;
   logic       [       WAYS-1:0] t2_match;
   logic                         t2_line_hit;
+  logic                         t2_in_place;
   logic                         t2_ahead;  // T3 holds the op that was ahead on this set
   logic                         t2_mshr_hit;
   logic       [ MSHR_IDX_W-1:0] t2_mshr_idx;
@@ -161,12 +163,14 @@ module coo_tag_pipe
       .t1_valid      (t1.valid),
       .t1_kind       (t1.op.kind),
       .t1_addr       (t1.op.addr),
+      .t1_size       (t1.op.size),
       .ram_state     (ram_state),
       .t2_valid      (t2.valid),
       .t2_kind       (t2.op.kind),
       .t2_orig_kind  (t2.op.orig_kind),
       .t2_addr       (t2.op.addr),
       .t2_line_hit   (t2_line_hit),
+      .t2_in_place   (t2_in_place),
       .t3_valid      (t3_valid),
       .t3_addr       (t3_op.addr),
       .t3_alloc      (t3_plan.alloc),
@@ -182,6 +186,7 @@ module coo_tag_pipe
       .state         (t1_state),
       .match         (t1_match),
       .line_hit      (t1_line_hit),
+      .in_place      (t1_in_place),
       .ahead_same_set(t1_ahead),
       .stall         (t1_stall)
   );
@@ -239,6 +244,7 @@ module coo_tag_pipe
       .state           (t2_state),
       .match           (t2_match),
       .line_hit        (t2_line_hit),
+      .in_place        (t2_in_place),
       .mshr_hit        (t2_mshr_hit),
       .mshr_hit_idx    (t2_mshr_idx),
       .mshr_full       (t2_mshr_full),
@@ -386,6 +392,7 @@ module coo_tag_pipe
       t2_reg_state   <= t1_state;
       t2_match       <= t1_match;
       t2_line_hit    <= t1_line_hit;
+      t2_in_place    <= t1_in_place;
       t2_ahead       <= t1_ahead;
       t2_mshr_hit    <= mshr.lookup_hit;
       t2_mshr_idx    <= mshr.lookup_idx;

@@ -11,6 +11,7 @@ module coo_tp_decide
     input  set_state_t                   state,
     input  logic       [       WAYS-1:0] match,
     input  logic                         line_hit,
+    input  logic                         in_place,          // T1 judged it a write in place
     input  logic                         mshr_hit,
     input  logic       [ MSHR_IDX_W-1:0] mshr_hit_idx,
     input  logic                         mshr_full,
@@ -49,6 +50,7 @@ module coo_tp_decide
   logic                       target_new;
   logic                       target_victim;
   logic                       place_alloc;
+  logic                       in_place_ok;
 
   // RRIP victims
   logic      [      WAYS-1:0] place_cand;
@@ -198,6 +200,7 @@ module coo_tp_decide
   end
 
   assign place_alloc = !(line_hit && !grows);
+  assign in_place_ok = in_place && !place_alloc;
 
   // CREDITS AND LOCKS
   assign locked = lock_valid && lock_set == set && !from_engine;
@@ -361,6 +364,8 @@ module coo_tp_decide
         end else if (reserved && place_alloc) begin
           plan.res    = RES_REPLAY;
           plan.reason = RSN_SET_LOCKED;
+        end else if (in_place && !in_place_ok) begin
+          plan.res = RES_REPLAY;
         end else if (!target_found) begin
           plan.res = RES_REPLAY;
         end else if (pool_short) begin
@@ -368,7 +373,7 @@ module coo_tp_decide
           plan.reason = RSN_WB_POOL;
         end else begin
           plan.changes = 1'b1;
-          plan.alloc = 1'b1;
+          plan.alloc = !in_place_ok;
           plan.place = 1'b1;
           plan.way = target_way;
           plan.keep_start = line_hit && !grows;
@@ -426,10 +431,22 @@ module coo_tp_decide
 
   // IN-PLACE UPDATE
   // Hits change only the hit way's RRPV, so their state is forwarded from T3 without a stall.
+  // A write in place also takes its new line entry and frees its tail here, because the op
+  // behind it takes this state. T3 repeats the same update, with the same result.
   always_comb begin
     state_out = state;
     if (plan.res inside {RES_HIT, RES_MERGE_READ}) begin
       state_out.tags[hit_way].rrpv = '0;
+    end
+    if (plan.place && in_place_ok) begin
+      state_out.tags[hit_way].rrpv = '0;
+      state_out.tags[hit_way].lines[line] = '{
+          valid: 1'b1,
+          dirty: 1'b1,
+          start: hit_start,
+          size: op.size
+      };
+      state_out.free = state.free | (hit_run & ~run_mask(hit_start, op.size));
     end
   end
 

@@ -3,32 +3,35 @@ module coo_tp_lookup
   import coo_pkg::*;
   import coo_tp_pkg::*;
 (
-    input  logic                  t1_valid,
-    input  op_kind_t              t1_kind,
-    input  line_addr_t            t1_addr,
-    input  set_state_t            ram_state,
-    input  logic                  t2_valid,
-    input  op_kind_t              t2_kind,
-    input  op_kind_t              t2_orig_kind,
-    input  line_addr_t            t2_addr,
-    input  logic                  t2_line_hit,
-    input  logic                  t3_valid,
-    input  line_addr_t            t3_addr,
-    input  logic                  t3_alloc,
-    input  logic                  t3_line_busy,
-    input  set_state_t            t3_state,
-    input  logic                  t4_valid,
-    input  line_addr_t            t4_addr,
-    input  logic                  t4_line_busy,
-    input  set_state_t            t4_state,
-    input  logic                  t5_valid,
-    input  set_idx_t              t5_set,
-    input  set_state_t            t5_state,
-    output set_state_t            state,
-    output logic       [WAYS-1:0] match,
-    output logic                  line_hit,
-    output logic                  ahead_same_set,
-    output logic                  stall
+    input  logic                    t1_valid,
+    input  op_kind_t                t1_kind,
+    input  line_addr_t              t1_addr,
+    input  logic       [SIZE_W-1:0] t1_size,
+    input  set_state_t              ram_state,
+    input  logic                    t2_valid,
+    input  op_kind_t                t2_kind,
+    input  op_kind_t                t2_orig_kind,
+    input  line_addr_t              t2_addr,
+    input  logic                    t2_line_hit,
+    input  logic                    t2_in_place,
+    input  logic                    t3_valid,
+    input  line_addr_t              t3_addr,
+    input  logic                    t3_alloc,
+    input  logic                    t3_line_busy,
+    input  set_state_t              t3_state,
+    input  logic                    t4_valid,
+    input  line_addr_t              t4_addr,
+    input  logic                    t4_line_busy,
+    input  set_state_t              t4_state,
+    input  logic                    t5_valid,
+    input  set_idx_t                t5_set,
+    input  set_state_t              t5_state,
+    output set_state_t              state,
+    output logic       [  WAYS-1:0] match,
+    output logic                    line_hit,
+    output logic                    in_place,        // write hit that keeps its run
+    output logic                    ahead_same_set,
+    output logic                    stall
 );
 
   set_idx_t                 set;
@@ -79,11 +82,24 @@ module coo_tp_lookup
     end
   end
 
+  // A full-line write or commit that does not grow is written in place and is forwarded like a
+  // read hit. T2 checks the guess again on its own state and replays the op if it no longer holds.
+  always_comb begin
+    in_place = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      in_place |= match[way] && state.tags[way].lines[line].valid
+          && state.tags[way].lines[line].size >= t1_size;
+    end
+    in_place &= t1_kind inside {OP_WRITE, OP_COMMIT};
+  end
+
   assign ahead_same_set = t2_set_hit;
 
   // INTERLOCKS
   // The T2 op is judged by kind alone, because its exact outcome is too late for the arbiter.
-  assign set_stall = (t2_set_hit && may_allocate(t2_kind)) || (t3_set_hit && t3_alloc);
+  assign set_stall = (t2_set_hit && may_allocate(
+      t2_kind
+  ) && !t2_in_place) || (t3_set_hit && t3_alloc);
 
   assign t2_line_busy = ((t2_kind inside {OP_READ, OP_PWRITE}) && !t2_line_hit)
       || (t2_kind inside {OP_INSTALL, OP_RELEASE})
