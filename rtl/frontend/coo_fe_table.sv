@@ -211,10 +211,11 @@ module coo_fe_table
   for (genvar i = 0; i < Entries; i++) begin : gen_elig
     assign entry_set[i] = addr_set(line[i]);
 
-    // A read waits for older same-ID reads without an R slot, a write for older same-ID writes not yet issued.
+    // A read waits for older same-ID reads without an R slot. Writes issue in any order, because B
+    // order is kept at the B register and same-line writes are ordered by line_dep.
     // A read voided in this cycle counts already, because a same-ID read loaded now could reach T2 after
     // the window in which the pipeline replays it.
-    assign order_vec[i] = (state[i] == ST_WAIT && !(err[i] && is_write[i]))
+    assign order_vec[i] = (state[i] == ST_WAIT && !is_write[i])
         || (state[i] == ST_MISS && !is_write[i])
         || (res_read_void && res_entry == RT_IDX_W'(i));
     assign bresp_vec[i] = state[i] == ST_BRESP;
