@@ -54,12 +54,10 @@ module coo_tag_pipe
 
   // T2
   stage_op_t                    t2;
-  set_state_t                   t2_reg_state;
   set_state_t                   t2_state;
   logic       [       WAYS-1:0] t2_match;
   logic                         t2_line_hit;
   logic                         t2_in_place;
-  logic                         t2_ahead;  // T3 holds the op that was ahead on this set
   logic                         t2_mshr_hit;
   logic       [ MSHR_IDX_W-1:0] t2_mshr_idx;
   logic                         t2_mshr_full;
@@ -194,9 +192,6 @@ module coo_tag_pipe
   assign mshr.lookup_addr = t1.op.addr;
 
   // T2 DECISION
-  // The op ahead on the same set changed at most RRPV, and its T3 state already includes it.
-  assign t2_state = t2_ahead ? t3_state : t2_reg_state;
-
   always_comb begin
     mshr_claims = '0;
     if (t3_valid && t3_plan.mshr_alloc && t3_plan.mshr_new) begin
@@ -385,15 +380,16 @@ module coo_tag_pipe
     end
   end
 
+  // An op that follows a same-set op without a stall takes that op's updated state as it
+  // leaves T2, which keeps the forwarding mux off the T2 decision path.
   always_ff @(posedge clk) begin
     if (t1_move) begin
       t2.from_engine <= t1.from_engine;
       t2.op          <= t1.op;
-      t2_reg_state   <= t1_state;
+      t2_state       <= t1_ahead ? t2_state_out : t1_state;
       t2_match       <= t1_match;
       t2_line_hit    <= t1_line_hit;
       t2_in_place    <= t1_in_place;
-      t2_ahead       <= t1_ahead;
       t2_mshr_hit    <= mshr.lookup_hit;
       t2_mshr_idx    <= mshr.lookup_idx;
       t2_mshr_full   <= mshr.lookup_full;

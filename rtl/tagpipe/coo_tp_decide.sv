@@ -433,12 +433,20 @@ module coo_tp_decide
   // Hits change only the hit way's RRPV, so their state is forwarded from T3 without a stall.
   // A write in place also takes its new line entry and frees its tail here, because the op
   // behind it takes this state. T3 repeats the same update, with the same result.
+  // The conditions repeat the outcome's own for these cases, so the state skips its credit checks.
+  logic read_update;
+  logic write_update;
+
+  assign read_update = line_hit && !locked
+      && ((op.kind == OP_READ && !same_id) || (op.kind == OP_PWRITE && !mshr_hit));
+  assign write_update = in_place_ok && !locked && !mshr_hit && op.kind inside {OP_WRITE, OP_COMMIT};
+
   always_comb begin
     state_out = state;
-    if (plan.res inside {RES_HIT, RES_MERGE_READ}) begin
+    if (read_update) begin
       state_out.tags[hit_way].rrpv = '0;
     end
-    if (plan.place && in_place_ok) begin
+    if (write_update) begin
       state_out.tags[hit_way].rrpv = '0;
       state_out.tags[hit_way].lines[line] = '{
           valid: 1'b1,
