@@ -195,6 +195,7 @@ module coo_fe_table
   logic [Entries-1:0] order_vec;
   logic [Entries-1:0] read_busy_vec;
   logic [Entries-1:0] read_issue_vec;
+  logic [Entries-1:0] pending;
   logic [Entries-1:0] younger_block;
   logic [Entries-1:0] bresp_vec;
   logic [Entries-1:0] err_waiting;
@@ -239,7 +240,7 @@ module coo_fe_table
     end
 
     assign request[0][i] = state[i] == ST_WAIT && !err[i] && data_ready[i] && retry_clear[i]
-        && ~|line_dep[i] && !id_block[i]
+        && ~|(line_dep[i] & pending) && !id_block[i]
         && (is_write[i] ? (full[i] || cq_avail) : read_credit && !younger_block[i]);
     assign err_waiting[i] = state[i] == ST_WAIT && err[i] && !is_write[i] && !err_block[i];
     assign request[1][i] = err_waiting[i] && err_credit;
@@ -470,7 +471,6 @@ module coo_fe_table
 
   // ENTRY STATE
   logic [Entries-1:0] free_now;
-  logic [Entries-1:0] done_now;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -485,7 +485,6 @@ module coo_fe_table
       mshr_idx_next[i]   = mshr_idx[i];
       resp_next[i]       = resp[i];
       free_now[i]        = 1'b0;
-      done_now[i]        = 1'b0;
       res_here           = res_mine && res_entry == RT_IDX_W'(i);
       ans_here           = ans.tag_id == RT_IDX_W'(i);
 
@@ -541,14 +540,12 @@ module coo_fe_table
                 RES_DONE: begin
                   if (is_write[i]) begin
                     state_next[i] = ST_DONE;
-                    done_now[i]   = 1'b1;
                   end
                 end
                 RES_ERROR: begin
                   if (is_write[i]) begin
                     state_next[i] = ST_DONE;
                     resp_next[i]  = AXI_RESP_SLVERR;
-                    done_now[i]   = 1'b1;
                   end else begin
                     state_next[i] = ST_IDLE;
                     free_now[i]   = 1'b1;
@@ -575,7 +572,6 @@ module coo_fe_table
             end else if (ans_here && ans_write_take) begin
               state_next[i] = ST_DONE;
               resp_next[i]  = ans.resp;
-              done_now[i]   = 1'b1;
             end
           end
 
@@ -643,8 +639,6 @@ module coo_fe_table
   end
 
   // DEPENDENCY VECTORS
-  logic [Entries-1:0] pending;
-  logic [Entries-1:0] pending_next;
   logic [Entries-1:0] ar_line_match;
   logic [Entries-1:0] aw_line_match;
   logic [Entries-1:0] ar_id_match;
@@ -655,11 +649,13 @@ module coo_fe_table
   logic [Entries-1:0] aw_id_row;
   logic [Entries-1:0] kept;
 
+  // Rows are kept with this cycle's pending vector and masked again where they are used, so
+  // a request that ends now stops blocking one cycle later in the register but not at issue.
+  // Its bit is cleared before the entry can be allocated again.
   for (genvar i = 0; i < Entries; i++) begin : gen_match
     // A write stops blocking its line once it is done, a read once it leaves the table.
     assign pending[i] = entry_valid[i] && !err[i]
         && !(is_write[i] && (state[i] == ST_DONE || state[i] == ST_BRESP));
-    assign pending_next[i] = pending[i] && !free_now[i] && !done_now[i];
     assign kept[i] = entry_valid[i] && !free_now[i];
     assign ar_line_match[i] = line[i] == ar_line;
     assign aw_line_match[i] = line[i] == aw_line;
@@ -667,9 +663,9 @@ module coo_fe_table
     assign aw_id_match[i] = id[i] == aw_id && is_write[i];
   end
 
-  assign ar_line_row = ar_err ? '0 : ar_line_match & is_write & pending_next;
+  assign ar_line_row = ar_err ? '0 : ar_line_match & is_write & pending;
   assign aw_line_row = aw_err ? '0
-      : (aw_line_match & pending_next) | ((ar_take && !ar_err && ar_line == aw_line) ? alloc_ar : '0);
+      : (aw_line_match & pending) | ((ar_take && !ar_err && ar_line == aw_line) ? alloc_ar : '0);
   assign ar_id_row = ar_id_match & kept;
   assign aw_id_row = aw_id_match & kept;
 
@@ -686,7 +682,7 @@ module coo_fe_table
           line_dep[i] <= aw_line_row;
           id_dep[i]   <= aw_id_row;
         end else begin
-          line_dep[i] <= line_dep[i] & pending_next;
+          line_dep[i] <= line_dep[i] & pending;
           id_dep[i]   <= id_dep[i] & kept;
         end
       end
