@@ -75,7 +75,16 @@ module coo_mshr
   assign pipe.lookup_hit  = |match;
   assign pipe.lookup_full = |(match & full);
   assign pipe.free_vec    = ~in_use;
-  assign status_out.mshr_busy = in_use;
+
+  // Retry checks see the busy vector a cycle late, which only delays a retry, to keep the
+  // MSHR state off the front end's issue selection.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_out.mshr_busy <= '0;
+    end else begin
+      status_out.mshr_busy <= in_use;
+    end
+  end
 
   // T4 ALLOCATION AND MERGE
   logic [ MSHRS-1:0] alloc_sel;
@@ -129,7 +138,8 @@ module coo_mshr
 
   // AR ISSUE
   // The candidate is picked one cycle ahead so that the write-back address check and
-  // the AR handshake see only registered values.
+  // the AR handshake see only registered values. The held candidate is left out of the next
+  // pick whether or not it is sent, so the pick does not wait for the handshake.
   logic [MSHRS-1:0] ar_wait;
   logic [MSHRS-1:0] ar_sel;
   logic [MSHR_IDX_W-1:0] ar_pick;
@@ -141,7 +151,7 @@ module coo_mshr
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
       ar_sel[i]  = dn.ar_valid && dn.ar_ready && ar_pick_q == MSHR_IDX_W'(i);
-      ar_wait[i] = state_q[i] == ST_AR && !ar_sel[i];
+      ar_wait[i] = state_q[i] == ST_AR && !(ar_pick_valid_q && ar_pick_q == MSHR_IDX_W'(i));
     end
   end
 
