@@ -3,7 +3,7 @@
 -- SIZES
 const
   NSB: 2;       -- super-blocks mapping to the set
-  NSUB: 2;      -- lines per super-block
+  NSUB: 1;      -- lines per super-block (2 ran past five minutes)
   NSEG: 4;      -- segments in the set
   MAXSIZE: 2;   -- largest line in segments
   NREQ: 2;      -- front end request table
@@ -58,6 +58,7 @@ type
   Hist: record
     valid: boolean;
     id: IdT;
+    req: ReqIx;
   end;
 
   ReqSt: enum { Q_FREE, Q_WAIT, Q_ISSUED, Q_TARGET };
@@ -237,10 +238,13 @@ begin
   s := o.base;
   switch o.kind
   case K_READ:
-    if (t3.valid & t3.src = S_FE & missed_or_replayed(t3) & t3.id = o.id)
-       | (t4.valid & t4.src = S_FE & missed_or_replayed(t4) & t4.id = o.id)
-       | (t5.valid & t5.src = S_FE & missed_or_replayed(t5) & t5.id = o.id)
-       | (exists h: HistIx do hist[h].valid & hist[h].id = o.id end) then
+    -- Only older reads count. A read's own earlier pass must not replay it again.
+    if (t3.valid & t3.src = S_FE & missed_or_replayed(t3) & t3.id = o.id & t3.req < o.req)
+       | (t4.valid & t4.src = S_FE & missed_or_replayed(t4) & t4.id = o.id & t4.req < o.req)
+       | (t5.valid & t5.src = S_FE & missed_or_replayed(t5) & t5.id = o.id & t5.req < o.req)
+       | (exists h: HistIx do
+            hist[h].valid & hist[h].id = o.id & hist[h].req < o.req
+          end) then
       o.res := R_REPLAY;
       o.rsn := N_SAME_ID;
     elsif s.line[o.line].valid then
@@ -313,6 +317,15 @@ end;
 
 procedure remove_req(i: ReqIx);
 begin
+  -- An answered read no longer holds back younger reads.
+  if t5.valid & t5.src = S_FE & t5.req = i & t5.kind = K_READ then t5.res := R_HIT; end;
+  for h: HistIx do
+    if hist[h].valid & hist[h].req = i then
+      undefine hist[h];
+      hist[h].valid := false;
+    end;
+  end;
+
   for j: ReqIx do
     if j >= i & j < NREQ then
       req[j] := req[j + 1];
@@ -320,6 +333,10 @@ begin
       if t2.valid & t2.src = S_FE & t2.req = j + 1 then t2.req := j; end;
       if t3.valid & t3.src = S_FE & t3.req = j + 1 then t3.req := j; end;
       if t4.valid & t4.src = S_FE & t4.req = j + 1 then t4.req := j; end;
+      if t5.valid & t5.src = S_FE & t5.req = j + 1 then t5.req := j; end;
+      for h: HistIx do
+        if hist[h].valid & hist[h].req = j + 1 then hist[h].req := j; end;
+      end;
       if fe_iss.valid & fe_iss.req = j + 1 then fe_iss.req := j; end;
     end;
   end;
@@ -495,6 +512,7 @@ begin
   if t5.valid & t5.src = S_FE & missed_or_replayed(t5) then
     hist[1].valid := true;
     hist[1].id := t5.id;
+    hist[1].req := t5.req;
   end;
 
   t1 := n1;
