@@ -214,9 +214,11 @@ module coo_tag_pipe
 
   // A read held in T1 watches the window every cycle and carries any match on to T2, because
   // the window keeps moving while T1 waits and the older read could leave it unseen.
+  // T7 is left out here. A read in T7 has left the window by the time this op reaches T2, and
+  // counting it would replay a retry that the front end sent as early as it may.
   always_comb begin
     t1_same_id = 1'b0;
-    for (int stage = 0; stage < HIST_STAGES; stage++) begin
+    for (int stage = 0; stage < HIST_STAGES - 1; stage++) begin
       t1_same_id |= hist[stage].valid && hist[stage].axi_id == t1.op.axi_id;
     end
   end
