@@ -178,7 +178,8 @@ module coo_tp_decide
 
   // PLACEMENT TARGET
   assign no_evict = op.kind == OP_PLACE;
-  assign is_install = op.kind == OP_INSTALL || (op.kind == OP_PLACE && op.orig_kind == OP_INSTALL);
+  assign is_install = op.kind == OP_INSTALL
+      || (op.kind inside {OP_PLACE, OP_CCOMMIT} && op.orig_kind == OP_INSTALL);
 
   always_comb begin
     target_found  = 1'b1;
@@ -415,6 +416,13 @@ module coo_tp_decide
           plan.resident     = evict_cand;
           plan.victims      = victims;
         end
+      end
+
+      OP_CCOMMIT: begin
+        plan.changes     = 1'b1;
+        plan.alloc       = 1'b1;
+        plan.resv_return = is_install;
+        plan.line_busy   = is_install;
       end
 
       OP_MAINT: begin

@@ -103,7 +103,7 @@ module coo_tp_lookup
 
   assign t2_line_busy = ((t2_kind inside {OP_READ, OP_PWRITE}) && !t2_line_hit)
       || (t2_kind inside {OP_INSTALL, OP_RELEASE})
-      || (t2_kind == OP_PLACE && t2_orig_kind == OP_INSTALL);
+      || (t2_kind inside {OP_PLACE, OP_CCOMMIT} && t2_orig_kind == OP_INSTALL);
 
   assign line_stall = (t2_valid && t2_addr == t1_addr && t2_line_busy)
       || (t3_valid && t3_addr == t1_addr && t3_line_busy)

@@ -14,6 +14,9 @@ module coo_tp_place
     output set_state_t state_out
 );
 
+  localparam int unsigned CommitFreeLsb = 192;
+  localparam int unsigned CommitWayLsb = 256;
+
   set_idx_t                    set;
   tag_t                        tag;
   logic                        fit_found;
@@ -29,6 +32,24 @@ module coo_tp_place
   assign tag = addr_tag(op.addr);
   assign target_tag = state.tags[plan.way].tag;
   assign target_lines = state.tags[plan.way].lines;
+
+  // COMPACTED LAYOUT
+  logic      [ WAYS-1:0][SB_LINES-1:0][SEG_IDX_W-1:0] commit_start;
+  free_map_t                                          commit_free;
+  logic      [WAY_W-1:0]                              commit_way;
+  logic                                               commit_new;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      for (int sub = 0; sub < SB_LINES; sub++) begin
+        commit_start[way][sub] = op.data[SEG_IDX_W*(SB_LINES*way+sub)+:SEG_IDX_W];
+      end
+    end
+  end
+
+  assign commit_free = op.data[CommitFreeLsb+:SEGS];
+  assign commit_way = op.data[CommitWayLsb+:WAY_W];
+  assign commit_new = op.data[CommitWayLsb+WAY_W];
 
   // FIRST FIT
   assign fit_free = state.free | plan.free_extra;
@@ -79,6 +100,35 @@ module coo_tp_place
       end
 
       state_out.free = fit_free;
+    end
+
+    // A CCOMMIT brings the whole layout of a compacted set: every start, the free map and the
+    // way of the held line.
+    if (op.kind == OP_CCOMMIT) begin
+      for (int way = 0; way < WAYS; way++) begin
+        for (int sub = 0; sub < SB_LINES; sub++) begin
+          if (state.tags[way].lines[sub].valid) begin
+            state_out.tags[way].lines[sub].start = commit_start[way][sub];
+          end
+        end
+      end
+      if (commit_new) begin
+        state_out.tags[commit_way].tag   = tag;
+        state_out.tags[commit_way].rrpv  = RRPV_INSERT;
+        state_out.tags[commit_way].lines = '0;
+      end else begin
+        state_out.tags[commit_way].rrpv = '0;
+      end
+      state_out.tags[commit_way].lines[addr_sb_line(
+        op.addr
+      )] =
+      '{
+          valid: 1'b1,
+          dirty: op.dirty,
+          start: commit_start[commit_way][addr_sb_line(op.addr)],
+          size: op.size
+      };
+      state_out.free = commit_free;
     end
 
     if (op.kind == OP_INIT) begin
