@@ -552,8 +552,8 @@ module coo_fe_table
                   end
                 end
                 RES_REPLAY: begin
-                  // A replayed COMMIT or PLACE is retried by its own source, so the entry stays put.
-                  if (res.res.kind != OP_COMMIT && res.res.kind != OP_PLACE) begin
+                  // A replayed COMMIT, PLACE or CCOMMIT is retried by its own source, so the entry stays put.
+                  if (!(res.res.kind inside {OP_COMMIT, OP_PLACE, OP_CCOMMIT})) begin
                     state_next[i]    = ST_WAIT;
                     reason_next[i]   = res.res.reason;
                     mshr_idx_next[i] = res.res.mshr_idx;

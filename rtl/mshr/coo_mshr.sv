@@ -283,7 +283,7 @@ module coo_mshr
   logic [MSHRS-1:0] res_sel;
   logic res_place;
 
-  assign res_place = res.res.kind == OP_PLACE;
+  assign res_place = res.res.kind inside {OP_PLACE, OP_CCOMMIT};
 
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
@@ -452,7 +452,7 @@ module coo_mshr
                 RES_DONE: state_q[i] <= ST_DONE;
                 RES_ENGINE: state_q[i] <= ST_ENGINE;
                 RES_REPLAY: begin
-                  // A replayed PLACE stays with the engine.
+                  // A replayed PLACE or CCOMMIT stays with the engine.
                   if (!res_place) begin
                     state_q[i]  <= ST_REPLAY;
                     reason_q[i] <= res.res.reason;
