@@ -195,7 +195,12 @@ Model findings
      - The front end returns a read from its issue register to the request table when an older same-ID read is resolved as a miss or a replay
      - model B, top_order::test_same_id_order_random
    * - M2
-     - A younger same-ID read granted in the cycle the older one resolves waits up to three cycles in T1 behind a same-line interlock and reaches T2 when the older read is in T8
+     - A younger same-ID read granted in the cycle the older one resolves waits in T1 behind a same-line interlock and reaches T2 when the older read is in T8
      - protocol violation
      - The delayed copies of reads that missed or were replayed are kept up to T9
-     - model B (run cut at five minutes), top_order::test_same_id_order_random
+     - model B, top_order::test_same_id_order_random
+   * - M3
+     - A read replayed by the same-ID rule returns to T2 while the copy of its own replayed pass is still kept, matches it, and is replayed again on every pass
+     - hang
+     - The same-ID check matches only copies of reads older than the read in T2, by request table age, and a copy is dropped when its read is answered
+     - model B, top_order::test_same_id_order_random
