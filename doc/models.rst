@@ -69,7 +69,7 @@ We checked that the model can fail. With the write-back gate on the AR removed, 
 Model B, tag pipeline
 ---------------------
 
-``model/tag_pipe.m`` steps the tag pipeline one clock at a time on one set. T1 to T5 are registers that hold the operation and the set state it works on. Two or more delayed copies of read results follow T5 for the same-ID rule. The tag RAM is written at the end of T4 and read one cycle before T1, so an operation in T1 does not see the write made in that cycle.
+``model/tag_pipe.m`` steps the tag pipeline one clock at a time on one set. T1 to T5 are registers that hold the operation and the set state it works on. Four delayed copies (T6 to T9) of reads that missed or were replayed follow T5 for the same-ID rule. The tag RAM is written at the end of T4 and read one cycle before T1, so an operation in T1 does not see the write made in that cycle.
 
 .. list-table::
    :header-rows: 1

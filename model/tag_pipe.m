@@ -611,15 +611,15 @@ end;
 
 -- Fill data arrive; read targets are answered from the fill buffer.
 -- Fills are stored in one segment, which keeps the state count down.
-ruleset k: MshrIx; n: SizeT do
+ruleset k: MshrIx do
   rule "fill arrives"
-    mshr[k].st = M_WAIT & n = 1
+    mshr[k].st = M_WAIT
   ==>
   begin
     while exists i: ReqIx do req[i].st = Q_TARGET & req[i].mshr = k end do
       answer_read(first_target(k));
     end;
-    mshr[k].size := n;
+    mshr[k].size := 1;
     mshr[k].st := M_FILLED;
     mshr[k].rsn := N_NONE;
   end;
