@@ -214,11 +214,7 @@ module coo_fe_table
 
     // A read waits for older same-ID reads without an R slot. Writes issue in any order, because B
     // order is kept at the B register and same-line writes are ordered by line_dep.
-    // A read voided in this cycle counts already, because a same-ID read loaded now could reach T2 after
-    // the window in which the pipeline replays it.
-    assign order_vec[i] = (state[i] == ST_WAIT && !is_write[i])
-        || (state[i] == ST_MISS && !is_write[i])
-        || (res_read_void && res_entry == RT_IDX_W'(i));
+    assign order_vec[i] = (state[i] == ST_WAIT || state[i] == ST_MISS) && !is_write[i];
     assign bresp_vec[i] = state[i] == ST_BRESP;
     assign id_block[i] = |(id_dep[i] & order_vec);
     assign b_block[i] = |(id_dep[i] & ~bresp_vec);
@@ -324,10 +320,27 @@ module coo_fe_table
     end
   end
 
-  // A same-ID read that misses or replays while the next one is held here pulls the held one back,
-  // because it would reach T2 after the window in which the pipeline replays it.
+  // A same-ID read that missed or replayed in the last cycle pulls back a read held here, because
+  // the held read would reach T2 after the window in which the pipeline replays it. The void is
+  // taken from a register to keep the resolution off issue selection. A read loaded in the cycle
+  // of the void and granted at once still reaches T2 while the voided read is in T7.
+  logic              read_void_q;
+  logic [S_ID_W-1:0] read_void_id_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_void_q <= 1'b0;
+    end else begin
+      read_void_q <= res_read_void;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_void_id_q <= id[res_entry];
+  end
+
   assign issue_withdraw = issue_valid && !front_op.ready && issue_kind == OP_READ
-      && res_read_void && id[res_entry] == issue_id;
+      && read_void_q && read_void_id_q == issue_id;
 
   assign issue_open = !issue_valid || front_op.ready || issue_withdraw;
   assign issue_any = |issue_grant;
