@@ -136,18 +136,22 @@ module coo_fe_rret
         len[s]  <= alloc_len;
         half[s] <= alloc_half;
         resp[s] <= alloc_resp;
-        if (alloc_fill) begin
-          data[s] <= alloc_data;
-        end
-      end else begin
-        if (byp_hit[s]) begin
-          data[s] <= byp_line.line.data;
-        end else if (full_hit[s]) begin
-          data[s] <= full_line.line.data;
-        end
-        if (fail && fail_idx == R_SLOT_W'(s)) begin
-          resp[s] <= AXI_RESP_SLVERR;
-        end
+      end else if (fail && fail_idx == R_SLOT_W'(s)) begin
+        resp[s] <= AXI_RESP_SLVERR;
+      end
+    end
+  end
+
+  // Only an MSHR answer brings data at allocation, and an answer always takes a slot, so the
+  // data load skips the issue selection behind alloc. A free slot has no read return pending.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < R_SLOTS; s++) begin
+      if (alloc_fill && !alloc_zero && tail == R_SLOT_W'(s)) begin
+        data[s] <= alloc_data;
+      end else if (byp_hit[s]) begin
+        data[s] <= byp_line.line.data;
+      end else if (full_hit[s]) begin
+        data[s] <= full_line.line.data;
       end
     end
   end
