@@ -1,0 +1,7 @@
+SUITE_TOPLEVEL := coo_llc
+SUITE_FILELISTS := rtl/coo_llc_sim.f
+SUITE_TEST_MODULES := test_top_compaction
+SUITE_PYTHONPATH := dv/model dv/tests/common dv/tests/top_compaction
+SUITE_SEED := 909
+SUITE_TIMEOUT := 900
+SUITE_RANDOM_INIT := 1
