@@ -169,6 +169,24 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - test_review_no_allocate_double_read
      - With ALLOC_EN 0, two reads of one absent line with different IDs one and two cycles apart are both answered, with data and with a failing fill
 
+.. list-table:: top_compaction
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_grow_one_to_four_fragmented
+     - In four full sets of dirty lines of 1 to 3 segments with holes of 1, 2 and 3 segments, a strobed partial write grows a line from 1 segment to 4. A hit to the set follows in the same or the next cycle, and single-beat hits to the other lines follow every 3 cycles for about 80 cycles. Each must finish within its unloaded latency plus 48 cycles
+   * - test_compaction_under_hit_stream
+     - Three compactions run under a stream of two-beat hits to 48 other sets, one every 4 cycles. Each hit may take at most 2 cycles more than the same line unloaded
+   * - test_new_tag_no_run
+     - A line of a new super-block arrives in a set with all eight tags valid, enough free segments and no run of 4, once as a full-line write and once as a read miss. Exactly one super-block is written back, all four of its lines, and memory holds them
+   * - test_compaction_with_fill_outstanding
+     - A set compacts while a miss to it waits on held fill data. The hits behind the growing write finish within the same limit while the fill is held, and the line is filled once
+   * - test_compaction_counters
+     - CNT_COMPACTIONS advances once for each compaction that the first-fit layout predicts over six growing and zeroing writes. CNT_COMPACT_STALL stays put on hits to a set that is not compacting and grows while hits wait on a compacting set. With COMPACT_EN at 0 the same growth evicts dirty lines, is not counted and loses no data
+
+Every test in top_compaction ends with a read-back, a flush of every way of the sets it used with a memory check as soon as BUSY clears, and a second read-back from memory.
+
 .. list-table:: top_capacity
    :header-rows: 1
 
@@ -211,7 +229,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review`` and ``top_capacity``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction`` and ``top_capacity``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
@@ -221,11 +239,16 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``init_cycles`` after every reset, and the largest numbers of outstanding fills and write-backs from the stress tests
 - ``capacity_lines_compressed``, ``capacity_lines_raw`` and ``capacity_ratio`` from test_capacity_mix
 - ``occupancy_lines``, ``flush_under_miss_stream`` and ``review_grow_compactions`` from the register and review suites
+- ``compaction_own_set_wait`` (the longest wait beyond the unloaded latency of a hit to a compacting set), ``compaction_first_hit_wait`` and ``compaction_grow_write_response`` from test_grow_one_to_four_fragmented, ``compaction_fill_outstanding_wait`` from test_compaction_with_fill_outstanding
+- ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
+- ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 
 Limits
 ------
 
-- The compaction limits (48 cycles in its own set, 2 cycles added elsewhere) are not measured yet, because the specification leaves compaction to a later release. test_review_grow_without_run only reports CNT_COMPACTIONS.
+- The specification does not say where a run is placed. The compaction tests build their sets line by line from an empty set and predict the layout with first-fit placement, the lowest free run first, which is the allocator the requirements ask for. A test that needs a compaction checks that the prediction forces one whatever the placement of the growing line's own old run. Only test_compaction_counters fails on a count that differs from the prediction, and the other tests report it.
+- A hit's wait on a compacting set is counted from the first cycle its AR is offered, so a wait for ARREADY counts as well. In our runs a hit offered with the growing write or one cycle later reached the set before it was locked, so the followers every 3 cycles are what meet the lock.
+- The specification does not say which sets share data hardware, so the hits to other sets during a compaction are spread over many sets, the sets 64, 128, 256 and 512 apart from the compacting one included.
 - The order of a fill error and a write-back error in the log is checked only when their responses are apart by more than the fill's two beats, because the specification does not say which beat of a fill carries its error. Inside that window either order is accepted.
 - Failing tests are listed with their reason in ``dv/known_issues.txt``.
 - The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
