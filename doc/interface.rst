@@ -49,7 +49,7 @@ Every address is cacheable, and main memory behind the downstream port holds unc
    * - [39:18]
      - tag (22 bits)
 
-Each set has 8 super-block tags and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16 raw lines. A line takes 0 to 4 segments depending on its encoding, and its segments form one contiguous run that never wraps. Replacement works on super-blocks with RRIP (2-bit re-reference values). A new super-block is inserted with value 2, a hit or a line fill sets 0, and the victim is the first way with value 3 after all ways are aged by the amount needed. A line can be filled into a resident super-block without evicting its tag. When a line needs more segments than any free run offers and the set's free segments suffice, the set is compacted in place, which slides its live runs down and takes the line's run above them. When the free segments do not suffice, or compaction is disabled, other lines of the set are evicted first, whole super-blocks last. Evicted dirty lines are written back uncompressed.
+Each set has 8 super-block tags and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16 raw lines. A line takes 0 to 4 segments depending on its encoding, and its segments form one contiguous run that never wraps. Replacement works on super-blocks with RRIP (2-bit re-reference values). A new super-block is inserted with value 2, a hit or a line fill sets 0, and the victim is the first way with value 3 after all ways are aged by the amount needed. A line can be filled into a resident super-block without evicting its tag. A line is placed in the lowest free run of its size (first fit). A line that grows may take a run that overlaps its own old run, which counts as free. When a line needs more segments than any free run offers and the set's free segments suffice, the set is compacted in place, which slides its live runs down and takes the line's run above them. When the free segments do not suffice, or compaction is disabled, other lines of the set are evicted first, whole super-blocks last. Evicted dirty lines are written back uncompressed. The data array holds row r (0 to 15, four segments each) of set s in sub-array (s + r) mod 64 of each bank, so two sets share sub-arrays when their indices differ by less than 16 modulo 64. This matters only for the timing of compaction.
 
 Upstream transfers
 ------------------
@@ -417,7 +417,7 @@ The error log holds the first error since it was last cleared. VALID is set by t
 Counters
 ~~~~~~~~
 
-CNT_LINES and CNT_SEGS give the live occupancy of the whole slice, summed over every set. They are updated from every tag write, so once the slice is idle they equal the valid lines and the used segments of all sets. They cannot be cleared. CNT_COMPACTIONS counts compactions that have finished, and CNT_COMPACT_STALL counts the cycles in which at least one request to a locked set is replayed or waits. Both are 32 bits wide and wrap to zero.
+CNT_LINES and CNT_SEGS give the live occupancy of the whole slice, summed over every set. They are updated from every tag write, so once the slice is idle they equal the valid lines and the used segments of all sets. They cannot be cleared. CNT_COMPACTIONS counts compactions that have finished, and CNT_COMPACT_STALL counts the cycles in which a set is locked for compaction while at least one accepted request to that set, other than the one being placed, waits or is replayed. A request counts from its address handshake. Both are 32 bits wide and wrap to zero.
 
 Reset and initialization
 ------------------------
