@@ -37,30 +37,37 @@ module coo_frontend_chk
     input logic                  s_axi_rready,
 
     // Internal state
-    input logic                       front_valid,
-    input logic                       front_ready,
-    input op_t                        front_op,
-    input logic                       issue_withdraw,
-    input logic      [RT_ENTRIES-1:0] issue_grant,
-    input logic                       issue_open,
-    input logic      [RT_ENTRIES-1:0] entry_valid,
-    input logic      [WBUF_LINES-1:0] wbuf_busy,
-    input logic      [    R_SLOT_W:0] slot_count,
-    input logic      [  R_SLOT_W-1:0] slot_head,
-    input logic                       slot_alloc,
-    input logic                       slot_alloc_fill,
-    input logic      [  R_SLOT_W-1:0] slot_tail,
-    input logic                       slot_fail,
-    input logic      [  R_SLOT_W-1:0] slot_fail_idx,
-    input logic                       byp_valid,
-    input data_dst_t                  byp_dst,
-    input logic      [  TAG_ID_W-1:0] byp_idx,
-    input logic                       full_valid,
-    input data_dst_t                  full_dst,
-    input logic      [  TAG_ID_W-1:0] full_idx,
-    input logic      [CQ_ENTRIES-1:0] cq_busy,
-    input logic                       merge_valid,
-    input logic                       merge_ready
+    input logic                                       front_valid,
+    input logic                                       front_ready,
+    input op_t                                        front_op,
+    input logic                                       issue_withdraw,
+    input logic      [RT_ENTRIES-1:0]                 issue_grant,
+    input logic                                       issue_open,
+    input logic      [RT_ENTRIES-1:0]                 entry_valid,
+    input logic      [RT_ENTRIES-1:0]                 low_free_oh,
+    input logic      [RT_ENTRIES-1:0]                 high_free_oh,
+    input logic                                       one_free,
+    input logic                                       two_free,
+    input logic      [RT_ENTRIES-1:0]                 pending,
+    input logic      [RT_ENTRIES-1:0][RT_ENTRIES-1:0] line_dep,
+    input logic      [RT_ENTRIES-1:0]                 line_block,
+    input logic      [WBUF_LINES-1:0]                 wbuf_busy,
+    input logic      [    R_SLOT_W:0]                 slot_count,
+    input logic      [  R_SLOT_W-1:0]                 slot_head,
+    input logic                                       slot_alloc,
+    input logic                                       slot_alloc_fill,
+    input logic      [  R_SLOT_W-1:0]                 slot_tail,
+    input logic                                       slot_fail,
+    input logic      [  R_SLOT_W-1:0]                 slot_fail_idx,
+    input logic                                       byp_valid,
+    input data_dst_t                                  byp_dst,
+    input logic      [  TAG_ID_W-1:0]                 byp_idx,
+    input logic                                       full_valid,
+    input data_dst_t                                  full_dst,
+    input logic      [  TAG_ID_W-1:0]                 full_idx,
+    input logic      [CQ_ENTRIES-1:0]                 cq_busy,
+    input logic                                       merge_valid,
+    input logic                                       merge_ready
 );
 
   localparam int unsigned Ids = 2 ** S_ID_W;
@@ -206,6 +213,33 @@ module coo_frontend_chk
   a_withdraw_read :
   assert property (issue_withdraw |-> front_valid && front_op.kind == OP_READ);
 
+  // REGISTERED SELECTION TERMS
+  logic [RT_ENTRIES-1:0] free;
+  logic [RT_ENTRIES-1:0] lowest_free;
+  logic [RT_ENTRIES-1:0] highest_free;
+  logic [RT_ENTRIES-1:0] line_block_live;
+
+  always_comb begin
+    free = ~entry_valid;
+    lowest_free = '0;
+    highest_free = '0;
+    for (int i = RT_ENTRIES - 1; i >= 0; i--) begin
+      if (free[i]) lowest_free = RT_ENTRIES'(1) << i;
+    end
+    for (int i = 0; i < RT_ENTRIES; i++) begin
+      if (free[i]) highest_free = RT_ENTRIES'(1) << i;
+      line_block_live[i] = |(line_dep[i] & pending);
+    end
+  end
+
+  a_free_pick :
+  assert property (one_free == (|free) && two_free == ($countones(
+      free
+  ) >= 2) && low_free_oh == lowest_free && high_free_oh == highest_free);
+
+  a_line_block :
+  assert property (line_block == line_block_live);
+
   a_merge_taken :
   assert property (merge_valid |-> merge_ready);
 
@@ -250,6 +284,13 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .issue_grant    (u_table.issue_grant),
     .issue_open     (u_table.issue_open),
     .entry_valid    (u_table.entry_valid),
+    .low_free_oh    (u_table.low_free_oh),
+    .high_free_oh   (u_table.high_free_oh),
+    .one_free       (table_one_free),
+    .two_free       (table_two_free),
+    .pending        (u_table.pending),
+    .line_dep       (u_table.line_dep),
+    .line_block     (u_table.line_block),
     .wbuf_busy      (u_wbuf.busy),
     .slot_count     (u_rret.count),
     .slot_head      (u_rret.head),

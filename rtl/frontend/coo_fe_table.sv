@@ -117,32 +117,69 @@ module coo_fe_table
   // FREE ENTRIES
   logic         [ Entries-1:0]                 entry_valid;
   logic         [ Entries-1:0]                 free_vec;
-  logic         [RT_IDX_W-1:0]                 low_free;
+  logic         [ Entries-1:0]                 free_next;
+  logic         [ Entries-1:0]                 low_free_vec;
+  logic         [ Entries-1:0]                 high_free_vec;
+  logic         [ Entries-1:0]                 low_free_oh;
+  logic         [ Entries-1:0]                 high_free_oh;
   logic         [RT_IDX_W-1:0]                 high_free;
+  logic         [RT_IDX_W-1:0]                 high_free_next;
+  logic                                        one_free_q;
+  logic                                        two_free_q;
   logic         [ Entries-1:0]                 alloc_ar;
   logic         [ Entries-1:0]                 alloc_aw;
-
-  always_comb begin
-    low_free  = '0;
-    high_free = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (free_vec[i]) low_free = RT_IDX_W'(i);
-    end
-    for (int i = 0; i < Entries; i++) begin
-      if (free_vec[i]) high_free = RT_IDX_W'(i);
-    end
-  end
+  logic         [ Entries-1:0]                 free_now;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_vec
     assign entry_valid[i] = state[i] != ST_IDLE;
     assign free_vec[i]    = state[i] == ST_IDLE;
-    assign alloc_ar[i]    = ar_take && low_free == RT_IDX_W'(i);
-    assign alloc_aw[i]    = aw_take && high_free == RT_IDX_W'(i);
+  end
+
+  assign alloc_ar  = ar_take ? low_free_oh : '0;
+  assign alloc_aw  = aw_take ? high_free_oh : '0;
+
+  // The lowest and highest free entries are picked from next cycle's free vector and registered,
+  // which keeps the 64-entry search off the AW and AR handshakes.
+  assign free_next = (free_vec & ~alloc_ar & ~alloc_aw) | free_now;
+
+  always_comb begin
+    logic [Entries-1:0] below;
+    logic [Entries-1:0] above;
+
+    below = free_next << 1;
+    above = free_next >> 1;
+    for (int shift = 1; shift < Entries; shift *= 2) begin
+      below = below | (below << shift);
+      above = above | (above >> shift);
+    end
+    low_free_vec   = free_next & ~below;
+    high_free_vec  = free_next & ~above;
+
+    high_free_next = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (high_free_vec[i]) high_free_next = high_free_next | RT_IDX_W'(i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_free_oh  <= Entries'(1);
+      high_free_oh <= Entries'(1) << (Entries - 1);
+      high_free    <= RT_IDX_W'(Entries - 1);
+      one_free_q   <= 1'b1;
+      two_free_q   <= 1'b1;
+    end else begin
+      low_free_oh  <= low_free_vec;
+      high_free_oh <= high_free_vec;
+      high_free    <= high_free_next;
+      one_free_q   <= |free_next;
+      two_free_q   <= |(free_next & ~low_free_vec);
+    end
   end
 
   // Writes take the highest free entry and need two free, so an AR of the same cycle always gets its own.
-  assign one_free = |free_vec;
-  assign two_free = one_free && low_free != high_free;
+  assign one_free = one_free_q;
+  assign two_free = two_free_q;
   assign aw_entry = high_free;
 
   // RESOLUTION DECODE
@@ -189,15 +226,12 @@ module coo_fe_table
   logic read_credit;
   logic err_credit;
   logic [Entries-1:0] retry_clear;
+  logic [Entries-1:0] line_block;  // registered ORs of the dependency rows
   logic [Entries-1:0] id_block;
+  logic [Entries-1:0] younger_block;
   logic [Entries-1:0] err_block;
   logic [Entries-1:0] b_block;
-  logic [Entries-1:0] order_vec;
-  logic [Entries-1:0] read_busy_vec;
-  logic [Entries-1:0] read_issue_vec;
   logic [Entries-1:0] pending;
-  logic [Entries-1:0] younger_block;
-  logic [Entries-1:0] bresp_vec;
   logic [Entries-1:0] err_waiting;
   logic [2:0][Entries-1:0] request;
   logic [2:0][Entries-1:0] grant;
@@ -213,30 +247,13 @@ module coo_fe_table
     assign entry_set[i] = addr_set(line[i]);
 
     // A read waits for older same-ID reads without an R slot. Writes issue in any order, because B
-    // order is kept at the B register and same-line writes are ordered by line_dep.
-    assign order_vec[i] = (state[i] == ST_WAIT || state[i] == ST_MISS) && !is_write[i];
-    assign bresp_vec[i] = state[i] == ST_BRESP;
-    assign id_block[i] = |(id_dep[i] & order_vec);
-    assign b_block[i] = |(id_dep[i] & ~bresp_vec);
-
-    // Error reads skip the pipeline and its same-ID replay, so they also wait for older same-ID
-    // reads still in flight.
-    assign read_busy_vec[i] = order_vec[i] || (state[i] == ST_ISSUE && !is_write[i]);
-    assign err_block[i] = |(id_dep[i] & read_busy_vec);
-
+    // order is kept at the B register and same-line writes are ordered by line_dep. Error reads
+    // skip the pipeline and its same-ID replay, so they also wait for older same-ID reads in flight.
     // A read sent back while younger same-ID reads are still in the pipeline waits until they
     // are resolved. Those reads are replayed behind it, and a retry that reaches T2 while their
     // replays sit in the same-ID window would be replayed in turn, round after round.
-    assign read_issue_vec[i] = state[i] == ST_ISSUE && !is_write[i];
-    always_comb begin
-      younger_block[i] = 1'b0;
-      for (int j = 0; j < Entries; j++) begin
-        younger_block[i] |= id_dep[j][i] && read_issue_vec[j];
-      end
-    end
-
     assign request[0][i] = state[i] == ST_WAIT && !err[i] && data_ready[i] && retry_clear[i]
-        && ~|(line_dep[i] & pending) && !id_block[i]
+        && !line_block[i] && !id_block[i]
         && (is_write[i] ? (full[i] || cq_avail) : read_credit && !younger_block[i]);
     assign err_waiting[i] = state[i] == ST_WAIT && err[i] && !is_write[i] && !err_block[i];
     assign request[1][i] = err_waiting[i] && err_credit;
@@ -483,18 +500,20 @@ module coo_fe_table
   end
 
   // ENTRY STATE
-  logic [Entries-1:0] free_now;
+  // state_hold leaves out the moves made by the three grants and by a withdrawal. Those are applied
+  // last, so the registered blocking bits below can be prepared without waiting for the grants.
+  entry_state_t [Entries-1:0] state_hold;
+  rsn_t         [Entries-1:0] reason_hold;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       logic res_here;
       logic ans_here;
 
-      state_next[i]      = state[i];
+      state_hold[i]      = state[i];
       full_next[i]       = full[i];
       data_ready_next[i] = data_ready[i];
-      rslot_next[i]      = rslot[i];
-      reason_next[i]     = reason[i];
+      reason_hold[i]     = reason[i];
       mshr_idx_next[i]   = mshr_idx[i];
       resp_next[i]       = resp[i];
       free_now[i]        = 1'b0;
@@ -510,65 +529,58 @@ module coo_fe_table
       end
 
       if (alloc_ar[i] || alloc_aw[i]) begin
-        state_next[i]      = ST_WAIT;
+        state_hold[i]      = ST_WAIT;
         full_next[i]       = 1'b0;
         data_ready_next[i] = alloc_ar[i];
-        reason_next[i]     = RSN_NONE;
+        reason_hold[i]     = RSN_NONE;
         resp_next[i]       = AXI_RESP_OKAY;
       end else begin
         case (state[i])
           ST_WAIT: begin
             if (wdone_valid && wdone_entry == RT_IDX_W'(i) && wdone_err) begin
-              state_next[i] = ST_DONE;
+              state_hold[i] = ST_DONE;
               resp_next[i]  = AXI_RESP_SLVERR;
-            end else if (issue_open && issue_grant[i]) begin
-              state_next[i]  = ST_ISSUE;
-              rslot_next[i]  = slot_tail;
-              reason_next[i] = RSN_NONE;
-            end else if (err_grant[i]) begin
-              state_next[i] = ST_RET;
             end
           end
 
+          // A withdrawn read sits in the issue register, so no resolution can name it.
           ST_ISSUE, ST_MERGE, ST_ENGINE: begin
-            if (issue_withdraw && issue_entry == RT_IDX_W'(i)) begin
-              state_next[i] = ST_WAIT;
-            end else if (res_here) begin
+            if (res_here) begin
               case (res.res.res)
                 RES_HIT: begin
                   if (!is_write[i]) begin
-                    state_next[i] = ST_IDLE;
+                    state_hold[i] = ST_IDLE;
                     free_now[i]   = 1'b1;
                   end
                 end
                 RES_MISS: begin
-                  state_next[i] = ST_MISS;
+                  state_hold[i] = ST_MISS;
                 end
                 RES_MERGE_READ: begin
-                  state_next[i] = ST_MERGE;
+                  state_hold[i] = ST_MERGE;
                 end
                 RES_ENGINE: begin
-                  state_next[i] = ST_ENGINE;
+                  state_hold[i] = ST_ENGINE;
                 end
                 RES_DONE: begin
                   if (is_write[i]) begin
-                    state_next[i] = ST_DONE;
+                    state_hold[i] = ST_DONE;
                   end
                 end
                 RES_ERROR: begin
                   if (is_write[i]) begin
-                    state_next[i] = ST_DONE;
+                    state_hold[i] = ST_DONE;
                     resp_next[i]  = AXI_RESP_SLVERR;
                   end else begin
-                    state_next[i] = ST_IDLE;
+                    state_hold[i] = ST_IDLE;
                     free_now[i]   = 1'b1;
                   end
                 end
                 RES_REPLAY: begin
                   // A replayed COMMIT, PLACE or CCOMMIT is retried by its own source, so the entry stays put.
                   if (!(res.res.kind inside {OP_COMMIT, OP_PLACE, OP_CCOMMIT})) begin
-                    state_next[i]    = ST_WAIT;
-                    reason_next[i]   = res.res.reason;
+                    state_hold[i]    = ST_WAIT;
+                    reason_hold[i]   = res.res.reason;
                     mshr_idx_next[i] = res.res.mshr_idx;
                   end
                 end
@@ -580,28 +592,22 @@ module coo_fe_table
 
           ST_MISS: begin
             if (ans_here && ans_read_take) begin
-              state_next[i] = ST_IDLE;
+              state_hold[i] = ST_IDLE;
               free_now[i]   = 1'b1;
             end else if (ans_here && ans_write_take) begin
-              state_next[i] = ST_DONE;
+              state_hold[i] = ST_DONE;
               resp_next[i]  = ans.resp;
             end
           end
 
           ST_RET: begin
-            state_next[i] = ST_IDLE;
+            state_hold[i] = ST_IDLE;
             free_now[i]   = 1'b1;
-          end
-
-          ST_DONE: begin
-            if (b_open && b_grant[i]) begin
-              state_next[i] = ST_BRESP;
-            end
           end
 
           ST_BRESP: begin
             if (b_take && b_entry == RT_IDX_W'(i)) begin
-              state_next[i] = ST_IDLE;
+              state_hold[i] = ST_IDLE;
               free_now[i]   = 1'b1;
             end
           end
@@ -609,6 +615,30 @@ module coo_fe_table
           default: begin
           end
         endcase
+      end
+    end
+  end
+
+  // GRANTS AND WITHDRAWAL
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      state_next[i]  = state_hold[i];
+      rslot_next[i]  = rslot[i];
+      reason_next[i] = reason_hold[i];
+      if (state[i] == ST_WAIT && state_hold[i] == ST_WAIT) begin
+        if (issue_open && issue_grant[i]) begin
+          state_next[i]  = ST_ISSUE;
+          rslot_next[i]  = slot_tail;
+          reason_next[i] = RSN_NONE;
+        end else if (err_grant[i]) begin
+          state_next[i] = ST_RET;
+        end
+      end
+      if (issue_withdraw && issue_entry == RT_IDX_W'(i)) begin
+        state_next[i] = ST_WAIT;
+      end
+      if (state[i] == ST_DONE && b_open && b_grant[i]) begin
+        state_next[i] = ST_BRESP;
       end
     end
   end
@@ -661,6 +691,8 @@ module coo_fe_table
   logic [Entries-1:0] ar_id_row;
   logic [Entries-1:0] aw_id_row;
   logic [Entries-1:0] kept;
+  logic [Entries-1:0][Entries-1:0] line_dep_next;
+  logic [Entries-1:0][Entries-1:0] id_dep_next;
 
   // Rows are kept with this cycle's pending vector and masked again where they are used, so
   // a request that ends now stops blocking one cycle later in the register but not at issue.
@@ -682,22 +714,83 @@ module coo_fe_table
   assign ar_id_row = ar_id_match & kept;
   assign aw_id_row = aw_id_match & kept;
 
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      if (alloc_ar[i]) begin
+        line_dep_next[i] = ar_line_row;
+        id_dep_next[i]   = ar_id_row;
+      end else if (alloc_aw[i]) begin
+        line_dep_next[i] = aw_line_row;
+        id_dep_next[i]   = aw_id_row;
+      end else begin
+        line_dep_next[i] = line_dep[i] & pending;
+        id_dep_next[i]   = id_dep[i] & kept;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       line_dep <= '0;
       id_dep   <= '0;
     end else begin
+      line_dep <= line_dep_next;
+      id_dep   <= id_dep_next;
+    end
+  end
+
+  // NEXT CYCLE VECTORS
+  logic [Entries-1:0] write_next;
+  logic [Entries-1:0] err_next;
+  logic [Entries-1:0] pending_next;
+  logic [Entries-1:0] order_hold;
+  logic [Entries-1:0] read_issue_hold;
+  logic [Entries-1:0] bresp_hold;
+  logic [Entries-1:0] withdraw_entry;
+  logic [Entries-1:0] issue_taken;
+  logic [Entries-1:0] b_taken;
+
+  // The withdrawal waits on the tag pipeline's ready, so a read that may be withdrawn counts as
+  // both waiting and issued. Either way it blocks at most one cycle longer than needed.
+  assign withdraw_entry = read_void_q && read_void_id_q == issue_id && issue_valid
+      && issue_kind == OP_READ ? Entries'(1) << issue_entry : '0;
+  assign issue_taken = issue_open ? issue_grant : '0;
+  assign b_taken = b_open ? b_grant : '0;
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_next
+    assign write_next[i] = alloc_aw[i] || (!alloc_ar[i] && is_write[i]);
+    assign err_next[i] = alloc_ar[i] ? ar_err : alloc_aw[i] ? aw_err : err[i];
+    assign pending_next[i] = state_hold[i] != ST_IDLE && !err_next[i]
+        && !(write_next[i] && (state_hold[i] == ST_DONE || state_hold[i] == ST_BRESP));
+    assign order_hold[i] = !write_next[i]
+        && (state_hold[i] == ST_WAIT || state_hold[i] == ST_MISS || withdraw_entry[i]);
+    assign read_issue_hold[i] = !write_next[i] && state_hold[i] == ST_ISSUE;
+    assign bresp_hold[i] = state_hold[i] == ST_BRESP;
+  end
+
+  // BLOCKING REGISTERS
+  // Each bit holds next cycle's OR over one dependency row, so issue selection starts from
+  // registers. The issue and B grants come late and only mask the row before its final OR.
+  // An error read that is granted this cycle still blocks for one more cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_block    <= '0;
+      id_block      <= '0;
+      younger_block <= '0;
+      err_block     <= '0;
+      b_block       <= '0;
+    end else begin
       for (int i = 0; i < Entries; i++) begin
-        if (alloc_ar[i]) begin
-          line_dep[i] <= ar_line_row;
-          id_dep[i]   <= ar_id_row;
-        end else if (alloc_aw[i]) begin
-          line_dep[i] <= aw_line_row;
-          id_dep[i]   <= aw_id_row;
-        end else begin
-          line_dep[i] <= line_dep[i] & pending;
-          id_dep[i]   <= id_dep[i] & kept;
+        logic [Entries-1:0] younger_issue;
+
+        for (int j = 0; j < Entries; j++) begin
+          younger_issue[j] = id_dep_next[j][i];
         end
+        line_block[i]    <= |(line_dep_next[i] & pending_next);
+        id_block[i]      <= |(id_dep_next[i] & order_hold & ~issue_taken);
+        younger_block[i] <= |(younger_issue & (read_issue_hold | issue_taken));
+        err_block[i]     <= |(id_dep_next[i] & (order_hold | read_issue_hold));
+        b_block[i]       <= |(id_dep_next[i] & ~bresp_hold & ~b_taken);
       end
     end
   end
