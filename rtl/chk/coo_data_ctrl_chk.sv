@@ -6,6 +6,8 @@ module coo_data_ctrl_chk
     input logic                                             rst_n,
     input logic                                             fg_valid,
     input logic                                             fg_write,
+    input logic                                             fg_pass,
+    input line_t                                            fg_data,
     input set_idx_t                                         fg_set,
     input logic      [SEG_IDX_W-1:0]                        fg_start,
     input logic      [   SIZE_W-1:0]                        fg_size,
@@ -47,7 +49,7 @@ module coo_data_ctrl_chk
       int bank;
       segment = int'(fg_start) + k;
       bank = segment % BANKS;
-      if (fg_valid && k < int'(fg_size)) begin
+      if (fg_valid && !fg_pass && k < int'(fg_size)) begin
         expect_use[bank] = 1'b1;
         expect_sub[bank] = SubW'((int'(fg_set) + segment / BANKS) % SUBARRAYS);
       end
@@ -58,7 +60,7 @@ module coo_data_ctrl_chk
     end
   end
 
-  assign fg_read = fg_valid && !fg_write && !fg_stall;
+  assign fg_read = fg_valid && (!fg_write || fg_pass) && !fg_stall;
 
   // FOREGROUND REQUEST
   a_fg_size :
@@ -130,6 +132,13 @@ module coo_data_ctrl_chk
   assert property (ret_valid |-> (ret.data >> (int'(ret.size) * SEG_BITS)) == '0)
   else $error("read return has data past size %0d", ret.size);
 
+  // PASS-THROUGH
+  a_pass_data :
+  assert property (fg_pass && !fg_stall |-> ##ReadLatency ret_valid && ret.data == ($past(
+      fg_data, ReadLatency
+  ) & ~({LINE_W{1'b1}} << (int'(ret.size) * SEG_BITS))))
+  else $error("pass-through return differs from the request data");
+
 endmodule
 
 bind coo_data_ctrl coo_data_ctrl_chk u_data_ctrl_chk (
@@ -137,6 +146,8 @@ bind coo_data_ctrl coo_data_ctrl_chk u_data_ctrl_chk (
     .rst_n     (rst_n),
     .fg_valid  (fg.valid),
     .fg_write  (fg.req.write),
+    .fg_pass   (fg_pass),
+    .fg_data   (fg.req.data),
     .fg_set    (fg.req.set),
     .fg_start  (fg.req.start),
     .fg_size   (fg.req.size),

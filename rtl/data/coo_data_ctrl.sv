@@ -34,21 +34,28 @@ module coo_data_ctrl
   logic [BANKS-1:0] conflict;
   logic [BANKS-1:0] grant;
   logic stall;
+  logic fg_pass;
   logic fg_read;
   logic [BANKS-1:0][SEG_BITS-1:0] bank_rdata;
   logic read_q;
   logic ret_valid_q;
+  logic pass_q;
+  logic ret_pass_q;
+  line_t pass_data_q;
+  line_t ret_data_q;
   read_info_t read_info;
   read_info_t read_info_q;
   read_info_t ret_info_q;
 
   // FOREGROUND DECODE
+  assign fg_pass = fg.valid && fg.req.pass && fg.req.write && fg.req.dst == DST_WB;
+
   // Segment k of the run lands in bank (start + k) mod 4, so each bank serves at most one segment.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_decode
     logic row_carry;
 
     assign fg_seg_k[bank] = BANK_W'(bank) - fg.req.start[BANK_W-1:0];
-    assign fg_use[bank] = fg.valid && SIZE_W'(fg_seg_k[bank]) < fg.req.size;
+    assign fg_use[bank] = fg.valid && !fg_pass && SIZE_W'(fg_seg_k[bank]) < fg.req.size;
     assign row_carry = fg_seg_k[bank] > ~fg.req.start[BANK_W-1:0];
     assign fg_row[bank] = fg.req.start[SEG_IDX_W-1:BANK_W] + SET_ROW_W'(row_carry);
     assign fg_sub[bank] = fg.req.set[SUB_W-1:0] + SUB_W'(fg_row[bank]);
@@ -67,7 +74,7 @@ module coo_data_ctrl
   // A forced grant holds back the whole foreground access, which the tag pipeline repeats.
   assign stall = |(conflict & bg.force_grant);
   assign fg_en = stall ? '0 : fg_use;
-  assign fg_read = fg.valid && !fg.req.write && !stall;
+  assign fg_read = fg.valid && (!fg.req.write || fg_pass) && !stall;
 
   assign fg.stall = stall;
   assign bg.grant = grant;
@@ -114,9 +121,21 @@ module coo_data_ctrl
   always_ff @(posedge clk) begin
     if (fg_read) begin
       read_info_q <= read_info;
+      pass_q      <= fg_pass;
     end
     if (read_q) begin
       ret_info_q <= read_info_q;
+      ret_pass_q <= pass_q;
+    end
+  end
+
+  // Pass-through data follow the read return pipeline in registers of their own.
+  always_ff @(posedge clk) begin
+    if (fg_pass) begin
+      pass_data_q <= fg.req.data;
+    end
+    if (read_q && pass_q) begin
+      ret_data_q <= pass_data_q;
     end
   end
 
@@ -125,7 +144,8 @@ module coo_data_ctrl
     rd_ret.ret.data = '0;
     for (int k = 0; k < BANKS; k++) begin
       if (SIZE_W'(k) < ret_info_q.size) begin
-        rd_ret.ret.data[k*SEG_BITS+:SEG_BITS] = bank_rdata[BANK_W'(k)+ret_info_q.rotation];
+        rd_ret.ret.data[k*SEG_BITS+:SEG_BITS] = ret_pass_q ? ret_data_q[k*SEG_BITS+:SEG_BITS]
+            : bank_rdata[BANK_W'(k)+ret_info_q.rotation];
       end
     end
   end

@@ -205,7 +205,9 @@ package coo_pkg;
     DST_WB = 2'd3      // dirty victim into write-back entry dst_idx
   } data_dst_t;
 
+  // A pass-through is a write whose data skip the macros and come back on the read return.
   typedef struct packed {
+    logic pass;           // with write and dst DST_WB
     logic write;
     set_idx_t set;
     logic [SEG_IDX_W-1:0] start;
