@@ -206,8 +206,16 @@ module coo_tag_pipe
       + (t4_valid ? {1'b0, t4_ret.pool_need} : '0);
   assign wb.pool_claims = pool_claims;
 
-  assign hist[0] = '{axi_id: t3_op.axi_id, valid: t3_valid && t3_plan.read_hold};
-  assign hist[1] = '{axi_id: t4_op.axi_id, valid: t4_valid && t4_ret.read_hold};
+  assign hist[0] = '{
+          axi_id: t3_op.axi_id,
+          tag_id: t3_op.tag_id,
+          valid: t3_valid && t3_plan.read_hold
+      };
+  assign hist[1] = '{
+          axi_id: t4_op.axi_id,
+          tag_id: t4_op.tag_id,
+          valid: t4_valid && t4_ret.read_hold
+      };
   assign hist[2] = t5_hist;
   assign hist[3] = t6_hist;
   assign hist[4] = t7_hist;
@@ -219,7 +227,8 @@ module coo_tag_pipe
   always_comb begin
     t1_same_id = 1'b0;
     for (int stage = 0; stage < HIST_STAGES - 1; stage++) begin
-      t1_same_id |= hist[stage].valid && hist[stage].axi_id == t1.op.axi_id;
+      t1_same_id |= hist[stage].valid && hist[stage].axi_id == t1.op.axi_id
+          && hist[stage].tag_id != t1.op.tag_id;
     end
   end
 

@@ -207,10 +207,12 @@ module coo_tp_decide
   assign locked = lock_valid && lock_set == set && !from_engine;
   assign reserved = resv_valid && resv_set == set && !from_engine;
 
+  // A copy with the read's own table entry is its own earlier pass and is never matched.
   always_comb begin
     same_id = same_id_held;
     for (int stage = 0; stage < HIST_STAGES; stage++) begin
-      same_id |= hist[stage].valid && hist[stage].axi_id == op.axi_id;
+      same_id |= hist[stage].valid && hist[stage].axi_id == op.axi_id
+          && hist[stage].tag_id != op.tag_id;
     end
   end
 

@@ -18,8 +18,9 @@ package coo_tp_pkg;
   } stage_op_t;
 
   typedef struct packed {
-    logic [S_ID_W-1:0] axi_id;
-    logic              valid;
+    logic [S_ID_W-1:0]   axi_id;
+    logic [TAG_ID_W-1:0] tag_id;  // request table entry of the read
+    logic                valid;
   } hist_t;
 
   // Outcome of T2, refined by T3
