@@ -24,7 +24,10 @@ module coo_tag_pipe_chk
     input logic                       mshr_alloc_valid,
     input logic                       mshr_alloc_new,
     input logic      [MSHR_IDX_W-1:0] mshr_alloc_idx,
-    input logic      [     MSHRS-1:0] mshr_free_vec
+    input logic      [     MSHRS-1:0] mshr_free_vec,
+    input logic                       maint_write,
+    input logic      [     WAY_W-1:0] maint_way,
+    input logic                       maint_flush
 );
 
   localparam int unsigned CountW = 8;
@@ -145,6 +148,27 @@ module coo_tag_pipe_chk
   assert property (mshr_alloc_valid && mshr_alloc_new |-> !mshr_pending[mshr_alloc_idx])
   else $error("MSHR %0d allocated twice", mshr_alloc_idx);
 
+  // CLEAN AND FLUSH
+  logic maint_left_dirty;
+  logic maint_left_valid;
+
+  always_comb begin
+    maint_left_dirty = 1'b0;
+    maint_left_valid = 1'b0;
+    for (int sub = 0; sub < SB_LINES; sub++) begin
+      maint_left_dirty |= wr_tags[maint_way].lines[sub].valid && wr_tags[maint_way].lines[sub].dirty;
+      maint_left_valid |= wr_tags[maint_way].lines[sub].valid;
+    end
+  end
+
+  a_maint_clean :
+  assert property (maint_write |-> !maint_left_dirty)
+  else $error("clean or flush of way %0d left a dirty line", maint_way);
+
+  a_maint_flush :
+  assert property (maint_write && maint_flush |-> !maint_left_valid)
+  else $error("flush of way %0d left a valid line", maint_way);
+
 endmodule
 
 bind coo_tag_pipe coo_tag_pipe_chk u_tag_pipe_chk (
@@ -170,5 +194,8 @@ bind coo_tag_pipe coo_tag_pipe_chk u_tag_pipe_chk (
     .mshr_alloc_valid(mshr.alloc_valid),
     .mshr_alloc_new  (mshr.alloc_new),
     .mshr_alloc_idx  (mshr.alloc_idx),
-    .mshr_free_vec   (mshr.free_vec)
+    .mshr_free_vec   (mshr.free_vec),
+    .maint_write     (t4_done && t4_ret.changes && t4_op.kind == OP_MAINT),
+    .maint_way       (t4_op.way),
+    .maint_flush     (t4_op.flush)
 );

@@ -24,7 +24,10 @@ module coo_wb_buf_chk
     input line_addr_t                req_addr,
     input line_t                     req_data,
     input logic                      b_valid,
-    input logic       [  M_ID_W-1:0] b_id
+    input logic       [  M_ID_W-1:0] b_id,
+    input logic                      maint_done,
+    input set_idx_t                  maint_set,
+    input logic       [WB_SLOTS-1:0] maint_wait_q
 );
 
   default clocking @(posedge clk);
@@ -118,6 +121,20 @@ module coo_wb_buf_chk
     else $error("write-back entry %0d freed without its B", i);
   end
 
+  // CLEAN AND FLUSH COMPLETION
+  for (genvar i = 0; i < WB_SLOTS; i++) begin : g_maint
+    a_maint_snapshot :
+    assert property (maint_done && valid_q[i] && addr_set(
+        addr_q[i]
+    ) == maint_set && !(b_valid && b_id == M_ID_W'(i)) |=> maint_wait_q[i])
+    else $error("write-back entry %0d of the cleaned set left out of the snapshot", i);
+
+    a_maint_until_b :
+    assert property (maint_wait_q[i] && !(b_valid && b_id == M_ID_W'(i)) && !maint_done
+        |=> maint_wait_q[i])
+    else $error("write-back entry %0d dropped from the snapshot without its B", i);
+  end
+
 endmodule
 
 bind coo_wb_buf coo_wb_buf_chk u_wb_buf_chk (
@@ -143,5 +160,8 @@ bind coo_wb_buf coo_wb_buf_chk u_wb_buf_chk (
     .req_addr      (dn.req_addr),
     .req_data      (dn.req_data),
     .b_valid       (dn.b_valid),
-    .b_id          (dn.b_id)
+    .b_id          (dn.b_id),
+    .maint_done    (pipe.maint_done),
+    .maint_set     (pipe.maint_set),
+    .maint_wait_q  (maint_wait_q)
 );

@@ -11,6 +11,8 @@ interface coo_wb_if;
   logic                alloc_use_resv;  // consumes one fill reservation
   logic                resv_return;     // fill reservation returned unused
   logic [WB_CNT_W:0]   pool_claims;     // pool entries claimed by operations in T3 and T4
+  logic                maint_done;      // clean or flush resolved
+  set_idx_t            maint_set;
 
   modport pipe(
       input pool_avail,
@@ -20,7 +22,9 @@ interface coo_wb_if;
       output alloc_addr,
       output alloc_use_resv,
       output resv_return,
-      output pool_claims
+      output pool_claims,
+      output maint_done,
+      output maint_set
   );
   modport wb(
       output pool_avail,
@@ -30,6 +34,8 @@ interface coo_wb_if;
       input alloc_addr,
       input alloc_use_resv,
       input resv_return,
-      input pool_claims
+      input pool_claims,
+      input maint_done,
+      input maint_set
   );
 endinterface

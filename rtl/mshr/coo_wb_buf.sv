@@ -9,6 +9,7 @@ module coo_wb_buf
            coo_line_out_if.sink victim,
            coo_dn_wr_if.wb      dn,
            coo_status_if.wb     status_out,
+    output logic                maint_pending,
     output logic                wb_err_valid,
     output line_addr_t          wb_err_addr
 );
@@ -167,6 +168,30 @@ module coo_wb_buf
       if (victim_valid && victim_idx == WB_IDX_W'(i)) line_q[i] <= victim.line.data;
     end
   end
+
+  // CLEAN AND FLUSH COMPLETION
+  // The entries of the set that are still waiting for their B when the command resolves are
+  // watched until each has had it. Entries the command allocated itself are among them.
+  logic [WB_SLOTS-1:0] maint_wait_q;
+  logic [WB_SLOTS-1:0] maint_snap;
+
+  always_comb begin
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      maint_snap[i] = valid_q[i] && !b_sel[i] && addr_set(addr_q[i]) == pipe.maint_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_wait_q <= '0;
+    end else if (pipe.maint_done) begin
+      maint_wait_q <= maint_snap;
+    end else begin
+      maint_wait_q <= maint_wait_q & ~b_sel;
+    end
+  end
+
+  assign maint_pending = |maint_wait_q;
 
   // WRITE-BACK ERRORS
   always_ff @(posedge clk) begin

@@ -22,6 +22,7 @@ module coo_regs
            coo_op_if.source                         maint_op,
            coo_res_if.sink                          res,
            coo_status_if.reader                     status,
+    input  logic                                    maint_wb_pending = 1'b0,
     input  logic                                    fill_err_valid,
     input  line_addr_t                              fill_err_addr,
     input  logic                                    wb_err_valid,
@@ -61,11 +62,12 @@ module coo_regs
     REG_CNT_COMPACT_STALL
   } reg_sel_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     MAINT_IDLE,
     MAINT_ISSUE,    // valid held until ready
     MAINT_PENDING,  // in the pipeline, waiting for its resolution
-    MAINT_RETRY     // replayed, waiting for the replay condition
+    MAINT_RETRY,    // replayed, waiting for the replay condition
+    MAINT_DRAIN     // resolved, waiting for the B of the set's write-backs
   } maint_state_t;
 
   // Offsets that are not word aligned fall to the default and answer PSLVERR.
@@ -227,8 +229,15 @@ module coo_regs
               maint_state_q  <= MAINT_RETRY;
               maint_reason_q <= res.res.reason;
             end else begin
-              maint_state_q <= MAINT_IDLE;
+              maint_state_q <= MAINT_DRAIN;
             end
+          end
+        end
+        // The write-back buffer takes its snapshot at the resolution, so the pending flag is
+        // read from the next cycle on.
+        MAINT_DRAIN: begin
+          if (!maint_wb_pending) begin
+            maint_state_q <= MAINT_IDLE;
           end
         end
         MAINT_RETRY: begin

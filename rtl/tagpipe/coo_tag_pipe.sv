@@ -326,6 +326,10 @@ module coo_tag_pipe
   assign wb.alloc_use_resv = t4_ret.use_resv;
   assign wb.resv_return = t4_done && t4_ret.resv_return;
 
+  // The buffer watches the set's write-backs from the clean or flush's resolution on.
+  assign wb.maint_done = t4_done && t4_op.kind == OP_MAINT && t4_ret.res == RES_DONE;
+  assign wb.maint_set = t4_set;
+
   assign mshr.alloc_valid = t4_done && t4_ret.mshr_alloc;
   assign mshr.alloc_new = t4_ret.mshr_new;
   assign mshr.alloc_idx = t4_ret.mshr_idx;

@@ -74,6 +74,8 @@ module coo_tp_decide
   free_map_t                  line_run;
   logic                       is_install;
   logic                       no_evict;
+  logic      [     WAY_W-1:0] maint_way;
+  logic                       maint_resident;
 
   assign set  = addr_set(op.addr);
   assign line = addr_sb_line(op.addr);
@@ -225,15 +227,24 @@ module coo_tp_decide
     end
   end
 
-  assign mshr_found  = |mshr_free;
+  assign mshr_found = |mshr_free;
 
   assign evict_whole = (op.evict_mode == EVICT_SBLOCK || !line_found) && |evict_cand;
-  assign evict_way   = evict_whole ? evict_victim : line_way;
+  assign evict_way = evict_whole ? evict_victim : line_way;
+
+  // MAINTENANCE
+  assign maint_way = op.way;
+  assign maint_resident = resident[maint_way];
 
   // DIRTY VICTIMS
   always_comb begin
     victims = '0;
-    if (op.kind == OP_EVICT) begin
+    if (op.kind == OP_MAINT) begin
+      for (int sub = 0; sub < SB_LINES; sub++) begin
+        victims[sub] = state.tags[maint_way].lines[sub].valid
+            && state.tags[maint_way].lines[sub].dirty;
+      end
+    end else if (op.kind == OP_EVICT) begin
       if (evict_whole) begin
         for (int sub = 0; sub < SB_LINES; sub++) begin
           victims[sub] = state.tags[evict_victim].lines[sub].valid
@@ -283,6 +294,7 @@ module coo_tp_decide
     plan.new_sblock   = 1'b0;
     plan.evict_sblock = 1'b0;
     plan.evict_line   = 1'b0;
+    plan.clean        = 1'b0;
     plan.evict_idx    = '0;
     plan.age          = '0;
     plan.resident     = resident;
@@ -427,11 +439,23 @@ module coo_tp_decide
         plan.line_busy   = is_install;
       end
 
+      // A clean or flush is planned like an eviction of its way that keeps or drops the lines.
       OP_MAINT: begin
         if (locked) begin
           plan.res    = RES_REPLAY;
           plan.reason = RSN_SET_LOCKED;
+        end else if (pool_short) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_WB_POOL;
+        end else if (maint_resident) begin
+          plan.changes      = op.flush || victims != '0;
+          plan.way          = maint_way;
+          plan.evict_sblock = op.flush;
+          plan.clean        = !op.flush;
+          plan.free_extra   = op.flush ? way_runs[maint_way] : '0;
+          plan.victims      = victims;
         end
+        plan.alloc = 1'b1;
       end
 
       default: begin

@@ -37,6 +37,7 @@ package coo_tp_pkg;
     logic                  new_sblock;
     logic                  evict_sblock;
     logic                  evict_line;
+    logic                  clean;         // clears the dirty bits of the way
     logic [SB_LINE_W-1:0]  evict_idx;
     logic [RRPV_W-1:0]     age;
     logic [WAYS-1:0]       resident;
@@ -81,7 +82,7 @@ package coo_tp_pkg;
 
   // HELPERS
   function automatic logic may_allocate(op_kind_t kind);
-    return !(kind inside {OP_READ, OP_PWRITE, OP_RELEASE, OP_MAINT});
+    return !(kind inside {OP_READ, OP_PWRITE, OP_RELEASE});
   endfunction
 
   function automatic free_map_t run_mask(logic [SEG_IDX_W-1:0] start, logic [SIZE_W-1:0] size);

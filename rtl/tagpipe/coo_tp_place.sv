@@ -87,6 +87,12 @@ module coo_tp_place
         state_out.tags[plan.way].lines[plan.evict_idx] = '0;
       end
 
+      if (plan.clean) begin
+        for (int sub = 0; sub < SB_LINES; sub++) begin
+          state_out.tags[plan.way].lines[sub].dirty = 1'b0;
+        end
+      end
+
       if (plan.place) begin
         if (plan.new_sblock) begin
           state_out.tags[plan.way].tag   = tag;

@@ -118,10 +118,11 @@ module coo_llc
   logic       wb_err_valid;
   line_addr_t wb_err_addr;
 
-  // OCCUPANCY AND COMPACTION EVENTS
+  // OCCUPANCY, MAINTENANCE AND COMPACTION EVENTS
   logic              stat_delta_valid;
   logic signed [6:0] stat_lines_delta;
   logic signed [7:0] stat_segs_delta;
+  logic              maint_wb_pending;
   logic              compaction_done;
   logic              compaction_stall;
 
@@ -269,6 +270,7 @@ module coo_llc
       .victim(full_line),
       .dn(dn_wr),
       .status_out(status),
+      .maint_pending(maint_wb_pending),
       .wb_err_valid(wb_err_valid),
       .wb_err_addr(wb_err_addr)
   );
@@ -338,6 +340,7 @@ module coo_llc
       .wb_err_valid(wb_err_valid),
       .wb_err_addr(wb_err_addr),
       .status(status),
+      .maint_wb_pending(maint_wb_pending),
       .delta_valid(stat_delta_valid),
       .lines_delta(stat_lines_delta),
       .segs_delta(stat_segs_delta),
