@@ -3,24 +3,27 @@ module coo_tag_pipe
   import coo_pkg::*;
   import coo_tp_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // Allocation and compaction enables act in the front end, the MSHR file and the engine.
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t                cfg,
+    input  cfg_t                                    cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-          coo_op_if.pipe       engine_op,
-          coo_op_if.pipe       commit_op,
-          coo_op_if.pipe       mshr_op,
-          coo_op_if.pipe       maint_op,
-          coo_op_if.pipe       front_op,
-          coo_res_if.pipe      res,
-          coo_fg_if.pipe       fg,
-          coo_mshr_if.pipe     mshr,
-          coo_wb_if.pipe       wb,
-          coo_engine_if.pipe   engine,
-          coo_status_if.pipe   status_out,
-          coo_status_if.reader status
+           coo_op_if.pipe                           engine_op,
+           coo_op_if.pipe                           commit_op,
+           coo_op_if.pipe                           mshr_op,
+           coo_op_if.pipe                           maint_op,
+           coo_op_if.pipe                           front_op,
+           coo_res_if.pipe                          res,
+           coo_fg_if.pipe                           fg,
+           coo_mshr_if.pipe                         mshr,
+           coo_wb_if.pipe                           wb,
+           coo_engine_if.pipe                       engine,
+           coo_status_if.pipe                       status_out,
+           coo_status_if.reader                     status,
+    output logic                                    delta_valid,
+    output logic signed         [LINES_DELTA_W-1:0] lines_delta,
+    output logic signed         [ SEGS_DELTA_W-1:0] segs_delta
 );
 
   localparam int unsigned SOURCES = 5;
@@ -93,6 +96,15 @@ module coo_tag_pipe
   logic                         t5_valid;
   set_idx_t                     t5_set;
   set_state_t                   t5_state;
+  logic                         t5_counted;
+  logic       [ LINE_CNT_W-1:0] t3_lines_before;
+  logic       [  SEG_CNT_W-1:0] t3_free_before;
+  logic       [ LINE_CNT_W-1:0] t4_lines_before;
+  logic       [  SEG_CNT_W-1:0] t4_free_before;
+  logic       [ LINE_CNT_W-1:0] t5_lines_before;
+  logic       [  SEG_CNT_W-1:0] t5_free_before;
+  logic       [ LINE_CNT_W-1:0] t5_lines_after;
+  logic       [  SEG_CNT_W-1:0] t5_free_after;
   hist_t                        t5_hist;
   hist_t                        t6_hist;
   hist_t                        t7_hist;
@@ -436,9 +448,41 @@ module coo_tag_pipe
 
   always_ff @(posedge clk) begin
     if (t4_done) begin
-      t5_set   <= t4_set;
-      t5_state <= t4_final;
+      t5_set          <= t4_set;
+      t5_state        <= t4_final;
+      t5_counted      <= t4_ret.changes && t4_op.kind != OP_INIT;
+      t5_lines_before <= t4_lines_before;
+      t5_free_before  <= t4_free_before;
     end
+  end
+
+  // OCCUPANCY DELTAS
+  // The state before an op is counted as it enters T2, because an op written in place already
+  // carries its own update into T3. The state after is counted from the row written in the
+  // cycle before, to keep the counts off the T4 paths.
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      t3_lines_before <= valid_lines(t2_state.tags);
+      t3_free_before  <= SEG_CNT_W'($countones(t2_state.free));
+      t4_lines_before <= t3_lines_before;
+      t4_free_before  <= t3_free_before;
+    end
+  end
+
+  assign t5_lines_after = valid_lines(t5_state.tags);
+  assign t5_free_after  = SEG_CNT_W'($countones(t5_state.free));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delta_valid <= 1'b0;
+    end else begin
+      delta_valid <= t5_valid && t5_counted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lines_delta <= LINES_DELTA_W'(t5_lines_after) - LINES_DELTA_W'(t5_lines_before);
+    segs_delta  <= SEGS_DELTA_W'(t5_free_before) - SEGS_DELTA_W'(t5_free_after);
   end
 
 endmodule

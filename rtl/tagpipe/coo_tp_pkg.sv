@@ -4,6 +4,10 @@ package coo_tp_pkg;
 
   localparam int unsigned HIST_STAGES = 5;  // T3 to T7
   localparam int unsigned VICTIMS = SB_LINES;
+  localparam int unsigned LINE_CNT_W = 6;  // 0 to 32 valid lines in a set
+  localparam int unsigned SEG_CNT_W = 7;  // 0 to 64 free segments
+  localparam int unsigned LINES_DELTA_W = 7;
+  localparam int unsigned SEGS_DELTA_W = 8;
 
   // RECORDS
   typedef struct packed {
@@ -109,6 +113,17 @@ package coo_tp_pkg;
       end
     end
     return runs;
+  endfunction
+
+  function automatic logic [LINE_CNT_W-1:0] valid_lines(set_tags_t tags);
+    logic [LINE_CNT_W-1:0] count;
+    count = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      for (int line = 0; line < SB_LINES; line++) begin
+        count += LINE_CNT_W'(tags[way].lines[line].valid);
+      end
+    end
+    return count;
   endfunction
 
 endpackage

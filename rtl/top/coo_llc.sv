@@ -119,16 +119,12 @@ module coo_llc
   line_addr_t wb_err_addr;
 
   // OCCUPANCY, MAINTENANCE AND COMPACTION EVENTS
-  logic              stat_delta_valid;
-  logic signed [6:0] stat_lines_delta;
-  logic signed [7:0] stat_segs_delta;
-  logic              maint_wb_pending;
-  logic              compaction_done;
-  logic              compaction_stall;
-
-  assign stat_delta_valid = 1'b0;
-  assign stat_lines_delta = '0;
-  assign stat_segs_delta  = '0;
+  logic                                         stat_delta_valid;
+  logic signed [coo_tp_pkg::LINES_DELTA_W-1:0] stat_lines_delta;
+  logic signed [ coo_tp_pkg::SEGS_DELTA_W-1:0] stat_segs_delta;
+  logic                                         maint_wb_pending;
+  logic                                         compaction_done;
+  logic                                         compaction_stall;
 
   // REQUEST FRONT END
   coo_frontend u_frontend (
@@ -197,7 +193,10 @@ module coo_llc
       .wb(wb),
       .engine(engine),
       .status_out(status),
-      .status(status)
+      .status(status),
+      .delta_valid(stat_delta_valid),
+      .lines_delta(stat_lines_delta),
+      .segs_delta(stat_segs_delta)
   );
 
   // COMPACTION ENGINE
