@@ -27,7 +27,8 @@ module coo_tag_pipe_chk
     input logic      [     MSHRS-1:0] mshr_free_vec,
     input logic                       maint_write,
     input logic      [     WAY_W-1:0] maint_way,
-    input logic                       maint_flush
+    input logic                       maint_flush,
+    input logic                       wb_alloc_valid
 );
 
   localparam int unsigned CountW = 8;
@@ -148,7 +149,7 @@ module coo_tag_pipe_chk
   assert property (mshr_alloc_valid && mshr_alloc_new |-> !mshr_pending[mshr_alloc_idx])
   else $error("MSHR %0d allocated twice", mshr_alloc_idx);
 
-  // CLEAN AND FLUSH
+  // CLEAN, FLUSH AND PASS-THROUGH
   logic maint_left_dirty;
   logic maint_left_valid;
 
@@ -168,6 +169,14 @@ module coo_tag_pipe_chk
   a_maint_flush :
   assert property (maint_write && maint_flush |-> !maint_left_valid)
   else $error("flush of way %0d left a valid line", maint_way);
+
+  a_pass_fields :
+  assert property (fg_valid && fg_req.pass |-> fg_req.write && fg_req.dst == DST_WB)
+  else $error("pass-through access without write or DST_WB");
+
+  a_pass_alloc :
+  assert property (fg_valid && fg_req.pass && !fg_stall |-> wb_alloc_valid)
+  else $error("pass-through access without a write-back allocation");
 
 endmodule
 
@@ -197,5 +206,6 @@ bind coo_tag_pipe coo_tag_pipe_chk u_tag_pipe_chk (
     .mshr_free_vec   (mshr.free_vec),
     .maint_write     (t4_done && t4_ret.changes && t4_op.kind == OP_MAINT),
     .maint_way       (t4_op.way),
-    .maint_flush     (t4_op.flush)
+    .maint_flush     (t4_op.flush),
+    .wb_alloc_valid  (wb.alloc_valid)
 );

@@ -5,7 +5,7 @@ module coo_tag_pipe
 (
     input  logic                                    clk,
     input  logic                                    rst_n,
-    // Allocation and compaction enables act in the front end, the MSHR file and the engine.
+    // Compression and compaction enables act in the compressor and the engine.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                    cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -90,6 +90,7 @@ module coo_tag_pipe
   logic                         victim_phase;
   logic       [  SB_LINE_W-1:0] victim_sel;
   logic                         own_access;
+  logic                         own_ready;
   logic                         victim_done;
 
   // T5 TO T7
@@ -259,6 +260,7 @@ module coo_tag_pipe
   coo_tp_decide u_decide (
       .op              (t2.op),
       .from_engine     (t2.from_engine),
+      .alloc_en        (cfg.alloc_en),
       .state           (t2_state),
       .match           (t2_match),
       .line_hit        (t2_line_hit),
@@ -301,6 +303,7 @@ module coo_tag_pipe
   assign t4_set = addr_set(t4_op.addr);
   assign victim_phase = t4_valid && t4_ret.victims != '0;
   assign own_access = t4_valid && !victim_phase && t4_ret.access;
+  assign own_ready = !t4_ret.pass || wb.free_valid;
 
   always_comb begin
     victim_sel = '0;
@@ -323,18 +326,23 @@ module coo_tag_pipe
       fg.req.dst     = DST_WB;
       fg.req.dst_idx = TAG_ID_W'(wb.free_idx);
     end else if (own_access) begin
-      fg.valid = 1'b1;
+      fg.valid = own_ready;
+      if (t4_ret.pass) begin
+        fg.req.dst_idx = TAG_ID_W'(wb.free_idx);
+      end
     end
   end
 
   assign victim_done = victim_phase && fg.valid && !fg.stall;
-  assign t4_done = t4_valid && !victim_phase && !(own_access && fg.stall);
+  assign t4_done = t4_valid && !victim_phase && !(own_access && (fg.stall || !own_ready));
   assign hold4 = t4_valid && !t4_done;
   assign advance = !hold4;
   assign t1_move = advance && !t1_stall;
 
-  assign wb.alloc_valid = victim_done;
-  assign wb.alloc_addr = line_addr_t'({t4_ret.victim_tag, t4_set, victim_sel});
+  // A write that is not stored takes its write-back entry with its own access.
+  assign wb.alloc_valid = victim_done || (t4_done && t4_ret.pass);
+  assign wb.alloc_addr = victim_phase ? line_addr_t'({t4_ret.victim_tag, t4_set, victim_sel})
+      : t4_op.addr;
   assign wb.alloc_use_resv = t4_ret.use_resv;
   assign wb.resv_return = t4_done && t4_ret.resv_return;
 

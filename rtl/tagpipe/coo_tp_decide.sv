@@ -8,6 +8,7 @@ module coo_tp_decide
     input  op_t                          op,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         from_engine,
+    input  logic                         alloc_en,
     input  set_state_t                   state,
     input  logic       [       WAYS-1:0] match,
     input  logic                         line_hit,
@@ -74,6 +75,8 @@ module coo_tp_decide
   free_map_t                  line_run;
   logic                       is_install;
   logic                       no_evict;
+  logic                       miss_pass;  // allocation disabled, written back instead
+  logic                       miss_drop;  // allocation disabled, clean fill dropped
   logic      [     WAY_W-1:0] maint_way;
   logic                       maint_resident;
 
@@ -232,6 +235,11 @@ module coo_tp_decide
   assign evict_whole = (op.evict_mode == EVICT_SBLOCK || !line_found) && |evict_cand;
   assign evict_way = evict_whole ? evict_victim : line_way;
 
+  // ALLOCATION DISABLED
+  assign miss_pass = !alloc_en && !line_hit
+      && (op.kind inside {OP_WRITE, OP_COMMIT} || (op.kind == OP_INSTALL && op.dirty));
+  assign miss_drop = !alloc_en && op.kind == OP_INSTALL && !op.dirty;
+
   // MAINTENANCE
   assign maint_way = op.way;
   assign maint_resident = resident[maint_way];
@@ -274,6 +282,11 @@ module coo_tp_decide
     if (is_install && victim_count != '0) begin
       plan.pool_need = WB_CNT_W'(victim_count - 3'd1);
     end
+    if (miss_pass) begin
+      plan.pool_need = WB_CNT_W'(op.kind != OP_INSTALL);
+    end else if (miss_drop) begin
+      plan.pool_need = '0;
+    end
   end
 
   assign pool_total = {1'b0, plan.pool_need} + pool_claims;
@@ -295,6 +308,7 @@ module coo_tp_decide
     plan.evict_sblock = 1'b0;
     plan.evict_line   = 1'b0;
     plan.clean        = 1'b0;
+    plan.pass         = 1'b0;
     plan.evict_idx    = '0;
     plan.age          = '0;
     plan.resident     = resident;
@@ -376,6 +390,14 @@ module coo_tp_decide
         end else if (mshr_hit && (op.kind inside {OP_WRITE, OP_COMMIT})) begin
           plan.res    = RES_REPLAY;
           plan.reason = RSN_MSHR_BUSY;
+        end else if (miss_drop) begin
+          plan.resv_return = 1'b1;
+        end else if (miss_pass && pool_short) begin
+          plan.res    = RES_REPLAY;
+          plan.reason = RSN_WB_POOL;
+        end else if (miss_pass) begin
+          plan.pass     = 1'b1;
+          plan.use_resv = op.kind == OP_INSTALL;
         end else if (reserved && place_alloc) begin
           plan.res    = RES_REPLAY;
           plan.reason = RSN_SET_LOCKED;

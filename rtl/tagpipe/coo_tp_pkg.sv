@@ -42,6 +42,7 @@ package coo_tp_pkg;
     logic                  evict_sblock;
     logic                  evict_line;
     logic                  clean;         // clears the dirty bits of the way
+    logic                  pass;          // written back without being stored
     logic [SB_LINE_W-1:0]  evict_idx;
     logic [RRPV_W-1:0]     age;
     logic [WAYS-1:0]       resident;
@@ -80,6 +81,7 @@ package coo_tp_pkg;
     logic [SEG_IDX_W-1:0]              clear_start;   // run taken from the free map at T4
     logic [SIZE_W-1:0]                 clear_size;
     logic access;                                     // own foreground access
+    logic                              pass;          // own access goes to the write-back buffer
     fg_req_t                           access_req;
     logic [SIZE_W-1:0]                 res_size;
   } retire_t;

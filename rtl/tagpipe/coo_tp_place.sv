@@ -160,6 +160,7 @@ module coo_tp_place
     retire.mshr_new    = plan.mshr_new;
     retire.mshr_idx    = plan.mshr_idx;
     retire.res_size    = plan.hit_size;
+    retire.pass        = plan.pass;
     retire.clear_start = start;
     retire.clear_size  = (plan.place && !no_run) ? op.size : '0;
 
@@ -168,7 +169,15 @@ module coo_tp_place
       retire.victim_size[sub]  = target_lines[sub].size;
     end
 
-    if (plan.read_dst != DST_NONE) begin
+    if (plan.pass) begin
+      retire.access           = 1'b1;
+      retire.access_req.pass  = 1'b1;
+      retire.access_req.write = 1'b1;
+      retire.access_req.set   = set;
+      retire.access_req.size  = op.size;
+      retire.access_req.data  = op.data;
+      retire.access_req.dst   = DST_WB;
+    end else if (plan.read_dst != DST_NONE) begin
       retire.access             = 1'b1;
       retire.access_req.set     = set;
       retire.access_req.start   = plan.hit_start;
