@@ -1,0 +1,16 @@
+[options]
+# One line in each group of the summing stage.
+mode prove
+depth 6
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top coo_compact_invariant -G SEGS=8 -G ACTIVE=32'h8040_2010 coo_pkg.sv coo_compact_layout.sv coo_compact_invariant.sv
+prep -top coo_compact_invariant
+
+[files]
+../rtl/pkg/coo_pkg.sv
+../rtl/data/coo_compact_layout.sv
+coo_compact_invariant.sv
