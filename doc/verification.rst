@@ -258,7 +258,7 @@ Limits
 Formal proofs
 -------------
 
-We prove the segment allocator and the set invariant with SymbiYosys on an 8-segment set. Yosys reads the sources through ``read_slang``, whose proofs take immediate assertions or a clocked assertion of one expression, so every proved property is written as an immediate assertion in a proof wrapper under ``formal/``. The same properties run in simulation. The allocator's are deferred immediate assertions in ``coo_seg_alloc_chk``, because the allocator has no clock, and the set invariant is asserted on every tag write by ``coo_tag_pipe_chk``.
+We prove the segment allocator, the set invariant and the compaction layout with SymbiYosys on an 8-segment set. Yosys reads the sources through ``read_slang``, whose proofs take immediate assertions or a clocked assertion of one expression, so every proved property is written as an immediate assertion in a proof wrapper under ``formal/``. The same properties run in simulation. The allocator's are deferred immediate assertions in ``coo_seg_alloc_chk``, because the allocator has no clock, and the set invariant is asserted on every tag write by ``coo_tag_pipe_chk``. The compaction properties are not yet carried by ``coo_compactor_chk``, so they are checked in the proofs only.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -287,6 +287,18 @@ We prove the segment allocator and the set invariant with SymbiYosys on an 8-seg
      - k-induction, depth 2
      - 4
      - 40 s
+   * - compact_invariant
+     - coo_compact_invariant
+     - 8
+     - k-induction, depth 6
+     - 12
+     - 64 s
+   * - compact_invariant_groups
+     - coo_compact_invariant
+     - 8
+     - k-induction, depth 6
+     - 12
+     - 64 s
 
 The allocator proof leaves ``free_map`` and all eight codes of ``size`` free. The wrapper computes its reference from shifted run masks and asserts:
 
@@ -306,9 +318,27 @@ The set proof holds a free map and four line entries (valid, start and size). It
 
 An operation whose condition fails leaves the set unchanged. The invariant has four assertions: ``a_set_count`` (the sizes of valid lines plus the free segments equal 8), ``a_set_overlap`` (no segment in two lines), ``a_set_valid_free`` (no segment of a valid line is free) and ``a_set_wrap`` (no valid run past the last segment). The last one is needed for induction, because a run past the end would hand back fewer segments than its size when freed. Induction at depth 1 already succeeds. We run depth 2 so that the base case covers one whole operation, and a broken step then ends in a counterexample from a valid set instead of an undecided induction. The set proof uses Bitwuzla, which decides it in about half the time Yices needs.
 
+The compaction proof drives ``coo_compact_layout`` as the engine does, with a reset in the first cycle and ``calc`` and the set inputs free in every cycle after it. The wrapper keeps the inputs of the last four cycles and checks each result when ``ready`` is asserted, four cycles after its ``calc``, against the set it was computed from. A set given with ``calc`` is assumed to meet the set invariant. Exactly one entry is held, no two valid runs overlap (the held line's old run included), no valid run wraps, and the sizes of the kept lines (valid and not held) plus the held size are at most 8. The layout has no free map input, so the count part of the invariant reduces to that bound.
+
+The module's 32 line entries are fixed by the package. With all of them free the solver did not finish in 10 minutes, so each proof confines lines to the four entries in the wrapper's ``ACTIVE`` parameter. ``compact_invariant`` uses entries 0, 1, 9 and 31, which puts two lines in one group of the summing stage, and ``compact_invariant_groups`` uses entries 4, 13, 22 and 31, one in each group. Sizes range over 0 to 7. The assertions are:
+
+- ``a_layout_overlap``: no two runs of the new layout overlap, the held run included.
+- ``a_layout_wrap``: no run passes segment 7.
+- ``a_layout_free_map``: ``free_map`` is exactly the complement of the runs.
+- ``a_layout_count``: the kept sizes, the held size and the free segments add up to 8, so every line keeps its size.
+- ``a_layout_order``: two kept lines keep the order of their old starts.
+- ``a_layout_no_rise``: no kept line gets a new start above its old one.
+- ``a_layout_packed`` and ``a_layout_used``: the kept runs fill exactly [0, ``used``) and ``used`` is the sum of the kept sizes.
+- ``a_layout_held_start``: the held entry starts at ``used``.
+- ``a_layout_invalid``: an entry that is neither valid nor held gets start 0.
+- ``a_layout_moved`` and ``a_layout_moved_used``: ``moved`` holds the held run and every run of a kept line whose start changed, and no free segment.
+
+A line of size 0 holds no segment, so ``a_layout_order`` and ``a_layout_no_rise`` skip it. Without that exception the proof fails on a size-0 line whose old start lies inside another line's run, which then gets the same new start as the next line. Nothing is moved for such a line, so the result is harmless. Depth 6 lets the base case run one result from reset to ``ready``. A copy of the module with ``<=`` in the order compare, and one with ``>`` in the free map compare, each end in a counterexample.
+
 ``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. The target is not part of ``make ci`` yet.
 
 The proofs leave out the following:
 
-- Compaction is not built yet, so its invariants are not proved.
+- The compaction proofs cover four of the 32 line entries each. The other entries are assumed invalid and not held.
+- The layout is checked only in the cycle of ``ready``. The engine reads it later, which is correct only while the engine holds the set inputs unchanged, and that is not proved.
 - The set proof checks the allocator inside a model of the set update. The tag pipeline's own update, which forms the free map in T3 and clears the placed run in T4, is checked only by ``coo_tag_pipe_chk`` in simulation.
