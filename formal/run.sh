@@ -49,7 +49,7 @@ for proof in "${proofs[@]}"; do
   [ $rc = 124 ] && result=TIMEOUT
   [ "$result" = PASS ] && [ "$asserts" = 0 ] && result=EMPTY
   [ "$result" = PASS ] && [ $rc != 0 ] && result=ERROR
-  printf 'formal: %-16s %-8s %-22s %2d assertions %5d s\n' "$name" "$result" "$method" "$asserts" "$seconds"
+  printf 'formal: %-24s %-8s %-22s %2d assertions %5d s\n' "$name" "$result" "$method" "$asserts" "$seconds"
 
   if [ "$result" != PASS ]; then
     failed=1
