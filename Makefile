@@ -43,7 +43,7 @@ CHECK_RESULTS := $(PYTHON) dv/scripts/check_results.py
 absolute_list = sed -E -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
 	-e 's|^[[:space:]]*(\+incdir\+)?([^/+-])|\1$(CURDIR)/\2|' $(1)
 
-.PHONY: help lint elab synth test model formal mutants ci venv clean suite-run versions
+.PHONY: help lint elab synth test coverage model formal mutants ci venv clean suite-run versions
 
 help:
 	@echo "Targets:"
@@ -52,6 +52,7 @@ help:
 	@echo "  make synth            synthesis at the slow corner and 533 MHz, failing on negative setup slack"
 	@echo "  make test             every suite in parallel (JOBS=$(JOBS)), with a summary"
 	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
+	@echo "  make coverage         every suite under Verilator, merged line, branch and cover-point coverage"
 	@echo "  make mutants          run every row of dv/mutants/mutants.tsv against its suite"
 	@echo "  make ci               lint, test, elab and mutants, stopping at the first failure"
 	@echo "  make model            protocol models (not part of ci)"
@@ -177,6 +178,22 @@ else
 		--sim-status-counts
 endif
 endif
+
+# COVERAGE
+# The runs start from zeros, because a random start also fills the history of the checkers' |=> properties.
+COVERAGE_DIR := $(BUILD)/cov
+COVERAGE_SUITES := $(filter top_%,$(SUITES)) $(filter-out top_%,$(SUITES))
+
+coverage:
+	@test -n "$(SUITES)" || { echo "coverage: no suite.mk found under $(SUITE_ROOTS)"; exit 1; }
+	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+	@rm -rf $(COVERAGE_DIR)
+	@start=$$(date +%s); \
+		$(MAKE) -k -j$(JOBS) -Otarget --no-print-directory BUILD=$(COVERAGE_DIR) VENV=$(VENV) SIM=verilator \
+		SUITE_RANDOM_INIT= $(addprefix test-,$(COVERAGE_SUITES)); \
+		echo "coverage: suites ran in $$(( $$(date +%s) - start )) s"
+	$(PYTHON) dv/scripts/coverage.py --runs $(COVERAGE_DIR)/test --out $(COVERAGE_DIR) \
+		--exclusions dv/coverage/exclusions.txt --plan doc/verification.rst --suites $(COVERAGE_SUITES)
 
 # MUTANTS
 mutants:
