@@ -51,6 +51,9 @@ module coo_frontend_chk
     input logic      [RT_ENTRIES-1:0]                 pending,
     input logic      [RT_ENTRIES-1:0][RT_ENTRIES-1:0] line_dep,
     input logic      [RT_ENTRIES-1:0]                 line_block,
+    input logic      [RT_ENTRIES-1:0][RT_ENTRIES-1:0] id_dep,
+    input logic      [RT_ENTRIES-1:0]                 order_stay,
+    input logic      [RT_ENTRIES-1:0]                 is_write,
     input logic      [WBUF_LINES-1:0]                 wbuf_busy,
     input logic      [    R_SLOT_W:0]                 slot_count,
     input logic      [  R_SLOT_W-1:0]                 slot_head,
@@ -214,31 +217,34 @@ module coo_frontend_chk
   assert property (issue_withdraw |-> front_valid && front_op.kind == OP_READ);
 
   // REGISTERED SELECTION TERMS
-  logic [RT_ENTRIES-1:0] free;
-  logic [RT_ENTRIES-1:0] lowest_free;
-  logic [RT_ENTRIES-1:0] highest_free;
   logic [RT_ENTRIES-1:0] line_block_live;
+  logic [RT_ENTRIES-1:0] read_out_of_order;
 
   always_comb begin
-    free = ~entry_valid;
-    lowest_free = '0;
-    highest_free = '0;
-    for (int i = RT_ENTRIES - 1; i >= 0; i--) begin
-      if (free[i]) lowest_free = RT_ENTRIES'(1) << i;
-    end
     for (int i = 0; i < RT_ENTRIES; i++) begin
-      if (free[i]) highest_free = RT_ENTRIES'(1) << i;
       line_block_live[i] = |(line_dep[i] & pending);
+      read_out_of_order[i] = issue_open && issue_grant[i] && !is_write[i]
+          && |(id_dep[i] & order_stay);
     end
   end
 
   a_free_pick :
-  assert property (one_free == (|free) && two_free == ($countones(
-      free
-  ) >= 2) && low_free_oh == lowest_free && high_free_oh == highest_free);
+  assert property (one_free |-> $onehot(
+      low_free_oh
+  ) && $onehot(
+      high_free_oh
+  ) && !(|((low_free_oh | high_free_oh) & entry_valid)));
 
+  a_two_free :
+  assert property (two_free |-> one_free && low_free_oh != high_free_oh);
+
+  // A read is never issued while an older read of its ID waits for issue or for its answer.
+  a_read_order :
+  assert property (!(|read_out_of_order));
+
+  // The registered line block may end one cycle late but never early.
   a_line_block :
-  assert property (line_block == line_block_live);
+  assert property (!(|(line_block_live & ~line_block & entry_valid)));
 
   a_merge_taken :
   assert property (merge_valid |-> merge_ready);
@@ -291,6 +297,9 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .pending        (u_table.pending),
     .line_dep       (u_table.line_dep),
     .line_block     (u_table.line_block),
+    .id_dep         (u_table.id_dep),
+    .order_stay     (u_table.order_stay),
+    .is_write       (u_table.is_write),
     .wbuf_busy      (u_wbuf.busy),
     .slot_count     (u_rret.count),
     .slot_head      (u_rret.head),

@@ -51,6 +51,7 @@ module coo_fe_commit
   // FREE ENTRY
   logic       [CQ_ENTRIES-1:0]                 busy;
   logic       [CQ_ENTRIES-1:0]                 alloc;
+  logic       [CQ_ENTRIES-1:0]                 slot;
   logic       [       CqW-1:0]                 free_idx;
 
   always_comb begin
@@ -62,10 +63,19 @@ module coo_fe_commit
 
   for (genvar c = 0; c < CQ_ENTRIES; c++) begin : gen_vec
     assign busy[c]  = state[c] != CQ_IDLE;
-    assign alloc[c] = reserve && free_idx == CqW'(c);
+    assign slot[c]  = state[c] == CQ_IDLE && free_idx == CqW'(c);
+    assign alloc[c] = reserve && slot[c];
   end
 
-  assign avail = ~&busy;
+  // The issue selection reads a registered avail. Entries freed this cycle count from the next one,
+  // which keeps the resolutions off it, and this cycle's reservation is taken off.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      avail <= 1'b1;
+    end else begin
+      avail <= $countones(~busy) > (reserve ? 1 : 0);
+    end
+  end
 
   // RESOLUTIONS
   logic res_pwrite;
@@ -143,11 +153,11 @@ module coo_fe_commit
   coo_fe_age #(
       .ENTRIES(CQ_ENTRIES),
       .PICKS  (1),
-      .ALLOCS (1)
+      .SLOTS  (1)
   ) u_age (
       .clk     (clk),
       .rst_n   (rst_n),
-      .alloc   (alloc),
+      .slot    (slot),
       .occupied(busy),
       .request (request),
       .grant   (grant)

@@ -102,6 +102,8 @@ module coo_fe_table
   logic         [ Entries-1:0][           1:0] resp;
 
   entry_state_t [ Entries-1:0]                 state_next;
+  entry_state_t [ Entries-1:0]                 state_hold;
+  rsn_t         [ Entries-1:0]                 reason_hold;
   logic         [ Entries-1:0]                 full_next;
   logic         [ Entries-1:0]                 data_ready_next;
   logic         [ Entries-1:0][  R_SLOT_W-1:0] rslot_next;
@@ -117,47 +119,46 @@ module coo_fe_table
   // FREE ENTRIES
   logic         [ Entries-1:0]                 entry_valid;
   logic         [ Entries-1:0]                 free_vec;
-  logic         [ Entries-1:0]                 free_next;
-  logic         [ Entries-1:0]                 low_free_vec;
-  logic         [ Entries-1:0]                 high_free_vec;
   logic         [ Entries-1:0]                 low_free_oh;
   logic         [ Entries-1:0]                 high_free_oh;
   logic         [RT_IDX_W-1:0]                 high_free;
-  logic         [RT_IDX_W-1:0]                 high_free_next;
   logic                                        one_free_q;
   logic                                        two_free_q;
   logic         [ Entries-1:0]                 alloc_ar;
   logic         [ Entries-1:0]                 alloc_aw;
-  logic         [ Entries-1:0]                 free_now;
+  logic         [         3:0][   Entries-1:0] low_case;
+  logic         [         3:0][   Entries-1:0] high_case;
+  logic         [         3:0]                 one_case;
+  logic         [         3:0]                 two_case;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_vec
     assign entry_valid[i] = state[i] != ST_IDLE;
     assign free_vec[i]    = state[i] == ST_IDLE;
   end
 
-  assign alloc_ar  = ar_take ? low_free_oh : '0;
-  assign alloc_aw  = aw_take ? high_free_oh : '0;
+  assign alloc_ar = ar_take ? low_free_oh : '0;
+  assign alloc_aw = aw_take ? high_free_oh : '0;
 
-  // The lowest and highest free entries are picked from next cycle's free vector and registered,
-  // which keeps the 64-entry search off the AW and AR handshakes.
-  assign free_next = (free_vec & ~alloc_ar & ~alloc_aw) | free_now;
-
+  // The lowest and highest free entries are picked for the next cycle and registered. The pick is
+  // made for each of the four handshake outcomes and chosen last, which keeps the 64-entry search
+  // off the AR and AW handshakes. Entries freed this cycle join the pick one cycle later.
   always_comb begin
-    logic [Entries-1:0] below;
-    logic [Entries-1:0] above;
+    for (int outcome = 0; outcome < 4; outcome++) begin
+      logic [Entries-1:0] free;
+      logic [Entries-1:0] below;
+      logic [Entries-1:0] above;
 
-    below = free_next << 1;
-    above = free_next >> 1;
-    for (int shift = 1; shift < Entries; shift *= 2) begin
-      below = below | (below << shift);
-      above = above | (above >> shift);
-    end
-    low_free_vec   = free_next & ~below;
-    high_free_vec  = free_next & ~above;
-
-    high_free_next = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (high_free_vec[i]) high_free_next = high_free_next | RT_IDX_W'(i);
+      free  = free_vec & ~(outcome[0] ? low_free_oh : '0) & ~(outcome[1] ? high_free_oh : '0);
+      below = free << 1;
+      above = free >> 1;
+      for (int shift = 1; shift < Entries; shift *= 2) begin
+        below = below | (below << shift);
+        above = above | (above >> shift);
+      end
+      low_case[outcome]  = free & ~below;
+      high_case[outcome] = free & ~above;
+      one_case[outcome]  = |free;
+      two_case[outcome]  = |(free & below);
     end
   end
 
@@ -165,15 +166,20 @@ module coo_fe_table
     if (!rst_n) begin
       low_free_oh  <= Entries'(1);
       high_free_oh <= Entries'(1) << (Entries - 1);
-      high_free    <= RT_IDX_W'(Entries - 1);
       one_free_q   <= 1'b1;
       two_free_q   <= 1'b1;
     end else begin
-      low_free_oh  <= low_free_vec;
-      high_free_oh <= high_free_vec;
-      high_free    <= high_free_next;
-      one_free_q   <= |free_next;
-      two_free_q   <= |(free_next & ~low_free_vec);
+      low_free_oh  <= low_case[{aw_take, ar_take}];
+      high_free_oh <= high_case[{aw_take, ar_take}];
+      one_free_q   <= one_case[{aw_take, ar_take}];
+      two_free_q   <= two_case[{aw_take, ar_take}];
+    end
+  end
+
+  always_comb begin
+    high_free = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (high_free_oh[i]) high_free = high_free | RT_IDX_W'(i);
     end
   end
 
@@ -231,16 +237,21 @@ module coo_fe_table
   logic [Entries-1:0] younger_block;
   logic [Entries-1:0] err_block;
   logic [Entries-1:0] b_block;
+  logic read_void_q;
+  logic [S_ID_W-1:0] read_void_id_q;
   logic [Entries-1:0] pending;
   logic [Entries-1:0] err_waiting;
-  logic [2:0][Entries-1:0] request;
-  logic [2:0][Entries-1:0] grant;
+  logic [Entries-1:0] issue_ready;
+  logic [3:0][Entries-1:0] request;
+  logic [3:0][Entries-1:0] grant;
   logic [Entries-1:0] issue_grant;
   logic [Entries-1:0] err_grant;
   logic [Entries-1:0] b_grant;
   set_idx_t [Entries-1:0] entry_set;
 
-  assign read_credit = slot_avail && !ans_read && !err_wait;
+  // A read voided last cycle reaches id_block one cycle late, so no read issues in the cycle after
+  // a void. Comparing its ID with every entry would cost more time than the cycle is worth.
+  assign read_credit = slot_avail && !ans_read && !err_wait && !read_void_q;
   assign err_credit  = err_wait && slot_avail && !ans_read;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_elig
@@ -252,38 +263,64 @@ module coo_fe_table
     // A read sent back while younger same-ID reads are still in the pipeline waits until they
     // are resolved. Those reads are replayed behind it, and a retry that reaches T2 while their
     // replays sit in the same-ID window would be replayed in turn, round after round.
-    assign request[0][i] = state[i] == ST_WAIT && !err[i] && data_ready[i] && retry_clear[i]
+    assign issue_ready[i] = state[i] == ST_WAIT && !err[i] && data_ready[i] && retry_clear[i]
         && !line_block[i] && !id_block[i]
-        && (is_write[i] ? (full[i] || cq_avail) : read_credit && !younger_block[i]);
+        && (is_write[i] ? (full[i] || cq_avail) : !younger_block[i]);
+    assign request[0][i] = issue_ready[i];
+    assign request[3][i] = issue_ready[i] && is_write[i];
     assign err_waiting[i] = state[i] == ST_WAIT && err[i] && !is_write[i] && !err_block[i];
     assign request[1][i] = err_waiting[i] && err_credit;
     assign request[2][i] = state[i] == ST_DONE && !b_block[i];
   end
 
+  // The retry conditions are registered for the next cycle from this cycle's status, reason and
+  // set. An entry can thus issue one cycle after its set was locked, which is safe because the tag
+  // pipeline replays it. An entry that returns to waiting gets its new reason in the same step,
+  // so it is held for that cycle.
+  logic [Entries+1:0] retry_clear_next;
+
   coo_fe_retry #(
-      .ENTRIES(Entries)
+      .ENTRIES(Entries + 2)
   ) u_retry (
       .status  (status),
-      .set     (entry_set),
-      .reason  (reason),
-      .mshr_idx(mshr_idx),
-      .clear   (retry_clear)
+      .set     ({addr_set(aw_line), addr_set(ar_line), entry_set}),
+      .reason  ({RSN_NONE, RSN_NONE, reason}),
+      .mshr_idx({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
+      .clear   (retry_clear_next)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_clear <= '0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        if (low_free_oh[i]) begin
+          retry_clear[i] <= retry_clear_next[Entries];
+        end else if (high_free_oh[i]) begin
+          retry_clear[i] <= retry_clear_next[Entries+1];
+        end else begin
+          retry_clear[i] <= retry_clear_next[i] && state[i] == ST_WAIT;
+        end
+      end
+    end
+  end
 
   coo_fe_age #(
       .ENTRIES(Entries),
-      .PICKS  (3),
-      .ALLOCS (2)
+      .PICKS  (4),
+      .SLOTS  (2)
   ) u_age (
       .clk     (clk),
       .rst_n   (rst_n),
-      .alloc   ({alloc_aw, alloc_ar}),
+      .slot    ({high_free_oh, low_free_oh}),
       .occupied(entry_valid),
       .request (request),
       .grant   (grant)
   );
 
-  assign issue_grant = grant[0];
+  // The oldest ready write is picked beside the oldest ready request, and the read credit chooses
+  // between them. This keeps the credit, which depends on the MSHR answer, off the age matrix.
+  assign issue_grant = read_credit ? grant[0] : grant[3];
   assign err_grant   = grant[1];
   assign b_grant     = grant[2];
 
@@ -341,8 +378,6 @@ module coo_fe_table
   // the held read would reach T2 after the window in which the pipeline replays it. The void is
   // taken from a register to keep the resolution off issue selection. A read loaded in the cycle
   // of the void and granted at once still reaches T2 while the voided read is in T7.
-  logic              read_void_q;
-  logic [S_ID_W-1:0] read_void_id_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -500,11 +535,8 @@ module coo_fe_table
   end
 
   // ENTRY STATE
-  // state_hold leaves out the moves made by the three grants and by a withdrawal. Those are applied
-  // last, so the registered blocking bits below can be prepared without waiting for the grants.
-  entry_state_t [Entries-1:0] state_hold;
-  rsn_t         [Entries-1:0] reason_hold;
-
+  // state_hold leaves out the moves made by the three grants and by a withdrawal, which are
+  // applied last.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       logic res_here;
@@ -516,7 +548,6 @@ module coo_fe_table
       reason_hold[i]     = reason[i];
       mshr_idx_next[i]   = mshr_idx[i];
       resp_next[i]       = resp[i];
-      free_now[i]        = 1'b0;
       res_here           = res_mine && res_entry == RT_IDX_W'(i);
       ans_here           = ans.tag_id == RT_IDX_W'(i);
 
@@ -544,13 +575,14 @@ module coo_fe_table
           end
 
           // A withdrawn read sits in the issue register, so no resolution can name it.
+          // The reason is cleared once the entry has issued, so a withdrawn read waits on nothing.
           ST_ISSUE, ST_MERGE, ST_ENGINE: begin
+            reason_hold[i] = RSN_NONE;
             if (res_here) begin
               case (res.res.res)
                 RES_HIT: begin
                   if (!is_write[i]) begin
                     state_hold[i] = ST_IDLE;
-                    free_now[i]   = 1'b1;
                   end
                 end
                 RES_MISS: begin
@@ -573,7 +605,6 @@ module coo_fe_table
                     resp_next[i]  = AXI_RESP_SLVERR;
                   end else begin
                     state_hold[i] = ST_IDLE;
-                    free_now[i]   = 1'b1;
                   end
                 end
                 RES_REPLAY: begin
@@ -593,7 +624,6 @@ module coo_fe_table
           ST_MISS: begin
             if (ans_here && ans_read_take) begin
               state_hold[i] = ST_IDLE;
-              free_now[i]   = 1'b1;
             end else if (ans_here && ans_write_take) begin
               state_hold[i] = ST_DONE;
               resp_next[i]  = ans.resp;
@@ -602,13 +632,11 @@ module coo_fe_table
 
           ST_RET: begin
             state_hold[i] = ST_IDLE;
-            free_now[i]   = 1'b1;
           end
 
           ST_BRESP: begin
             if (b_take && b_entry == RT_IDX_W'(i)) begin
               state_hold[i] = ST_IDLE;
-              free_now[i]   = 1'b1;
             end
           end
 
@@ -622,14 +650,10 @@ module coo_fe_table
   // GRANTS AND WITHDRAWAL
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      state_next[i]  = state_hold[i];
-      rslot_next[i]  = rslot[i];
-      reason_next[i] = reason_hold[i];
+      state_next[i] = state_hold[i];
       if (state[i] == ST_WAIT && state_hold[i] == ST_WAIT) begin
         if (issue_open && issue_grant[i]) begin
-          state_next[i]  = ST_ISSUE;
-          rslot_next[i]  = slot_tail;
-          reason_next[i] = RSN_NONE;
+          state_next[i] = ST_ISSUE;
         end else if (err_grant[i]) begin
           state_next[i] = ST_RET;
         end
@@ -657,19 +681,27 @@ module coo_fe_table
     end
   end
 
+  // The fields of the next free entries are written every cycle, whether or not the handshake
+  // happens, to keep the handshakes off this wide load. A free entry's fields are never read.
+  // A waiting entry follows the R slot tail, so it holds its slot from the cycle it issues.
+  for (genvar i = 0; i < Entries; i++) begin : gen_rslot
+    assign rslot_next[i]  = state[i] == ST_WAIT ? slot_tail : rslot[i];
+    assign reason_next[i] = reason_hold[i];
+  end
+
   always_ff @(posedge clk) begin
     rslot    <= rslot_next;
     mshr_idx <= mshr_idx_next;
     resp     <= resp_next;
     for (int i = 0; i < Entries; i++) begin
-      if (alloc_ar[i]) begin
+      if (low_free_oh[i]) begin
         is_write[i] <= 1'b0;
         err[i]      <= ar_err;
         id[i]       <= ar_id;
         line[i]     <= ar_line;
         half[i]     <= ar_half;
         len[i]      <= ar_len;
-      end else if (alloc_aw[i]) begin
+      end else if (high_free_oh[i]) begin
         is_write[i] <= 1'b1;
         err[i]      <= aw_err;
         id[i]       <= aw_id;
@@ -690,41 +722,41 @@ module coo_fe_table
   logic [Entries-1:0] aw_line_row;
   logic [Entries-1:0] ar_id_row;
   logic [Entries-1:0] aw_id_row;
-  logic [Entries-1:0] kept;
   logic [Entries-1:0][Entries-1:0] line_dep_next;
   logic [Entries-1:0][Entries-1:0] id_dep_next;
 
-  // Rows are kept with this cycle's pending vector and masked again where they are used, so
-  // a request that ends now stops blocking one cycle later in the register but not at issue.
-  // Its bit is cleared before the entry can be allocated again.
+  // Rows are masked with this cycle's pending and valid vectors, so a request that ends now leaves
+  // them one cycle later. Its bit is still cleared before the entry can be allocated again,
+  // because a freed entry joins the free pick one cycle late. The next free entries take a row
+  // every cycle, like their fields.
   for (genvar i = 0; i < Entries; i++) begin : gen_match
     // A write stops blocking its line once it is done, a read once it leaves the table.
     assign pending[i] = entry_valid[i] && !err[i]
         && !(is_write[i] && (state[i] == ST_DONE || state[i] == ST_BRESP));
-    assign kept[i] = entry_valid[i] && !free_now[i];
     assign ar_line_match[i] = line[i] == ar_line;
     assign aw_line_match[i] = line[i] == aw_line;
     assign ar_id_match[i] = id[i] == ar_id && !is_write[i];
     assign aw_id_match[i] = id[i] == aw_id && is_write[i];
   end
 
-  assign ar_line_row = ar_err ? '0 : ar_line_match & is_write & pending;
-  assign aw_line_row = aw_err ? '0
-      : (aw_line_match & pending) | ((ar_take && !ar_err && ar_line == aw_line) ? alloc_ar : '0);
-  assign ar_id_row = ar_id_match & kept;
-  assign aw_id_row = aw_id_match & kept;
+  // Error requests never use their line rows, which therefore skip the late burst check.
+  assign ar_line_row = ar_line_match & is_write & pending;
+  assign aw_line_row = (aw_line_match & pending)
+      | ((ar_take && !ar_err && ar_line == aw_line) ? alloc_ar : '0);
+  assign ar_id_row = ar_id_match & entry_valid;
+  assign aw_id_row = aw_id_match & entry_valid;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      if (alloc_ar[i]) begin
+      if (low_free_oh[i]) begin
         line_dep_next[i] = ar_line_row;
         id_dep_next[i]   = ar_id_row;
-      end else if (alloc_aw[i]) begin
+      end else if (high_free_oh[i]) begin
         line_dep_next[i] = aw_line_row;
         id_dep_next[i]   = aw_id_row;
       end else begin
         line_dep_next[i] = line_dep[i] & pending;
-        id_dep_next[i]   = id_dep[i] & kept;
+        id_dep_next[i]   = id_dep[i] & entry_valid;
       end
     end
   end
@@ -740,38 +772,47 @@ module coo_fe_table
   end
 
   // NEXT CYCLE VECTORS
-  logic [Entries-1:0] write_next;
-  logic [Entries-1:0] err_next;
-  logic [Entries-1:0] pending_next;
-  logic [Entries-1:0] order_hold;
-  logic [Entries-1:0] read_issue_hold;
-  logic [Entries-1:0] bresp_hold;
+  // Resolutions and MSHR answers are left out of these vectors to keep them off the blocking
+  // registers. Both only end a block, except for a same-ID read void, which read_credit covers
+  // for the cycle it is missing.
+  logic [Entries-1:0] order_stay;
+  logic [Entries-1:0] read_issue_stay;
+  logic [Entries-1:0] b_wait_stay;
   logic [Entries-1:0] withdraw_entry;
-  logic [Entries-1:0] issue_taken;
-  logic [Entries-1:0] b_taken;
 
-  // The withdrawal waits on the tag pipeline's ready, so a read that may be withdrawn counts as
-  // both waiting and issued. Either way it blocks at most one cycle longer than needed.
-  assign withdraw_entry = read_void_q && read_void_id_q == issue_id && issue_valid
-      && issue_kind == OP_READ ? Entries'(1) << issue_entry : '0;
-  assign issue_taken = issue_open ? issue_grant : '0;
-  assign b_taken = b_open ? b_grant : '0;
+  // The withdrawal waits on the tag pipeline's ready and on an ID compare, so a read in the issue
+  // register counts as waiting after any void. If it is not withdrawn it blocks one cycle too long.
+  assign withdraw_entry = read_void_q && issue_valid && issue_kind == OP_READ
+      ? Entries'(1) << issue_entry : '0;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_next
-    assign write_next[i] = alloc_aw[i] || (!alloc_ar[i] && is_write[i]);
-    assign err_next[i] = alloc_ar[i] ? ar_err : alloc_aw[i] ? aw_err : err[i];
-    assign pending_next[i] = state_hold[i] != ST_IDLE && !err_next[i]
-        && !(write_next[i] && (state_hold[i] == ST_DONE || state_hold[i] == ST_BRESP));
-    assign order_hold[i] = !write_next[i]
-        && (state_hold[i] == ST_WAIT || state_hold[i] == ST_MISS || withdraw_entry[i]);
-    assign read_issue_hold[i] = !write_next[i] && state_hold[i] == ST_ISSUE;
-    assign bresp_hold[i] = state_hold[i] == ST_BRESP;
+    assign order_stay[i] = !is_write[i]
+        && (state[i] == ST_WAIT || state[i] == ST_MISS || withdraw_entry[i]);
+    assign read_issue_stay[i] = !is_write[i] && state[i] == ST_ISSUE;
+    assign b_wait_stay[i] = state[i] != ST_IDLE && state[i] != ST_BRESP;
   end
 
   // BLOCKING REGISTERS
-  // Each bit holds next cycle's OR over one dependency row, so issue selection starts from
-  // registers. The issue and B grants come late and only mask the row before its final OR.
-  // An error read that is granted this cycle still blocks for one more cycle.
+  // Each bit holds next cycle's OR over its dependency row, so issue selection starts from
+  // registers. The rows of the next free entries are ORed once and only picked per entry. The
+  // issue and B grants come late, so the rows are ORed with and without them and the register
+  // picks one. An error read granted this cycle still blocks for one more cycle. younger_block
+  // leaves the issue grant out, because an older read of the same ID only returns to waiting by
+  // a void, and no read issues in the cycle after a void.
+  logic ar_line_block;
+  logic aw_line_block;
+  logic ar_id_block;
+  logic ar_err_block;
+  logic aw_b_block;
+
+  assign ar_line_block = |ar_line_row;
+  assign aw_line_block = |(aw_line_match & pending) || (ar_take && !ar_err && ar_line == aw_line);
+  assign ar_id_block = issue_open ? |(ar_id_match & order_stay & ~issue_grant)
+      : |(ar_id_match & order_stay);
+  assign ar_err_block = |(ar_id_match & (order_stay | read_issue_stay));
+  assign aw_b_block = b_open ? |(aw_id_match & b_wait_stay & ~b_grant)
+      : |(aw_id_match & b_wait_stay);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       line_block    <= '0;
@@ -781,16 +822,29 @@ module coo_fe_table
       b_block       <= '0;
     end else begin
       for (int i = 0; i < Entries; i++) begin
-        logic [Entries-1:0] younger_issue;
+        logic [Entries-1:0] younger;
 
         for (int j = 0; j < Entries; j++) begin
-          younger_issue[j] = id_dep_next[j][i];
+          younger[j] = id_dep[j][i];
         end
-        line_block[i]    <= |(line_dep_next[i] & pending_next);
-        id_block[i]      <= |(id_dep_next[i] & order_hold & ~issue_taken);
-        younger_block[i] <= |(younger_issue & (read_issue_hold | issue_taken));
-        err_block[i]     <= |(id_dep_next[i] & (order_hold | read_issue_hold));
-        b_block[i]       <= |(id_dep_next[i] & ~bresp_hold & ~b_taken);
+        younger_block[i] <= |(younger & read_issue_stay);
+        if (low_free_oh[i]) begin
+          line_block[i] <= ar_line_block;
+          id_block[i]   <= ar_id_block;
+          err_block[i]  <= ar_err_block;
+          b_block[i]    <= 1'b0;
+        end else if (high_free_oh[i]) begin
+          line_block[i] <= aw_line_block;
+          id_block[i]   <= 1'b0;
+          err_block[i]  <= 1'b0;
+          b_block[i]    <= aw_b_block;
+        end else begin
+          line_block[i] <= |(line_dep[i] & pending);
+          id_block[i]   <= issue_open ? |(id_dep[i] & order_stay & ~issue_grant)
+              : |(id_dep[i] & order_stay);
+          err_block[i] <= |(id_dep[i] & (order_stay | read_issue_stay));
+          b_block[i] <= b_open ? |(id_dep[i] & b_wait_stay & ~b_grant) : |(id_dep[i] & b_wait_stay);
+        end
       end
     end
   end
