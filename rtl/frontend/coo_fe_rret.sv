@@ -84,7 +84,12 @@ module coo_fe_rret
       end else if (beat_take) begin
         beat <= beat + 1'b1;
       end
-      count <= count + (R_SLOT_W + 1)'(alloc) - (R_SLOT_W + 1)'(pop);
+      // The sums are formed ahead, so the late alloc only picks one.
+      if (alloc && !pop) begin
+        count <= count + 1'b1;
+      end else if (!alloc && pop) begin
+        count <= count - 1'b1;
+      end
     end
   end
 
