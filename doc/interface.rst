@@ -405,7 +405,7 @@ Clean and flush
 
 A write to MAINT_CMD starts a command on one super-block, named by its set and way. A clean (FLUSH 0) writes back the dirty lines of the super-block and leaves them valid and clean. A flush (FLUSH 1) writes back the dirty lines and then invalidates the super-block. The fields follow PSTRB, and a lane that is not written keeps the value of the previous command.
 
-BUSY is set by the write and stays set until the command is finished, which is when every write-back of its set that was allocated before or by the command has received its B response. The slice retries a command that meets a locked set or a full eviction pool by itself, so software only waits for BUSY to clear. Only one command is held at a time.
+A command acts on the super-block as it is when the command reaches the tag pipeline, so a write whose B response software has not yet received can land in the set after the command. BUSY is set by the write and stays set until the command is finished, which is when every write-back of its set that was allocated before or by the command has received its B response. The slice retries a command that meets a locked set or a full eviction pool by itself, so software only waits for BUSY to clear. Only one command is held at a time.
 
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~

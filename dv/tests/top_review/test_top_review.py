@@ -96,7 +96,11 @@ async def test_review_flush_with_writeback_in_buffer(dut):
         await env.maint(set_index, way, True)
         if env.memory_line(victim) != env.model.line(victim):
             env.error(f"memory does not hold {victim:#x} after flushing way {way}")
+    # Writes of the eviction stream that were still open at the first flush can land in any way
+    # afterwards, so every way is flushed once more after they have their B responses.
     await env.drain()
+    for way in range(8):
+        await env.maint(set_index, way, True)
     for line in touched:
         if env.memory_line(line) != env.model.line(line):
             env.error(f"memory does not hold {line:#x} after flushing every way of its set")
