@@ -133,7 +133,7 @@ Operations
      - LOCK returns the set's final state before compaction. COMPACT_COMMIT writes every start pointer, the free map and the held line's entry in one tag write
    * - MAINT
      - registers
-     - reserved for clean and flush, resolved with no effect in this release
+     - cleans or flushes one super-block, each dirty line taking a victim cycle and a write-back entry from the pool
 
 When no run fits, the operation is handed untouched to the compaction engine. The engine reserves the set (only operations that would allocate there are replayed), evicts the RRIP victim super-block first if the line needs a tag and none is free, then evicts single lines of other super-blocks in RRIP order until a run fits, and places the operation with a PLACE. A PLACE resolves to the original source.
 
@@ -143,6 +143,10 @@ Misses and write-backs
 An MSHR owns its line from allocation until a pipeline operation (INSTALL or RELEASE) releases it. Reads that match it are answered from its fill buffer, and writes that match it are replayed until it is free. Releasing through the pipeline means a read merged ahead of the release is always answered, and a read behind it sees no MSHR.
 
 Before an MSHR sends its AR it takes a fill reservation in the write-back buffer (at most 12), and it sends the AR only while no write-back of the same line waits for its B. The remaining 4 write-back entries form the eviction pool for operations with more than one dirty victim. The engine has first claim on the pool. A write-back entry (data, address and AWID) is freed only at its B response, so a later fill of that line cannot overtake it in memory.
+
+A clean or flush finishes when every write-back of its set that was allocated before or by it has its B response. The write-back buffer takes a snapshot of those entries when the MAINT resolves and keeps the register block's BUSY set until each of them has had its B.
+
+With allocation disabled, a write that misses is not stored. Its payload goes to the write-back buffer through the data controller's read return, flagged so that the macros are not touched, and the decompressor expands it as for a victim.
 
 Credits
 -------
