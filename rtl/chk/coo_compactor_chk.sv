@@ -1,31 +1,55 @@
-// Hand-off, operation and reservation rules of the compaction engine.
+// Hand-off, operation, reservation and layout rules of the compaction engine.
 module coo_compactor_chk
   import coo_pkg::*;
-(
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 idle,
-    input logic                 handoff_valid,
-    input op_kind_t             handoff_kind,
-    input logic                 op_valid,
-    input logic                 op_ready,
-    input op_t                  op,
-    input logic                 result_valid,
-    input op_src_t              result_src,
-    input op_kind_t             result_kind,
-    input logic                 engine_busy,
-    input logic                 pool_wait,
-    input logic                 resv_valid,
-    input set_idx_t             resv_set,
-    input logic                 lock_valid,
-    input set_idx_t             lock_set,
-    input logic     [BANKS-1:0] bg_valid,
-    input logic     [BANKS-1:0] bg_force,
-    input logic     [BANKS-1:0] bg_grant,
-    input set_idx_t             bg_set,
-    input logic                 done,
-    input logic                 stall
+#(
+    localparam int unsigned ENTRIES = WAYS * SB_LINES,
+    localparam int unsigned COUNT_W = SEG_IDX_W + 1
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   idle,
+    input logic                                   handoff_valid,
+    input op_kind_t                               handoff_kind,
+    input logic                                   op_valid,
+    input logic                                   op_ready,
+    input op_t                                    op,
+    input logic                                   result_valid,
+    input op_src_t                                result_src,
+    input op_kind_t                               result_kind,
+    input logic                                   engine_busy,
+    input logic                                   pool_wait,
+    input logic                                   resv_valid,
+    input set_idx_t                               resv_set,
+    input logic                                   lock_valid,
+    input set_idx_t                               lock_set,
+    input logic      [  BANKS-1:0]                bg_valid,
+    input logic      [  BANKS-1:0]                bg_force,
+    input logic      [  BANKS-1:0]                bg_grant,
+    input set_idx_t                               bg_set,
+    input logic                                   done,
+    input logic                                   stall,
+    input logic                                   layout_calc,
+    input logic      [ENTRIES-1:0]                layout_valid,
+    input logic      [ENTRIES-1:0][SEG_IDX_W-1:0] layout_start,
+    input logic      [ENTRIES-1:0][   SIZE_W-1:0] layout_size,
+    input logic      [ENTRIES-1:0]                layout_held,
+    input logic      [ SIZE_W-1:0]                layout_held_size,
+    input logic                                   layout_ready,
+    input logic      [ENTRIES-1:0][SEG_IDX_W-1:0] layout_new_start,
+    input logic      [COUNT_W-1:0]                layout_used,
+    input free_map_t                              layout_free,
+    input free_map_t                              layout_moved
 );
+
+  localparam int unsigned SumW = $clog2(ENTRIES * (2 ** SIZE_W) + 2 * SEGS);
+
+  typedef struct packed {
+    logic [ENTRIES-1:0]                valid;
+    logic [ENTRIES-1:0][SEG_IDX_W-1:0] start;
+    logic [ENTRIES-1:0][SIZE_W-1:0]    size;
+    logic [ENTRIES-1:0]                held;
+    logic [SIZE_W-1:0]                 held_size;
+  } layout_set_t;
 
   default clocking @(posedge clk);
   endclocking
@@ -148,30 +172,207 @@ module coo_compactor_chk
   assert property ((bg_force & ~bg_grant) == '0)
   else $error("forced background request not granted");
 
+  // LAYOUT INPUTS
+  logic layout_pending;
+  logic layout_in_use;
+  layout_set_t layout_set;
+  layout_set_t calc_set;  // inputs of the result in flight
+  logic layout_check;
+
+  function automatic free_map_t run_mask(logic [COUNT_W-1:0] first_seg, logic [COUNT_W-1:0] length);
+    logic [2*SEGS-1:0] wide;
+    wide = ((2 * SEGS)'(1) << length) - (2 * SEGS)'(1);
+    wide = wide << first_seg;
+    return wide[SEGS-1:0];
+  endfunction
+
+  assign layout_set = '{layout_valid, layout_start, layout_size, layout_held, layout_held_size};
+
+  always_ff @(posedge clk) begin
+    if (layout_calc) begin
+      calc_set <= layout_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      layout_pending <= 1'b0;
+      layout_in_use  <= 1'b0;
+    end else begin
+      if (layout_calc) begin
+        layout_pending <= 1'b1;
+      end else if (layout_ready) begin
+        layout_pending <= 1'b0;
+      end
+
+      if (layout_calc) begin
+        layout_in_use <= 1'b1;
+      end else if (!lock_valid) begin
+        layout_in_use <= 1'b0;
+      end
+    end
+  end
+
+  // Check a result only if the lock is still held at ready. The engine drops the lock before then
+  // when the set fails its size or tag check, and such a set may break the layout's input rules.
+  assign layout_check = layout_ready && layout_pending && lock_valid;
+
+  // LAYOUT AFTER COMPACTION
+  logic [SumW-1:0] live_count;
+  logic [SumW-1:0] free_count;
+  free_map_t live_runs;
+  free_map_t held_run;
+  free_map_t rewritten;  // held run and runs of moved lines
+  logic [SEG_IDX_W-1:0] held_start;
+  logic overlap;
+  logic wraps;
+  logic order_lost;
+  logic rises;
+  logic invalid_start;
+
+  always_comb begin
+    free_map_t mask;
+    logic [ENTRIES-1:0] live;
+    mask          = '0;
+    live          = calc_set.valid & ~calc_set.held;
+    live_count    = '0;
+    live_runs     = '0;
+    rewritten     = '0;
+    held_start    = '0;
+    overlap       = 1'b0;
+    wraps         = 1'b0;
+    order_lost    = 1'b0;
+    rises         = 1'b0;
+    invalid_start = 1'b0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (calc_set.held[index]) begin
+        held_start = layout_new_start[index];
+      end
+      if (live[index]) begin
+        mask = run_mask(COUNT_W'(layout_new_start[index]), COUNT_W'(calc_set.size[index]));
+        live_count += SumW'(calc_set.size[index]);
+        wraps |= int'(layout_new_start[index]) + int'(calc_set.size[index]) > SEGS;
+        overlap |= (live_runs & mask) != '0;
+        live_runs |= mask;
+        if (layout_new_start[index] != calc_set.start[index]) begin
+          rewritten |= mask;
+        end
+      end
+      if (!calc_set.valid[index] && !calc_set.held[index]) begin
+        invalid_start |= layout_new_start[index] != '0;
+      end
+    end
+
+    // Zero-size lines hold no segment, so their starts carry no order.
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (live[index] && calc_set.size[index] != '0) begin
+        rises |= layout_new_start[index] > calc_set.start[index];
+        for (int other = 0; other < ENTRIES; other++) begin
+          if (live[other] && calc_set.size[other] != '0
+              && calc_set.start[other] < calc_set.start[index]) begin
+            order_lost |= layout_new_start[other] >= layout_new_start[index];
+          end
+        end
+      end
+    end
+
+    free_count = SumW'($countones(layout_free));
+    held_run   = run_mask(COUNT_W'(held_start), COUNT_W'(calc_set.held_size));
+    rewritten |= held_run;
+    wraps |= int'(held_start) + int'(calc_set.held_size) > SEGS;
+    overlap |= (live_runs & held_run) != '0;
+  end
+
+  // LAYOUT
+  a_layout_overlap :
+  assert property (layout_check |-> !overlap)
+  else $error("compacted runs overlap");
+
+  a_layout_wrap :
+  assert property (layout_check |-> !wraps)
+  else $error("compacted run past the last segment");
+
+  a_layout_free_map :
+  assert property (layout_check |-> layout_free == ~(live_runs | held_run))
+  else $error("free map %h, runs give %h", layout_free, ~(live_runs | held_run));
+
+  a_layout_count :
+  assert property (layout_check |->
+      live_count + SumW'(calc_set.held_size) + free_count == SumW'(SEGS))
+  else
+    $error("%0d live, %0d held and %0d free segments", live_count, calc_set.held_size, free_count);
+
+  a_layout_order :
+  assert property (layout_check |-> !order_lost)
+  else $error("compacted lines out of their old order");
+
+  a_layout_no_rise :
+  assert property (layout_check |-> !rises)
+  else $error("compacted line moved to a higher start");
+
+  a_layout_packed :
+  assert property (layout_check |-> live_runs == run_mask('0, layout_used))
+  else $error("live runs %h with %0d segments used", live_runs, layout_used);
+
+  a_layout_used :
+  assert property (layout_check |-> SumW'(layout_used) == live_count)
+  else $error("%0d segments used, live lines hold %0d", layout_used, live_count);
+
+  a_layout_held_start :
+  assert property (layout_check |-> held_start == SEG_IDX_W'(layout_used))
+  else $error("held line at %0d with %0d segments used", held_start, layout_used);
+
+  a_layout_invalid :
+  assert property (layout_check |-> !invalid_start)
+  else $error("invalid entry given a nonzero start");
+
+  a_layout_moved :
+  assert property (layout_check |-> (rewritten & ~layout_moved) == '0)
+  else $error("rewritten segments %h outside moved %h", rewritten, layout_moved);
+
+  a_layout_moved_used :
+  assert property (layout_check |-> (layout_moved & layout_free) == '0)
+  else $error("moved segments %h include free ones", layout_moved & layout_free);
+
+  a_layout_inputs_held :
+  assert property (layout_in_use && lock_valid |-> $stable(layout_set))
+  else $error("layout inputs changed before the engine finished with the result");
+
 endmodule
 
 bind coo_compactor coo_compactor_chk u_compactor_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .idle         (engine.idle),
-    .handoff_valid(engine.handoff_valid),
-    .handoff_kind (engine.handoff_op.kind),
-    .op_valid     (engine_op.valid),
-    .op_ready     (engine_op.ready),
-    .op           (engine_op.op),
-    .result_valid (res.res.valid),
-    .result_src   (res.res.src),
-    .result_kind  (res.res.kind),
-    .engine_busy  (status_out.engine_busy),
-    .pool_wait    (status_out.engine_pool_wait),
-    .resv_valid   (status_out.resv_valid),
-    .resv_set     (status_out.resv_set),
-    .lock_valid   (status_out.lock_valid),
-    .lock_set     (status_out.lock_set),
-    .bg_valid     (bg.valid),
-    .bg_force     (bg.force_grant),
-    .bg_grant     (bg.grant),
-    .bg_set       (bg.set),
-    .done         (compaction_done),
-    .stall        (compaction_stall)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .idle            (engine.idle),
+    .handoff_valid   (engine.handoff_valid),
+    .handoff_kind    (engine.handoff_op.kind),
+    .op_valid        (engine_op.valid),
+    .op_ready        (engine_op.ready),
+    .op              (engine_op.op),
+    .result_valid    (res.res.valid),
+    .result_src      (res.res.src),
+    .result_kind     (res.res.kind),
+    .engine_busy     (status_out.engine_busy),
+    .pool_wait       (status_out.engine_pool_wait),
+    .resv_valid      (status_out.resv_valid),
+    .resv_set        (status_out.resv_set),
+    .lock_valid      (status_out.lock_valid),
+    .lock_set        (status_out.lock_set),
+    .bg_valid        (bg.valid),
+    .bg_force        (bg.force_grant),
+    .bg_grant        (bg.grant),
+    .bg_set          (bg.set),
+    .done            (compaction_done),
+    .stall           (compaction_stall),
+    .layout_calc     (u_layout.calc),
+    .layout_valid    (u_layout.valid),
+    .layout_start    (u_layout.start),
+    .layout_size     (u_layout.size),
+    .layout_held     (u_layout.held),
+    .layout_held_size(u_layout.held_size),
+    .layout_ready    (u_layout.ready),
+    .layout_new_start(u_layout.new_start),
+    .layout_used     (u_layout.used),
+    .layout_free     (u_layout.free_map),
+    .layout_moved    (u_layout.moved)
 );
