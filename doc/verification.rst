@@ -342,3 +342,59 @@ The proofs leave out the following:
 - The compaction proofs cover four of the 32 line entries each. The other entries are assumed invalid and not held.
 - The layout is checked only in the cycle of ``ready``. The engine reads it later, which is correct only while the engine holds the set inputs unchanged, and that is not proved.
 - The set proof checks the allocator inside a model of the set update. The tag pipeline's own update, which forms the free map in T3 and clears the placed run in T4, is checked only by ``coo_tag_pipe_chk`` in simulation.
+
+Coverage
+--------
+
+``make coverage`` runs every suite under Verilator in parallel, merges the coverage data of all runs with ``verilator_coverage`` and reports line and branch coverage for each unit (one folder under ``rtl/``) and in total. The checker modules and the RAM models are left out. The merged data, an annotated copy of the sources and the list of uncovered lines and branches (``uncovered.txt``) are written to ``build/cov/``.
+
+We count as follows:
+
+- A line counts when it lies in a procedural block, and it is covered when any block containing it ran. Continuous assignments carry no coverage point in Verilator, so they are not counted.
+- A branch is one arm of an ``if`` or a ``?:``, or one ``case`` item. Instances of a module are summed, so a branch is covered when any instance took it.
+
+The target fails when total line or branch coverage after exclusions is below 90%, when a suite does not build, run or pass (known issues count as passing, as in ``make test``), when a suite leaves no coverage data, or when an RTL source changed after the runs began. It also fails when a bin of a cover point in the table of section Cover points stays empty over all suites.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line with the file and line, the metrics left out, the text of the line and the reason. Only code that cannot be reached by design is excluded. An entry whose line text has changed, or whose code was run, fails the target, so a stale or wrong exclusion cannot hide code.
+
+The coverage runs start from all zeros instead of random state. Verilator's random start also fills the history of the checkers' ``|=>`` properties, so ``a_not_ready_in_reset`` fails at the first clock edge before reset has taken effect. Random initial state is still exercised by ``make test``.
+
+Verilator records no hit for a ``case`` item that ends in ``return`` inside a function. The 15 items of ``decode`` in ``coo_regs`` therefore show as uncovered although the register tests read every offset. They are not excluded.
+
+.. list-table:: Coverage after exclusions
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - compress
+     - 71/71 (100%)
+     - 29/29 (100%)
+   * - data
+     - 218/222 (98.2%)
+     - 129/135 (95.6%)
+   * - frontend
+     - 263/266 (98.9%)
+     - 206/215 (95.8%)
+   * - mshr
+     - 197/198 (99.5%)
+     - 143/145 (98.6%)
+   * - pkg
+     - 6/6 (100%)
+     - none
+   * - ram
+     - 17/17 (100%)
+     - 2/2 (100%)
+   * - regs
+     - 75/90 (83.3%)
+     - 74/89 (83.1%)
+   * - tagpipe
+     - 355/387 (91.7%)
+     - 137/141 (97.2%)
+   * - total
+     - 1202/1257 (95.6%)
+     - 720/756 (95.2%)
+
+Every cover point bin is hit except 16 write-backs outstanding, because no test holds more than 12 write-backs open, so the target fails on that bin. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline, the MSHRs, the front end and the compaction engine, which the tests never reach for the same reason.
+
+The whole run took 18 minutes on 8 cores shared with other jobs. The nine top-level suites each build the full slice, which took about 9 minutes with eight builds running at once, and the simulation of top_capacity alone took 9 minutes.
