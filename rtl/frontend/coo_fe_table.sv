@@ -722,13 +722,18 @@ module coo_fe_table
   logic [Entries-1:0] aw_line_row;
   logic [Entries-1:0] ar_id_row;
   logic [Entries-1:0] aw_id_row;
-  logic [Entries-1:0][Entries-1:0] line_dep_next;
-  logic [Entries-1:0][Entries-1:0] id_dep_next;
+  logic [Entries-1:0] ar_slot_q;  // next free entries of the last cycle
+  logic [Entries-1:0] aw_slot_q;
+  logic [Entries-1:0] ar_line_row_q;
+  logic [Entries-1:0] aw_line_row_q;
+  logic [Entries-1:0] ar_id_row_q;
+  logic [Entries-1:0] aw_id_row_q;
+  logic [Entries-1:0][Entries-1:0] line_dep_q;
+  logic [Entries-1:0][Entries-1:0] id_dep_q;
 
   // Rows are masked with this cycle's pending and valid vectors, so a request that ends now leaves
   // them one cycle later. Its bit is still cleared before the entry can be allocated again,
-  // because a freed entry joins the free pick one cycle late. The next free entries take a row
-  // every cycle, like their fields.
+  // because a freed entry joins the free pick one cycle late.
   for (genvar i = 0; i < Entries; i++) begin : gen_match
     // A write stops blocking its line once it is done, a read once it leaves the table.
     assign pending[i] = entry_valid[i] && !err[i]
@@ -746,28 +751,49 @@ module coo_fe_table
   assign ar_id_row = ar_id_match & entry_valid;
   assign aw_id_row = aw_id_match & entry_valid;
 
+  // The rows of the next free entries are staged for a cycle and read from there, whether or not
+  // the handshake happened, to keep the AR and AW compares off the 64 row registers.
+  always_ff @(posedge clk) begin
+    ar_line_row_q <= ar_line_row;
+    aw_line_row_q <= aw_line_row;
+    ar_id_row_q   <= ar_id_row;
+    aw_id_row_q   <= aw_id_row;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_slot_q <= '0;
+      aw_slot_q <= '0;
+    end else begin
+      ar_slot_q <= low_free_oh;
+      aw_slot_q <= high_free_oh;
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      if (low_free_oh[i]) begin
-        line_dep_next[i] = ar_line_row;
-        id_dep_next[i]   = ar_id_row;
-      end else if (high_free_oh[i]) begin
-        line_dep_next[i] = aw_line_row;
-        id_dep_next[i]   = aw_id_row;
+      if (ar_slot_q[i]) begin
+        line_dep[i] = ar_line_row_q;
+        id_dep[i]   = ar_id_row_q;
+      end else if (aw_slot_q[i]) begin
+        line_dep[i] = aw_line_row_q;
+        id_dep[i]   = aw_id_row_q;
       end else begin
-        line_dep_next[i] = line_dep[i] & pending;
-        id_dep_next[i]   = id_dep[i] & entry_valid;
+        line_dep[i] = line_dep_q[i];
+        id_dep[i]   = id_dep_q[i];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      line_dep <= '0;
-      id_dep   <= '0;
+      line_dep_q <= '0;
+      id_dep_q   <= '0;
     end else begin
-      line_dep <= line_dep_next;
-      id_dep   <= id_dep_next;
+      for (int i = 0; i < Entries; i++) begin
+        line_dep_q[i] <= line_dep[i] & pending;
+        id_dep_q[i]   <= id_dep[i] & entry_valid;
+      end
     end
   end
 
@@ -794,24 +820,20 @@ module coo_fe_table
 
   // BLOCKING REGISTERS
   // Each bit holds next cycle's OR over its dependency row, so issue selection starts from
-  // registers. The rows of the next free entries are ORed once and only picked per entry. The
-  // issue and B grants come late, so the rows are ORed with and without them and the register
-  // picks one. An error read granted this cycle still blocks for one more cycle. younger_block
-  // leaves the issue grant out, because an older read of the same ID only returns to waiting by
-  // a void, and no read issues in the cycle after a void.
+  // registers. The row of the next AR is ORed once and only picked per entry. A new write waits
+  // at least one cycle for its W data, so its blocks start set. The issue and B grants come late,
+  // so the rows are ORed with and without them and the register picks one. An error read granted
+  // this cycle still blocks for one more cycle. younger_block leaves the issue grant out, because
+  // an older read of the same ID only returns to waiting by a void, and no read issues in the
+  // cycle after a void.
   logic ar_line_block;
-  logic aw_line_block;
   logic ar_id_block;
   logic ar_err_block;
-  logic aw_b_block;
 
   assign ar_line_block = |ar_line_row;
-  assign aw_line_block = |(aw_line_match & pending) || (ar_take && !ar_err && ar_line == aw_line);
   assign ar_id_block = issue_open ? |(ar_id_match & order_stay & ~issue_grant)
       : |(ar_id_match & order_stay);
   assign ar_err_block = |(ar_id_match & (order_stay | read_issue_stay));
-  assign aw_b_block = b_open ? |(aw_id_match & b_wait_stay & ~b_grant)
-      : |(aw_id_match & b_wait_stay);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -834,10 +856,10 @@ module coo_fe_table
           err_block[i]  <= ar_err_block;
           b_block[i]    <= 1'b0;
         end else if (high_free_oh[i]) begin
-          line_block[i] <= aw_line_block;
+          line_block[i] <= 1'b1;
           id_block[i]   <= 1'b0;
           err_block[i]  <= 1'b0;
-          b_block[i]    <= aw_b_block;
+          b_block[i]    <= 1'b1;
         end else begin
           line_block[i] <= |(line_dep[i] & pending);
           id_block[i]   <= issue_open ? |(id_dep[i] & order_stay & ~issue_grant)
