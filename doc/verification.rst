@@ -258,7 +258,7 @@ Limits
 Formal proofs
 -------------
 
-We prove the segment allocator, the set invariant and the compaction layout with SymbiYosys on an 8-segment set. Yosys reads the sources through ``read_slang``, whose proofs take immediate assertions or a clocked assertion of one expression, so every proved property is written as an immediate assertion in a proof wrapper under ``formal/``. The same properties run in simulation. The allocator's are deferred immediate assertions in ``coo_seg_alloc_chk``, because the allocator has no clock, and the set invariant is asserted on every tag write by ``coo_tag_pipe_chk``. The compaction properties are not yet carried by ``coo_compactor_chk``, so they are checked in the proofs only.
+We prove the segment allocator, the set invariant and the compaction layout with SymbiYosys on an 8-segment set. Yosys reads the sources through ``read_slang``, whose proofs take immediate assertions or a clocked assertion of one expression, so every proved property is written as an immediate assertion in a proof wrapper under ``formal/``. The same properties run in simulation. The allocator's are deferred immediate assertions in ``coo_seg_alloc_chk``, because the allocator has no clock, and the set invariant is asserted on every tag write by ``coo_tag_pipe_chk``. The compaction layout properties are carried under the same names as concurrent assertions by ``coo_compactor_chk``, which checks every layout result the engine uses.
 
 .. list-table:: Proofs
    :header-rows: 1
