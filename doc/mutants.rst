@@ -47,10 +47,12 @@ State            Meaning
 ===============  ============================================================
 killed           the suite failed, a cycle watchdog included
 survived         the suite passed, and the copy is kept for inspection
-not-applied      the old text is not at that line
+not-applied      the old text is neither at that line nor once elsewhere in the file
 build-error      the mutant did not compile, which is not a kill
 timeout          the suite ran past its wall-clock limit, which is not a kill
 ===============  ============================================================
+
+When edits above a drawn line have moved it, the change is applied where the old text now stands, provided that text occurs exactly once in the file.
 
 The target fails on any state other than killed, except for a survivor
 listed in ``dv/mutants/waivers.txt``. That file holds at most two lines of

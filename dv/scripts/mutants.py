@@ -101,7 +101,11 @@ def command_patch(name, number, old, new):
     lines = path.read_text().splitlines(keepends=True)
     index = int(number) - 1
     if index >= len(lines) or lines[index].split("//")[0].strip() != old:
-        raise SystemExit(f"not applied: {name}:{number} does not hold {old!r}")
+        # Edits above a drawn line move it. A line whose text is unique in its file is followed there.
+        matches = [n for n, text in enumerate(lines) if text.split("//")[0].strip() == old]
+        if len(matches) != 1:
+            raise SystemExit(f"not applied: {name}:{number} does not hold {old!r}")
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     path.write_text("".join(lines))
