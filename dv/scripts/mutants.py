@@ -51,10 +51,25 @@ def unit_of(path):
     return parts[1] if len(parts) > 2 and parts[0] == "rtl" else Path(path).parent.name
 
 
+# A tie to the value that the line already assigns changes nothing.
+ZERO_VALUE = re.compile(r"^(?:'0|\d*'[bdh]0+|0)$")
+ONE_VALUE = re.compile(r"^(?:'1|1'b1)$")
+
+
+def assigned_value(body):
+    match = re.search(r"<?=\s*([^;]+);\s*$", body)
+    return match.group(1).strip() if match else None
+
+
 def faults(text):
     body = text.split("//")[0].rstrip()
+    value = assigned_value(body)
     found = []
     for name, pattern, replacement in operators():
+        if name == "tie_zero" and value is not None and ZERO_VALUE.match(value):
+            continue
+        if name == "tie_one" and value is not None and ONE_VALUE.match(value):
+            continue
         new = substitute(body, pattern, replacement)
         if new != body:
             found.append((name, new))
