@@ -24,8 +24,9 @@ module coo_fe_commit
            coo_comp_res_if.sink                       comp_res,
 
     // Second pass
-    coo_op_if.source     commit_op,
-    coo_status_if.reader status
+           coo_op_if.source     commit_op,
+           coo_status_if.reader status,
+    output logic                lock_wait
 );
 
   typedef enum logic [2:0] {
@@ -140,15 +141,32 @@ module coo_fe_commit
     assign request[c]   = state[c] == CQ_READY && retry_clear[c];
   end
 
+  logic [CQ_ENTRIES-1:0] entry_waiting;
+  logic                  lock_wait_next;
+
+  for (genvar c = 0; c < CQ_ENTRIES; c++) begin : gen_waiting
+    assign entry_waiting[c] = state[c] == CQ_READY;
+  end
+
   coo_fe_retry #(
       .ENTRIES(CQ_ENTRIES)
   ) u_retry (
-      .status  (status),
-      .set     (entry_set),
-      .reason  (reason),
-      .mshr_idx(mshr_idx),
-      .clear   (retry_clear)
+      .status   (status),
+      .set      (entry_set),
+      .reason   (reason),
+      .mshr_idx (mshr_idx),
+      .waiting  (entry_waiting),
+      .clear    (retry_clear),
+      .lock_wait(lock_wait_next)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_wait <= 1'b0;
+    end else begin
+      lock_wait <= lock_wait_next;
+    end
+  end
 
   coo_fe_age #(
       .ENTRIES(CQ_ENTRIES),

@@ -4,15 +4,18 @@ module coo_fe_retry
 #(
     parameter int unsigned ENTRIES = 64
 ) (
-           coo_status_if.reader                               status,
-    input  set_idx_t            [ENTRIES-1:0]                 set,
-    input  rsn_t                [ENTRIES-1:0]                 reason,
-    input  logic                [ENTRIES-1:0][MSHR_IDX_W-1:0] mshr_idx,
-    output logic                [ENTRIES-1:0]                 clear
+    coo_status_if.reader status,
+    input set_idx_t [ENTRIES-1:0] set,
+    input rsn_t [ENTRIES-1:0] reason,
+    input logic [ENTRIES-1:0][MSHR_IDX_W-1:0] mshr_idx,
+    input logic [ENTRIES-1:0] waiting,
+    output logic [ENTRIES-1:0] clear,
+    output logic lock_wait  // a waiting entry's set is locked
 );
 
-  logic mshr_free;
-  logic pool_full;
+  logic               mshr_free;
+  logic               pool_full;
+  logic [ENTRIES-1:0] lock_hit;
 
   assign mshr_free = ~(&status.mshr_busy);
   assign pool_full = status.pool_avail >= WB_CNT_W'(WB_POOL);
@@ -36,6 +39,9 @@ module coo_fe_retry
     end
 
     assign clear[i] = ~locked & condition;
+    assign lock_hit[i] = waiting[i] && status.lock_valid && status.lock_set == set[i];
   end
+
+  assign lock_wait = |lock_hit;
 
 endmodule

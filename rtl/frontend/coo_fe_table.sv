@@ -64,6 +64,9 @@ module coo_fe_table
     output logic                               slot_fail,
     output logic  [R_SLOT_W-1:0]               slot_fail_idx,
 
+    // Requests waiting on a set locked for compaction
+    output logic lock_wait,
+
     // B channel
     output logic [S_ID_W-1:0] s_axi_bid,
     output logic [       1:0] s_axi_bresp,
@@ -278,16 +281,32 @@ module coo_fe_table
   // pipeline replays it. An entry that returns to waiting gets its new reason in the same step,
   // so it is held for that cycle.
   logic [Entries+1:0] retry_clear_next;
+  logic [Entries-1:0] entry_waiting;
+  logic               lock_wait_next;
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_waiting
+    assign entry_waiting[i] = state[i] == ST_WAIT;
+  end
 
   coo_fe_retry #(
       .ENTRIES(Entries + 2)
   ) u_retry (
-      .status  (status),
-      .set     ({addr_set(aw_line), addr_set(ar_line), entry_set}),
-      .reason  ({RSN_NONE, RSN_NONE, reason}),
-      .mshr_idx({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
-      .clear   (retry_clear_next)
+      .status   (status),
+      .set      ({addr_set(aw_line), addr_set(ar_line), entry_set}),
+      .reason   ({RSN_NONE, RSN_NONE, reason}),
+      .mshr_idx ({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
+      .waiting  ({2'b00, entry_waiting}),
+      .clear    (retry_clear_next),
+      .lock_wait(lock_wait_next)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_wait <= 1'b0;
+    end else begin
+      lock_wait <= lock_wait_next;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -42,16 +42,17 @@ module coo_frontend
     output logic                  s_axi_rvalid,
     input  logic                  s_axi_rready,
 
-    coo_op_if.source          front_op,
-    coo_op_if.source          commit_op,
-    coo_res_if.sink           res,
-    coo_line_out_if.sink      byp_line,
-    coo_line_out_if.sink      full_line,
-    coo_comp_req_if.requester merge_req,
-    coo_comp_req_if.requester write_req,
-    coo_comp_res_if.sink      comp_res,
-    coo_ans_if.front          ans,
-    coo_status_if.reader      status
+           coo_op_if.source          front_op,
+           coo_op_if.source          commit_op,
+           coo_res_if.sink           res,
+           coo_line_out_if.sink      byp_line,
+           coo_line_out_if.sink      full_line,
+           coo_comp_req_if.requester merge_req,
+           coo_comp_req_if.requester write_req,
+           coo_comp_res_if.sink      comp_res,
+           coo_ans_if.front          ans,
+           coo_status_if.reader      status,
+    output logic                     lock_wait
 );
 
   // Exclusive accesses run as normal ones and are answered OKAY, and the cache ignores AxCACHE and
@@ -206,6 +207,9 @@ module coo_frontend
   logic                                      slot_fail;
   logic       [  R_SLOT_W-1:0]               slot_fail_idx;
 
+  logic                                      table_lock_wait;
+  logic                                      commit_lock_wait;
+
   coo_fe_table u_table (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -257,6 +261,7 @@ module coo_frontend
       .slot_void        (slot_void),
       .slot_void_idx    (slot_void_idx),
       .slot_fail        (slot_fail),
+      .lock_wait        (table_lock_wait),
       .slot_fail_idx    (slot_fail_idx),
       .s_axi_bid        (s_axi_bid),
       .s_axi_bresp      (s_axi_bresp),
@@ -310,8 +315,11 @@ module coo_frontend
       .merge_req    (merge_req),
       .comp_res     (comp_res),
       .commit_op    (commit_op),
-      .status       (status)
+      .status       (status),
+      .lock_wait    (commit_lock_wait)
   );
+
+  assign lock_wait = table_lock_wait | commit_lock_wait;
 
   assign wbuf_release_line[1] = merge_line;
 

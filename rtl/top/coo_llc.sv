@@ -112,19 +112,24 @@ module coo_llc
   coo_status_if status ();
   coo_engine_if engine ();
 
-  cfg_t       cfg;
-  logic       fill_err_valid;
-  line_addr_t fill_err_addr;
-  logic       wb_err_valid;
-  line_addr_t wb_err_addr;
+  cfg_t                                        cfg;
+  logic                                        fill_err_valid;
+  line_addr_t                                  fill_err_addr;
+  logic                                        wb_err_valid;
+  line_addr_t                                  wb_err_addr;
 
   // OCCUPANCY, MAINTENANCE AND COMPACTION EVENTS
-  logic                                         stat_delta_valid;
+  logic                                        stat_delta_valid;
   logic signed [coo_tp_pkg::LINES_DELTA_W-1:0] stat_lines_delta;
   logic signed [ coo_tp_pkg::SEGS_DELTA_W-1:0] stat_segs_delta;
-  logic                                         maint_wb_pending;
-  logic                                         compaction_done;
-  logic                                         compaction_stall;
+  logic                                        maint_wb_pending;
+  logic                                        compaction_done;
+  logic                                        engine_stall;
+  logic                                        front_lock_wait;
+  logic                                        compaction_stall;
+
+  // Requests held in the front end never reach the pipeline, so they are counted there.
+  assign compaction_stall = engine_stall | front_lock_wait;
 
   // REQUEST FRONT END
   coo_frontend u_frontend (
@@ -174,7 +179,8 @@ module coo_llc
       .write_req(write_req),
       .comp_res(comp_res),
       .ans(ans),
-      .status(status)
+      .status(status),
+      .lock_wait(front_lock_wait)
   );
 
   // TAG PIPELINE
@@ -211,7 +217,7 @@ module coo_llc
       .status_out(status),
       .pool_avail(status.pool_avail),
       .compaction_done(compaction_done),
-      .compaction_stall(compaction_stall)
+      .compaction_stall(engine_stall)
   );
 
   // DATA ARRAY
