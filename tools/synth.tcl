@@ -46,6 +46,11 @@ if {[info exists ::env(SYNTH_RESET)] && $::env(SYNTH_RESET) ne ""} {
 }
 read_sdc $sdc
 
+# WIDE NETS
+# Build buffer trees on every net that reaches four or more data pins of registers and macros.
+# Left to layout by default, such nets would be timed unbuffered, which layout never sees.
+set_layout_estimate -figures {pin_trees 4}
+
 synthesize
 write_netlist $out/$top.v
 
