@@ -11,3 +11,8 @@ set_input_delay -max [expr {0.30 * $clock_period}] -clock clk $data_inputs
 set_input_delay -min [expr {0.05 * $clock_period}] -clock clk $data_inputs
 set_output_delay -max [expr {0.30 * $clock_period}] -clock clk [all_outputs]
 set_output_delay -min [expr {0.05 * $clock_period}] -clock clk [all_outputs]
+
+# DESIGN RULES
+# Wide selects (the T4 access fields, the sub-array write selects) reach over a hundred gates.
+# The limit makes synthesis time them through buffer trees, as layout will build them.
+set_max_fanout 16 [current_design]
