@@ -22,16 +22,12 @@ module coo_comp_bdi
   localparam int unsigned BaseLsb = MaskLsb + Elems;
   localparam int unsigned CodeLsb = BaseLsb + ElemW;
 
-  // BASE NEIGHBOURS
+  // BASE
   logic [ElemW-1:0] base;
   logic [HighW-1:0] base_high;
-  logic [HighW-1:0] base_high_inc;
-  logic [HighW-1:0] base_high_dec;
 
-  assign base          = line[ElemW-1:0];
-  assign base_high     = base[ElemW-1:CodeW];
-  assign base_high_inc = base_high + 1'b1;
-  assign base_high_dec = base_high - 1'b1;
+  assign base      = line[ElemW-1:0];
+  assign base_high = base[ElemW-1:CodeW];
 
   // ELEMENT CHECKS
   logic [Elems-1:0]            imm_fit;
@@ -41,6 +37,7 @@ module coo_comp_bdi
   for (genvar i = 0; i < Elems; i++) begin : gen_elem
     logic [ElemW-1:0] elem;
     logic [HighW-1:0] elem_high;
+    logic [HighW-1:0] high_equal;
     logic [CodeW-1:0] diff_low;
     logic             borrow;
     logic             high_same;
@@ -54,10 +51,13 @@ module coo_comp_bdi
     assign imm_fit[i] = (&elem[ElemW-1:CodeW-1]) | ~(|elem[ElemW-1:CodeW-1]);
 
     // The full difference is never formed. Its high part is elem_high - base_high - borrow, which
-    // must equal the sign extension of diff_low, so it is matched against the base neighbours.
-    assign high_same = elem_high == base_high;
-    assign high_above = elem_high == base_high_inc;
-    assign high_below = elem_high == base_high_dec;
+    // must equal the sign extension of diff_low. A difference of +1 or -1 is recognised bit by bit
+    // (a + ~b sums to zero exactly when bit i of a ^ ~b equals bit i-1 of a | ~b), so no carry
+    // chain follows the request select.
+    assign high_equal = ~(elem_high ^ base_high);
+    assign high_same = &high_equal;
+    assign high_above = high_equal == {elem_high[HighW-2:0] | ~base_high[HighW-2:0], 1'b0};
+    assign high_below = high_equal == {base_high[HighW-2:0] | ~elem_high[HighW-2:0], 1'b0};
 
     always_comb begin
       unique case ({
