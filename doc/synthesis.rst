@@ -5,6 +5,8 @@ The slice is synthesized flat, at full size (1,024 sets), for ASAP7 at the slow 
 
 ``make synth`` writes the netlist, the log and the report of ``coo_llc`` into ``build/synth/``. It then runs ``syn/check_timing.py`` on the report, which prints the worst setup slack, the cell count and the instance count of each macro. The check fails on negative setup slack, on a missing report section and on a line it cannot read. The tool that runs this step and its script are described in ``tools/README.rst``.
 
+Synthesis builds buffer trees on wide nets before it reports. A net that reaches four or more data pins of registers or macros is buffered, and so is every net over the fan-out limit of the constraints. The report therefore times the sub-array write data and the wide selects through buffers, as layout will build them, and not as single nets.
+
 Constraints
 -----------
 
@@ -21,6 +23,8 @@ The constraints are in ``syn/constraints.sdc``. Times are in picoseconds, the un
      - 563 ps maximum (30%), 94 ps minimum (5%)
    * - Output delay, every output
      - 563 ps maximum (30%), 94 ps minimum (5%)
+   * - Maximum fan-out, whole design
+     - 16
    * - Timing exceptions
      - none
 
@@ -29,7 +33,7 @@ The reset ``rst_n`` is synchronous and is timed like any other input. Hold is no
 Results
 -------
 
-We measured the figures below with ``make synth`` on the RTL that carries the register block of this release.
+We measured the figures below with ``make synth`` on the RTL that carries the bit-wise fit test of the compressor.
 
 .. list-table::
    :header-rows: 1
@@ -37,107 +41,111 @@ We measured the figures below with ``make synth`` on the RTL that carries the re
    * - Figure
      - Value
    * - Cells, macros included
-     - 400,263
+     - 619,445
    * - Registers
-     - 79,361
+     - 95,379
    * - Cell area
-     - 431,197 um²
+     - 457,530 um²
    * - ``fakeram_256x128`` instances
      - 256
    * - ``fakeregfile_128x64`` instances
      - 80
    * - Worst setup slack in the report
-     - −1,651 ps
+     - −219.6 ps
    * - Worst setup slack against the layout estimate
-     - −27 ps
+     - +13 ps
 
-``make synth`` fails on these results. The two slacks differ because the report times ideal clocks and gives wide nets no buffers, while the layout estimate adds buffers, wires and the clock tree. The report figure is the one the check reads. The estimate path (T2 to T3 placement) is the one that layout is most likely to miss.
+The clock is not met. ``make synth`` fails on the report slack, which is the figure the check reads. The layout estimate meets the clock by 13 ps, which is well inside the spread between the estimate and a real layout.
+
+Compression is now enabled by a register, so the encoders of ``coo_compressor`` stay in the slice and are timed with it. The buffer trees and the fan-out limit added about 51,000 cells over a run without them.
 
 Critical paths
 --------------
 
-The 20 worst paths of the report all end at the ``wd_in`` pins of the sub-array macros of one bank, so we also timed the worst endpoint of each unit in the same build. Depth counts the cells after the launching register.
+The table gives the worst endpoint of each unit in the same build. Depth counts the cells after the launching register.
 
 .. list-table::
    :header-rows: 1
 
-   * - Group
+   * - Unit
      - Startpoint
      - Endpoint
      - Slack (ps)
      - Depth
      - Cause in the RTL
+   * - Front end
+     - ``u_frontend.u_rret.count``
+     - ``u_frontend.u_rret.zero``
+     - −219.6
+     - 29
+     - The R slot count of ``coo_fe_rret`` reaches the slot zero flags in the same cycle.
+   * - Tag pipeline T2 to T3
+     - ``u_tag_pipe.t2_state``
+     - ``u_tag_pipe.t3_plan``
+     - −94.8
+     - 44
+     - ``coo_tp_decide`` builds the whole ``t2_plan``, the free map of the evicted runs included, from ``t2_state`` in one cycle.
+   * - Decompressor
+     - ``u_decompressor.s1_payload``
+     - ``u_decompressor.full_out.line``
+     - −71.8
+     - 27
+     - Stage 2 of ``coo_decomp_bdi`` increments and decrements the base before the element select.
+   * - Compressor
+     - ``u_compress_unit.fill_turn``
+     - ``u_compressor.gen_bdi[3].u_bdi.fit_q``
+     - −64.0
+     - 40
+     - The arbiter grant selects ``in_req`` ahead of the low-part subtraction and the fit test of ``coo_comp_bdi``.
+   * - Compaction engine
+     - ``u_compactor.u_layout.entries_1``
+     - ``u_compactor.u_layout.part_2``
+     - −57.6
+     - 25
+     - The layout partition of ``coo_compact_layout``.
    * - Sub-array write data
      - ``u_tag_pipe.t4_ret``
-     - ``u_data_ctrl.g_bank[*].u_bank.g_sub[*]`` macro ``wd_in``
-     - −1,651
-     - 12
-     - ``coo_data_bank`` chooses ``bg_wdata`` or ``fg_wdata`` for each of its 64 sub-arrays, and ``fg_wdata`` comes from T4 retire in the same cycle, so every bit drives 64 macro pins with no register between.
-   * - Front end issue selection
-     - ``u_frontend.u_table.state``
-     - ``u_frontend.u_table.line_dep``
-     - −502
-     - 34
-     - ``coo_fe_table`` decodes every entry state into ``pending_next`` and masks the 64-entry line match with it to build ``ar_line_row`` in one cycle.
-   * - Tag pipeline T2 to T3
-     - ``u_tag_pipe.t2_ahead``
-     - ``u_tag_pipe.t3_plan``
-     - −196
-     - 48
-     - ``t2_state`` forwards ``t3_state`` when ``t2_ahead`` is set, and ``coo_tp_decide`` then builds the whole ``t2_plan``, first-fit included, from it.
-   * - R return
-     - ``u_mshr.state_q``
-     - ``u_frontend.u_rret.data``
-     - −199
-     - 34
-     - The slot write enables of ``coo_fe_rret`` (``alloc``, ``alloc_fill``, ``byp_hit``, ``full_hit``) are decoded from MSHR fill state in the cycle that selects the 512-bit line.
-   * - MSHR address pick
-     - ``u_tag_pipe.t4_ret``
-     - ``u_mshr.ar_addr_q``
-     - −124
-     - 28
-     - ``coo_mshr`` picks ``ar_pick`` over the MSHRs that T4 has just updated and reads ``addr_q[ar_pick]`` in the same cycle.
-   * - Write-back buffer
-     - ``u_wb_buf.free_count_q``
-     - ``u_frontend.u_rret.data``
-     - −87
-     - 38
-     - The free count of ``coo_wb_buf`` reaches the same R return slot enables.
-   * - Compaction engine
-     - ``u_compactor.state``
-     - ``u_frontend.u_rret.data``
-     - −86
-     - 34
-     - The engine state reaches the same R return slot enables.
-   * - Decompressor
-     - ``u_data_ctrl.ret_info_q``
-     - ``u_decompressor.gen_bdi[4].u_bdi.sum_q``
-     - +81
-     - 26
-     - The base-plus-delta sums of ``coo_decomp_bdi`` follow the size decode of the read return.
-
-Compression is disabled by a constant in this release, so synthesis removes the encoders of ``coo_compressor`` from the slice and keeps only the raw path (``s1_line`` and ``out_res``). We therefore synthesized ``coo_compress_unit`` and ``coo_decompressor`` alone, each in a wrapper with flat ports, under the same constraints and libraries.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit alone
-     - Cells
-     - Worst path
-     - Slack in the report (ps)
-     - Slack against the layout estimate (ps)
-     - Depth
-   * - ``coo_compress_unit``
-     - 13,699
-     - ``write_valid`` to ``u_compressor.gen_bdi[4].u_bdi.fit_q``
-     - −70
-     - +40
-     - 32
-   * - ``coo_decompressor``
-     - 11,221
-     - ``ret[310]`` to ``gen_bdi[3].u_bdi.sum_q``
-     - −9
-     - +17
+     - ``u_data_ctrl`` macro ``wd_in``
+     - +15.1
      - 27
+     - Met once the T4 write data and the per-sub-array selects are buffered.
+   * - MSHR
+     - ``u_tag_pipe.t4_ret``
+     - ``u_mshr.fill_q``
+     - +140.7
+     - 33
+     -
+   * - Write-back buffer
+     - ``u_tag_pipe.t4_ret``
+     - ``u_wb_buf.resv_q``
+     - +218.0
+     - 36
+     -
+   * - Register block
+     - ``u_tag_pipe.t4_ret``
+     - ``u_regs.maint_state_q``
+     - +307.3
+     - 28
+     -
+   * - AXI master
+     - ``u_tag_pipe.t4_ret``
+     - ``u_axi_master.m_axi_arid``
+     - +380.2
+     - 23
+     -
+   * - Data controller
+     - ``u_tag_pipe.t4_ret``
+     - ``u_data_ctrl.read_info_q``
+     - +455.5
+     - 28
+     -
 
-Both unit paths start at a port and so carry the 30% input budget, which is larger than what the slice gives them. In the compressor the arbiter grant (``write_grant``) selects ``in_req`` ahead of the encoder fit test of ``coo_comp_bdi``.
+The layout estimate ranks the paths differently. Its latest path runs from ``u_frontend.u_commit.merge_req.valid`` to the compressor fit test (+13 ps), followed by the read return rotation of ``coo_data_ctrl`` into the stage 1 sums of ``coo_decomp_bdi`` (+15 ps) and the compaction port row counter (+24 ps).
+
+Timing changes
+--------------
+
+* The compressor matches the high part of each element against the base bit by bit. A difference of +1 is recognised because ``elem_high + ~base_high`` is zero exactly when every bit of ``elem_high ^ ~base_high`` equals the bit below it of ``elem_high | ~base_high``, and -1 likewise with the operands swapped. No incrementer of the base sits behind the request select any more. The fit test was the worst report path before this change (−200.9 ps, without the buffer trees) and is now at −64.0 ps.
+* We also formed the incremented and decremented base of the decompressor in stage 1 and registered them. The report slack of stage 2 improved, but the stage 1 sums behind the read return rotation then missed the layout estimate by 180 ps, so the change was not kept.
+
+No cycle was added to the read path, so the read hit latencies are those of the previous release.
