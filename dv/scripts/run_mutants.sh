@@ -24,7 +24,17 @@ run_one() {
         make -C "$copy" --no-print-directory "test-$suite" VENV="$venv" >> "$out/$id.log" 2>&1 || true
         case $(head -n 1 "$copy/build/test/$suite/outcome.txt" 2>/dev/null || echo none) in
             fail) verdict=killed ;;
-            pass) verdict=survived ;;
+            pass)
+                verdict=survived
+                # A survivor with a proof set up is checked for equivalence with its source.
+                if [ -f "dv/mutants/equiv/$id.eqy" ]; then
+                    if dv/scripts/prove_mutant.sh "$id" "$copy" >> "$out/$id.log" 2>&1; then
+                        verdict=equivalent
+                    else
+                        verdict=survived
+                    fi
+                fi
+                ;;
             timeout) verdict=timeout ;;
             build-error) verdict=build-error ;;
             *) verdict=error ;;
@@ -68,6 +78,7 @@ for id in $ids; do
     verdict=$(cut -f2 "$result")
     case $verdict in
         killed) ;;
+        equivalent) echo "$id: survived, proved equivalent to its source (see $out/$id.equiv/eqy.log)" ;;
         survived)
             if grep -qw "^$id" <<< "$waived"; then
                 echo "$id: survived, waived ($(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' "$waivers"))"
