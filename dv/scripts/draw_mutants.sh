@@ -30,9 +30,10 @@ trap 'rm -rf "$work"' EXIT
 source_of() { yes "$seed:$1" | head -c 1048576; }
 
 # CANDIDATES NOT YET IN THE TABLE
-awk -F'\t' '!/^#/ && $1 != "id" { print $3 "\t" $4 }' "$table" | sort > "$work/taken"
-$helper candidates "$@" | awk -F'\t' 'FILENAME == ARGV[1] { taken[$0] = 1; next } !(($1 "\t" $2) in taken)' \
-    "$work/taken" - > "$work/candidates"
+# A line is taken by its file and text, because edits move line numbers.
+awk -F'\t' '!/^#/ && $1 != "id" { print $3 "\t" $6 }' "$table" | sort > "$work/taken"
+$helper candidates --text "$@" | awk -F'\t' 'FILENAME == ARGV[1] { taken[$0] = 1; next } !(($1 "\t" $5) in taken)' \
+    "$work/taken" - | cut -f1-4 > "$work/candidates"
 
 # DRAW LINES PER UNIT AND CLASS
 : > "$work/drawn"

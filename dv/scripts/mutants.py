@@ -77,11 +77,13 @@ def faults(text):
 
 
 def command_candidates(files):
-    """file, line, unit, class for every logic line with at least one fault."""
-    for name in files:
+    """file, line, unit, class (and with --text the line's text) for every logic line with a fault."""
+    with_text = bool(files) and files[0] == "--text"
+    for name in files[1:] if with_text else files:
         for number, text in enumerate(Path(name).read_text().splitlines(), 1):
             if is_logic(text) and faults(text):
-                print(f"{name}\t{number}\t{unit_of(name)}\t{line_class(text)}")
+                extra = f"\t{text.split('//')[0].strip()}" if with_text else ""
+                print(f"{name}\t{number}\t{unit_of(name)}\t{line_class(text)}{extra}")
 
 
 def command_plan(count, files):
