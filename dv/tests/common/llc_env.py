@@ -390,6 +390,7 @@ class LlcEnv:
         self.aw_ready_cycle = None
         self.reset_release_cycle = None
         self.errors = []
+        self.watchdog_fired = False
         self.completed = []
         # Lines to log step by step, for example COO_TRACE_LINES=0x1006c0,0x2000
         self.traced = {int(text, 0) & ~(LINE_BYTES - 1) for text in os.environ.get("COO_TRACE_LINES", "").split(",") if text}
@@ -507,6 +508,7 @@ class LlcEnv:
                 self.error(f"cycle {cycle}: watchdog, {transaction.describe()} presented in cycle"
                            f" {transaction.start_cycle} and not answered")
                 transaction.watch_from = cycle
+                self.watchdog_fired = True
 
     # RESET
     async def reset(self, cycles=8, wait_ready=True):
@@ -616,6 +618,7 @@ class LlcEnv:
         for transaction in transactions:
             while not transaction.on_done.is_set():
                 await RisingEdge(self.dut.clk)
+                self._stop_on_watchdog()
                 if self.cycle - start > limit:
                     self.error(f"{transaction.describe()} not done after {limit} cycles")
                     self.check()
@@ -627,6 +630,13 @@ class LlcEnv:
     async def cycles(self, count):
         for _ in range(count):
             await RisingEdge(self.dut.clk)
+            self._stop_on_watchdog()
+
+    def _stop_on_watchdog(self):
+        # A request past the watchdog fails the test at once, instead of after the wait limit or the
+        # suite's wall-clock limit.
+        if self.watchdog_fired:
+            self.check()
 
     # READ-BACK
     async def read_back(self, lines, identifier=0):
