@@ -180,3 +180,68 @@ async def test_review_no_allocate_double_read(dut):
     await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
     await env.read_back([good])
     await finish(env)
+
+
+# CASE 5 UNDER LOAD: READ STREAM ACROSS THE RELEASE OF A NO-ALLOCATE FILL
+@cocotb.test()
+async def test_review_release_under_read_stream(dut):
+    env, rng = await start(dut)
+    await env.set_ctrl(COMP_EN | COMPACT_EN)
+    rounds = []
+    for index, release_at in enumerate((40, 60, 85)):
+        rounds.append((address(0x90 + index, 280 + index), release_at))
+        rounds.append((ERROR_BASE | address(0x98 + index, 290 + index), release_at))
+    others = [address(0xA0 + index, 300 + index, index % 4) for index in range(12)]
+    for line, _ in rounds:
+        if line < ERROR_BASE:
+            env.preload(line, random_line(rng))
+    for line in others:
+        env.preload(line, random_line(rng))
+
+    for line, release_at in rounds:
+        env.hold_downstream(["r"])
+        first = env.cycle + 2
+        reads = []
+        for index in range(120):
+            delay = first - env.cycle + index
+            if index % 15 == 7:
+                reads.append(env.read(rng.choice(others), identifier=0x40 + index % 3, delay=delay))
+            elif index % 3:
+                half = 32 * rng.randrange(2)
+                reads.append(env.read(line + half, identifier=index % 16, length=0, delay=delay))
+            else:
+                reads.append(env.read(line, identifier=index % 16, delay=delay))
+
+        fill_ends = set()
+
+        async def watch_fills():
+            while True:
+                await env.cycles(1)
+                if line in env.downstream.fill_done:
+                    fill_ends.add(env.downstream.fill_done[line])
+
+        watcher = cocotb.start_soon(watch_fills())
+
+        # Release relative to the first AR offered, so a stall on ARREADY moves the stream, not the release.
+        await until(env, lambda: reads[0].start_cycle is not None, 64, "the first read of the stream")
+        await env.cycles(reads[0].start_cycle + release_at - env.cycle)
+        accepted = sum(read.handshake_cycle is not None for read in reads)
+        env.hold_downstream(["r"], held=False)
+        await env.wait(reads)
+        watcher.cancel()
+
+        # The stream must offer reads of the line next to the last beat of one of its fills.
+        offered = [read for read in reads if read.request.line == line
+                   and any(abs(read.start_cycle - end) <= 2 for end in fill_ends)]
+        if not offered:
+            env.error(f"no read of {line:#x} was offered within 2 cycles of the end of one of its fills")
+        around = [read for read in offered if any(abs(read.handshake_cycle - end) <= 2 for end in fill_ends)]
+        errors = sum(any(read.resp) for read in reads if read.request.line == line)
+        env.log.info("line %#x released %d cycles in: %d reads accepted before, %d fills, %d reads offered"
+                     " and %d accepted within 2 cycles of the end of a fill, %d answered with an error", line,
+                     release_at, accepted, env.downstream.fill_count.get(line, 0), len(offered), len(around), errors)
+        await env.cycles(50)
+
+    await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
+    await env.read_back([line for line, _ in rounds if line < ERROR_BASE] + others)
+    await finish(env)
