@@ -29,6 +29,15 @@ async def finish(env):
     cover_points.export()
 
 
+async def until(env, condition, limit, what):
+    start = env.cycle
+    while not condition():
+        if env.cycle - start > limit:
+            env.error(f"{what} did not happen within {limit} cycles")
+            env.check()
+        await env.cycles(1)
+
+
 def offered_latency(read):
     """Cycles from the first cycle the AR was offered to the first R beat, so ARREADY waits count."""
     return read.first_beat_cycle - read.start_cycle
@@ -486,4 +495,105 @@ async def test_compaction_counters(dut):
     await flush_and_check(env, [720, 730, 740], touched)
     for problem in problems:
         env.error(problem)
+    await finish(env)
+
+
+# ENGINE BUSY WITH ANOTHER SET
+@cocotb.test()
+async def test_two_sets_need_the_engine(dut):
+    """Growing writes to two, then three, fragmented sets are offered back to back, so that a write
+    needs the compaction engine while it compacts another set. Every write must be answered within
+    the watchdog and every line must read back with its data.
+    """
+    env, rng = await start(dut, watchdog=6000)
+    groups = [(800, 803), (820, 884, 900)]
+    touched = []
+    sets = []
+    compactions = await env.reg_read("CNT_COMPACTIONS")
+    expected = 0
+    for group_index, group in enumerate(groups):
+        built = []
+        for index, set_index in enumerate(group):
+            plan, holes, grow = fragmented_plan(set_index, 0x40 + 16 * group_index + 8 * index)
+            fragmented = FragmentedSet(set_index, plan, holes)
+            await fragmented.build(env, rng)
+            if fragmented.layout.store(grow, RAW_SIZE) != "compact":
+                raise AssertionError("the layout does not force a compaction")
+            built.append((fragmented, grow))
+            touched += fragmented.lines
+            sets.append(set_index)
+
+        writes = [grow_write(env, rng, grow, RAW_SIZE, identifier=1 + index, delay=2 + index)
+                  for index, (_, grow) in enumerate(built)]
+        await env.wait(writes)
+        expected += len(writes)
+        env.log.info("growing writes to sets %s answered %s cycles after their AW", list(group),
+                     [write.done_cycle - write.handshake_cycle for write in writes])
+        await env.read_back([line for fragmented, _ in built for line in fragmented.lines])
+        await env.cycles(COUNTER_SETTLE)
+
+    counted = await env.reg_read("CNT_COMPACTIONS") - compactions
+    env.result("engine_busy_compactions", counted, "compactions")
+    if counted != expected:
+        env.error(f"CNT_COMPACTIONS advanced by {counted} over {expected} growing writes that each need a compaction")
+    await flush_and_check(env, sets, touched)
+    await finish(env)
+
+
+# FILL RETURNS WHILE ITS SET COMPACTS
+@cocotb.test()
+async def test_fill_returns_during_compaction(dut):
+    """The fill of a miss to a set is released a few cycles after a growing write to the same set
+    has been accepted, so the filled line has to wait for the compaction. Reads and writes to the
+    set and to other sets follow. Every request is answered within the watchdog with the model's
+    data, and the missing line is filled once.
+    """
+    env, rng = await start(dut, watchdog=6000)
+    others = [address(0x300 + index, 960 + index, index % 4) for index in range(8)]
+    for line in others:
+        env.preload(line, random_line(rng))
+    await env.read_back(others)
+    touched = list(others)
+    sets = []
+
+    for index, release_after in enumerate((1, 3, 6)):
+        set_index = 940 + 5 * index
+        first_tag = 0x40 + 8 * index
+        missing = address(first_tag + 7, set_index, 3)
+        plan, holes, grow = fragmented_plan(set_index, first_tag, skip={missing})
+        fragmented = FragmentedSet(set_index, plan, holes)
+        await fragmented.build(env, rng)
+        env.preload(missing, sized_line(rng, 2))
+        live = live_lines(fragmented, grow)
+        touched += fragmented.lines + [missing]
+        sets.append(set_index)
+
+        env.hold_downstream(["r"])
+        miss = env.read(missing, identifier=3)
+        await until(env, lambda: missing in env.downstream.fills.values(), 200, f"a fill of {missing:#x}")
+        if fragmented.layout.store(grow, RAW_SIZE) != "compact":
+            raise AssertionError("the layout does not force a compaction")
+        write = grow_write(env, rng, grow, RAW_SIZE, identifier=4)
+        await until(env, lambda: write.handshake_cycle is not None, 200, "the AW of the growing write")
+        await env.cycles(release_after)
+        env.hold_downstream(["r"], held=False)
+
+        # Traffic behind the release
+        requests = [miss, write, env.read(missing + 32, identifier=5, length=0)]
+        for step, line in enumerate(live[:12]):
+            requests.append(env.read(line, identifier=8 + step % 4, delay=1 + 2 * step))
+        for step, line in enumerate(others):
+            requests.append(env.read(line, identifier=12 + step % 2, delay=2 + 3 * step))
+        requests.append(env.write_line(live[12], sized_line(rng, 2), identifier=6, delay=5))
+        requests.append(env.write_partial(others[0] + 32, rng.getrandbits(256), identifier=7, delay=9))
+        await env.wait(requests)
+        env.log.info("set %d: fill released %d cycles after the growing AW, miss answered %d cycles after"
+                     " its AR handshake, growing write %d cycles after its AW", set_index, release_after,
+                     miss.done_cycle - miss.handshake_cycle, write.done_cycle - write.handshake_cycle)
+        if env.downstream.fill_count.get(missing, 0) != 1:
+            env.error(f"{missing:#x} was filled {env.downstream.fill_count.get(missing, 0)} times, expected once")
+        await env.read_back(fragmented.lines + [missing] + others)
+        await env.cycles(50)
+
+    await flush_and_check(env, sets, touched)
     await finish(env)
