@@ -13,7 +13,7 @@ The testbench runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_llc`
 - A downstream monitor checks the fill and write-back forms, the uniqueness of ARID and AWID among outstanding transfers, that no fill of a line is issued while its write-back awaits B, that no line has two write-backs open, the outstanding limits (12 fills, 16 write-backs) and that RREADY and BREADY stay high. It also counts fills and write-backs per line, and records when each write-back is offered, when its W beats and its B complete, and the cycles of error responses.
 - The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses. The master expects PSLVERR exactly where the register model predicts it.
 - Back-pressure comes from pause generators on all five upstream channels (VALID gaps on AW, W and AR, READY gaps on R and B) and on all five channels of the memory model. A test can also hold a downstream channel completely and release it later.
-- A watchdog fails the test when any request has been presented for longer than its bound (4,000 cycles unless the test sets another) without its last response.
+- A watchdog fails the test when any request has been presented for longer than its bound (4,000 cycles unless the test sets another) without its last response. It is checked every 16 cycles and stops the test at the next cycle the test waits, so a hang fails within the bound plus 16 cycles.
 - Every suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed.
 
 Reference model
@@ -168,6 +168,8 @@ Most tests end by reading back the lines they touched and comparing them with th
      - A set with 63 of 64 segments used has a run of 3 freed, then one line grows from 3 to 4 segments while two more writes to the set follow one cycle apart. Data are checked, and the number of compactions is reported
    * - test_review_no_allocate_double_read
      - With ALLOC_EN 0, two reads of one absent line with different IDs one and two cycles apart are both answered, with data and with a failing fill
+   * - test_review_release_under_read_stream
+     - With ALLOC_EN 0 and fill data held, reads of one absent line with rotating IDs are offered every cycle for 120 cycles, with a few full-line reads of other lines. The fill is released 40, 60 or 85 cycles in, once answered OKAY and once SLVERR. Some reads must be offered within 2 cycles of the end of a fill of the line, and every read is answered within the watchdog with the model's data and response
 
 .. list-table:: top_compaction
    :header-rows: 1
@@ -182,6 +184,10 @@ Most tests end by reading back the lines they touched and comparing them with th
      - A line of a new super-block arrives in a set with all eight tags valid, enough free segments and no run of 4, once as a full-line write and once as a read miss. Exactly one super-block is written back, all four of its lines, and memory holds them
    * - test_compaction_with_fill_outstanding
      - A set compacts while a miss to it waits on held fill data. The hits behind the growing write finish within the same limit while the fill is held, and the line is filled once
+   * - test_two_sets_need_the_engine
+     - Growing writes to two fragmented sets, then to three, are offered one cycle apart, so a write needs the compaction engine while it compacts another set. Every write is answered within the watchdog, every line reads back, and CNT_COMPACTIONS advances once per growing write
+   * - test_fill_returns_during_compaction
+     - A miss to a fragmented set waits on held fill data, a growing write to the set is accepted, and the fill is released 1, 3 or 6 cycles later, so the filled line must wait for the compaction. Reads and writes to the set and to other sets follow. Every request is answered within the watchdog with the model's data, and the line is filled once
    * - test_compaction_counters
      - CNT_COMPACTIONS advances once for each compaction that the first-fit layout predicts over six growing and zeroing writes. CNT_COMPACT_STALL stays put on hits to a set that is not compacting and grows while hits wait on a compacting set. With COMPACT_EN at 0 the same growth evicts dirty lines, is not counted and loses no data
 
