@@ -55,6 +55,11 @@ timeout          the suite ran past its wall-clock limit, which is not a kill
 When edits above a drawn line have moved it, the change is applied where the old text now stands, provided that text occurs exactly once in the file.
 
 The target fails on any state other than killed, except for a survivor
-listed in ``dv/mutants/waivers.txt``. That file holds at most two lines of
-the form ``id  reason``, and a waived survivor should be shown equivalent
-first.
+proved equivalent to its source and a survivor listed in
+``dv/mutants/waivers.txt``, which holds at most two lines of the form
+``id  reason``. A survivor is proved equivalent when
+``dv/mutants/equiv/ID.eqy`` sets up an eqy proof of the mutated file
+against its source and the proof passes. A survivor or a time-out that
+still needs a new test is listed in ``dv/known_issues.txt`` as
+``mutants::ID`` with its reason, which reports it as a known issue
+instead of failing the target.

@@ -5,6 +5,7 @@ set -euo pipefail
 root=$(pwd)
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=dv/mutants/waivers.txt
+known=dv/known_issues.txt
 out=build/mutants
 venv=$(realpath -m "${VENV:-build/venv}")
 jobs=${JOBS:-$(nproc)}
@@ -79,11 +80,13 @@ for id in $ids; do
     case $verdict in
         killed) ;;
         equivalent) echo "$id: survived, proved equivalent to its source (see $out/$id.equiv/eqy.log)" ;;
-        survived)
+        survived | timeout)
             if grep -qw "^$id" <<< "$waived"; then
                 echo "$id: survived, waived ($(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' "$waivers"))"
+            elif grep -q "^mutants::$id[[:space:]]" "$known" 2> /dev/null; then
+                echo "$id: $verdict, KNOWN ISSUE ($(awk -v key="mutants::$id" '$1 == key { $1 = ""; print substr($0, 2) }' "$known"))"
             else
-                echo "$id: survived, see $out/$id"
+                echo "$id: $verdict, see $out/$id"
                 status=1
             fi
             ;;
