@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by readers who had only the requirements and the plan. They worked concrete cases through it and kept only faults they could demonstrate. A second review later checked the revised rules for the request table, the write-back buffer, maintenance, the compaction engine and the MSHR lifetime. Findings of the protocol models are listed with them. A test marked planned belongs to a part that is not built yet. Model A and model B are the Murphi models run by ``make model``.
+The architecture was reviewed before design work by readers who had only the requirements and the plan. They worked concrete cases through it and kept only faults they could demonstrate. A second review later checked the revised rules for the request table, the write-back buffer, maintenance, the compaction engine and the MSHR lifetime. Findings of the protocol models are listed with them. Model A and model B are the Murphi models run by ``make model``.
 
 Serious findings
 ----------------
@@ -29,12 +29,12 @@ Serious findings
      - A partial write that grows a line from 1 to 4 segments in a full fragmented set needs three evictions under the lock, which pushes the lock past 48 cycles
      - target missed
      - The lock covers only LOCK, the data moves and COMPACT_COMMIT
-     - top_compaction::test_grow_one_to_four_fragmented (planned)
+     - top_compaction::test_grow_one_to_four_fragmented
    * - R4
      - Hits to other sets that share a sub-array with the compacting set always win the data array, so the lock grows without bound
      - target missed
      - Row r of set s is placed in sub-array (s + r) mod 64. The engine reads and writes rows in any order and takes a cycle only when a bank's last row was refused
-     - top_compaction::test_compaction_under_hit_stream (planned)
+     - top_compaction::test_compaction_under_hit_stream
    * - R5
      - An INSTALL replayed as engine busy in the cycle the engine goes idle misses that one-cycle event, and a read merged into its MSHR is never answered
      - hang
@@ -59,7 +59,7 @@ Serious findings
      - All 8 tags are valid and free segments exist but no run, and a fill for a new super-block reaches the engine, which frees segments but never a tag
      - hang
      - The engine first evicts the RRIP victim super-block when the line needs a tag and none is free
-     - top_compaction::test_new_tag_no_run (planned)
+     - top_compaction::test_new_tag_no_run
    * - R10
      - Back-to-back read hits with one ARID each wait for the previous one to resolve, which gives one request every five cycles
      - target missed
@@ -91,8 +91,8 @@ Less serious findings
    * - L2
      - A clean or flush that needs 4 write-back slots never gets them while fills keep taking slots
      - hang
-     - The pool is granted whole to the oldest waiter
-     - top_regs::test_maint_under_miss_stream (planned)
+     - Fill reservations are granted only while the pool keeps its 4 entries beyond the claims in flight, and the engine has first claim. The pool is not granted by age, so an operation that needs more entries than another can still lose it repeatedly, which is listed as a known issue
+     - top_regs::test_maint_under_miss_stream
    * - L3
      - Miss answers and error responses wait for R slots behind new hits while RREADY is throttled
      - hang
@@ -107,12 +107,12 @@ Less serious findings
      - COMMITs keep the engine busy and INSTALLs never reach it
      - hang
      - The engine serves waiting sources in rotation
-     - none yet, the engine's COMMIT and INSTALL service is not built
+     - None. The engine takes whichever hand-off reaches T2 first, which is listed as a known issue
    * - L6
      - A write-back that gets an error response loses the dirty data, and a later read returns memory's older data
      - minor
      - None, this is how a write-back cache behaves. The specification states it, and the error is logged with the line address and raises the interrupt
-     - top_regs::test_writeback_error_logged (planned)
+     - top_regs::test_writeback_error_logged
    * - L7
      - Fill reservations limit fills in flight to 12
      - minor
@@ -122,7 +122,7 @@ Less serious findings
      - Without zero lines the capacity gain is about 1.6, below the 1.7 target
      - target missed
      - None in the design. The specification states the generated mix, with page types in equal shares
-     - capacity measurement (planned)
+     - top_capacity::test_capacity_mix
    * - L9
      - T2 as first drawn was about 20 gate levels deep
      - target missed
@@ -155,27 +155,27 @@ Second review
      - A write-back entry loses its address before the B while its data slot is reused, so a fill of the line reads stale memory
      - data corruption
      - Fixed. An entry is freed only at its B response
-     - model A, top_stress::test_mshr_wb_full_backpressure
+     - model A, top_review::test_review_fill_waits_for_writeback_b, top_stress::test_mshr_wb_full_backpressure
    * - S2
      - A clean or flush reports completion while older dirty data of its set are still in the write-back buffer
      - protocol violation
-     - Rule in the specification. A maintenance operation completes only when every write-back of its set allocated before or by it has its B
-     - top_regs::test_maint_under_miss_stream (planned)
+     - Fixed. A clean or flush completes only when every write-back of its set allocated before or by it has its B. The write-back buffer takes a snapshot of those entries when the operation resolves
+     - top_review::test_review_flush_with_writeback_in_buffer, top_regs::test_clean_and_flush
    * - S3
      - Replayed writes lose every B slot to younger same-ID writes and the write port hangs
      - hang
      - Handled. A write holds its request table entry as its B slot from AW acceptance to its B handshake
-     - model A, top_stress::test_random_watchdog
+     - model A, top_review::test_review_full_mshrs_partial_then_full_write
    * - S4
      - The engine compacts a set that no longer has room for the held line, because a younger op took segments or the last tag before the reservation took effect
      - data corruption
-     - Rule in the specification. The engine checks the state returned by LOCK, and if it is short, unlocks and returns to eviction
-     - top_compaction::test_grow_one_to_four_fragmented (planned)
+     - Fixed. The engine checks the state returned by LOCK, and if it is short, unlocks and returns to eviction
+     - compactor::test_lock_check_fails, top_review::test_review_grow_without_run
    * - S5
      - An MSHR that ends without an INSTALL is freed while a read merges into it
      - hang
      - Fixed. Every MSHR release is a pipeline operation (INSTALL or RELEASE)
-     - model A, model B, top_stress::test_random_watchdog
+     - model A, model B, top_review::test_review_no_allocate_double_read, top_review::test_review_release_under_read_stream
 
 Model findings
 --------------
@@ -197,10 +197,10 @@ Model findings
    * - M2
      - A younger same-ID read granted in the cycle the older one resolves waits in T1 behind a same-line interlock and reaches T2 when the older read is in T8
      - protocol violation
-     - The delayed copies of reads that missed or were replayed are kept up to T9
+     - A read held in T1 latches every match with the delayed copies (T3 to T6) while it waits, and carries it to its T2 decision. The model's own fix kept the copies up to T9
      - model B, top_order::test_same_id_order_random
    * - M3
      - A read replayed by the same-ID rule returns to T2 while the copy of its own replayed pass is still kept, matches it, and is replayed again on every pass
      - hang
-     - The same-ID check matches only copies of reads older than the read in T2, by request table age, and a copy is dropped when its read is answered
+     - The same-ID check ignores copies of the read's own earlier pass and of any read that used its request table entry. The front end holds a read sent back to the table until its younger same-ID reads have left the pipeline. The model's own fix compared ages
      - model B, top_order::test_same_id_order_random
