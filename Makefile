@@ -54,9 +54,9 @@ help:
 	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
 	@echo "  make coverage         every suite under Verilator, merged line, branch and cover-point coverage"
 	@echo "  make mutants          run every row of dv/mutants/mutants.tsv against its suite"
-	@echo "  make ci               lint, test, elab and mutants, stopping at the first failure"
+	@echo "  make ci               lint, test, elab, formal and mutants, stopping at the first failure"
 	@echo "  make model            protocol models (not part of ci)"
-	@echo "  make formal           SymbiYosys proofs of the allocator and the set invariant (not part of ci)"
+	@echo "  make formal           SymbiYosys proofs of the allocator, the set invariant and the compaction layout"
 	@echo "  make venv             Python environment in $(VENV)"
 	@echo "  make versions         versions of the team tools"
 	@echo "  make clean            remove $(BUILD)/ but the Python environment"
@@ -213,6 +213,7 @@ ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory test
 	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory formal
 	$(MAKE) --no-print-directory mutants
 
 venv:
