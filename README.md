@@ -1,6 +1,6 @@
 # Cooma-LLC
 
-Cooma-LLC is a 1 MiB last-level cache slice in SystemVerilog for a many-core research chip. It has 1,024 sets of 64-byte lines, each set with 8 super-block tags covering 4 lines and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16. It faces the L2 crossbar with an AXI4 slave port and the memory controller with an AXI4 master port, both 256 bits wide.
+Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a many-core research chip. It has 1,024 sets of 64-byte lines. Each set has 8 super-block tags covering 4 lines each and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16. Lines are stored in runs of 0 to 4 segments, and a set is compacted in place when its free segments suffice but no run fits. The slice faces the L2 crossbar with an AXI4 slave port and the memory controller with an AXI4 master port, both 256 bits wide, and has an APB register port.
 
 ```
             AXI4 slave (L2 crossbar)                      APB
@@ -11,12 +11,12 @@ Cooma-LLC is a 1 MiB last-level cache slice in SystemVerilog for a many-core res
             | W buffer, merge  |--+              |
             +--------+---------+  | compress     |
                      | ops        v              |
-  +---------+   +----v---------------+   +-------+--------+
-  | engine  |-->|   tag pipeline     |-->|  data array    |
-  | (evict) |<--| T0..T4, tags, RRIP |   | 4 banks x 64   |
-  +---------+   +----+-----------+---+   | sub-arrays     |
+  +-----------+ +----v---------------+   +-------+--------+
+  | compaction|>|   tag pipeline     |-->|  data array    |
+  |  engine   |<| T0..T4, tags, RRIP |   | 4 banks x 64   |
+  +-----------+ +----+-----------+---+   | sub-arrays     |
                      |           |       +-------+--------+
-                +----v----+ +----v-----+         | decompress
+                +----v----+ +----v------+        | decompress
                 |  MSHRs  | | write-back|<-------+
                 |   (32)  | | buffer(16)|
                 +----+----+ +----+------+
@@ -25,34 +25,54 @@ Cooma-LLC is a 1 MiB last-level cache slice in SystemVerilog for a many-core res
                  AXI4 master (memory)
 ```
 
-## Features that work now
+## Features
 
-- The whole path from the AXI slave through the tag pipeline, data array, MSHRs, write-back buffer and AXI master, with every line stored raw (4 segments).
-- Super-block tags with per-line state, RRIP replacement over super-blocks, line fills into a resident super-block, eviction of whole super-blocks with their dirty lines, and eviction for space by the engine under a set reservation.
-- Read and write hits, read misses with merging into 32 MSHRs, full-line writes in one pass, partial writes merged in a second pass, same-ID ordering, SLVERR for unsupported bursts, fill and write-back error handling.
-- The compressor and decompressor exist with their own testbenches and sit in the data path, but compression is switched off in this release, so every line is stored raw.
-
-Not built yet: compaction, the register block (every APB access answers PSLVERR) and maintenance commands. See the known issues below.
+- Super-block tags with per-line valid, dirty, start and size, RRIP replacement over super-blocks, and line fills into a resident super-block.
+- Compression with ZERO, REP8 and six base-delta-immediate encodings in two fixed stages, a two-stage decompressor with a bypass for raw lines, and a fixed hit latency per class.
+- First-fit placement of variable runs, eviction for space under a set reservation, and in-place compaction under a set lock.
+- 32 MSHRs with merging, a 16-entry write-back buffer with fill reservations and an eviction pool, and a downstream AXI4 master.
+- Same-ID ordering, same-line hazards, partial-write merging, SLVERR for unsupported bursts, and fill and write-back error handling.
+- Registers for the enables, clean and flush by set and way, an error log with an interrupt, and occupancy and compaction counters. The C header is `include/coo_llc_regs.h`.
 
 ## Documents
 
-- `doc/interface.rst`: the specification of everything visible at the ports.
-- `doc/microarchitecture.rst`: units, pipeline and timing.
+- `doc/interface.rst`: the specification of everything visible at the ports and registers.
+- `doc/microarchitecture.rst`: units, pipeline, timing and compaction.
 - `doc/design_review.rst`: the review findings and the tests that cover them.
-- `doc/verification.rst`: the test plan and how to run the tests.
+- `doc/verification.rst`: the test plan, coverage and formal proofs, and how to run them.
 - `doc/models.rst`: the protocol models.
-- `tools/README.rst`: the tools behind each make target and their versions.
+- `doc/synthesis.rst`: constraints and synthesis results.
+- `doc/mutants.rst`: the planted-fault table and how it is run.
+- `tools/README.rst`: the tools behind each make target, with their versions.
 
 ## Running
 
-`make ci` is the test command. It runs `make lint`, `make test`, `make elab` and `make mutants` in that order. `.ci/run` installs what they need and calls it. `make help` lists the other targets, and `make model` runs the protocol models outside CI.
+`make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants`, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make coverage`, `make synth` and `make model` run outside CI.
 
 ## Measured results
 
 | Quantity | Limit | Measured | Target that measured it |
 |---|---|---|---|
+| Read hit latency, raw line | at most 10 cycles, identical | 9 cycles on every raw hit | `make test-top_perf` |
+| Read hit latency, compressed line | at most 12 cycles, identical | 11 cycles on every compressed hit | `make test-top_perf` |
+| Request acceptance with hits | one per cycle | 1.000 per cycle, one ID and many | `make test-top_perf` |
+| Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
+| Compaction, wait in its own set | at most 48 cycles | 44 cycles | `make test-top_compaction` |
+| Compaction, added to hits in other sets | at most 2 cycles | 0 cycles | `make test-top_compaction` |
+| Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,768 (2.0 x) | `make test-top_capacity` |
+| Setup slack at 533 MHz, slow corner | at least 0 | -219.6 ps (report), +13 ps (layout estimate) | `make synth` |
+| Cells, full size | none | 619,445 with 256 + 80 macros | `make synth` |
+| Line and branch coverage | at least 90% | 95.6% lines, 95.2% branches | `make coverage` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
+| 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-94.8 ps), decompressor stage 2 (-71.8 ps), the compressor's arbiter into its fit test (-64.0 ps) and the compaction layout (-57.6 ps) also short. Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
+| Layout, equivalence and gate-level simulation not run | `make pnr`, the equivalence check of a routed netlist and the netlist test from unknown state are not built yet |
+| Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
+| Open mutant survivors | m008, m010, m025, m027, m028, m029, m031 and m033 are listed in `dv/known_issues.txt`: each needs a new test, and m010 an equivalence proof that finishes |
+| Compaction lock bound | The engine forces a bank only on its last row, so traffic that refuses it more than 8 times in one compaction could stretch the lock past 48 cycles |
+| Eviction pool and engine fairness | The pool is not granted by age, and the engine takes whichever hand-off reaches it first, so a waiter could in principle lose repeatedly. No test has shown it |
+| Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
+| No-allocate reads | With allocation disabled, reads of one absent line are not merged onto one fill (26 fills for 112 reads in one test). Data are correct |
