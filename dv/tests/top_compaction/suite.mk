@@ -1,5 +1,5 @@
 SUITE_TOPLEVEL := coo_llc
-SUITE_FILELISTS := rtl/coo_llc_sim.f
+SUITE_FILELISTS := rtl/coo_llc.f rtl/ram/models.f rtl/coo_llc_chk.f
 SUITE_TEST_MODULES := test_top_compaction
 SUITE_PYTHONPATH := dv/model dv/tests/common dv/tests/top_compaction
 SUITE_SEED := 909
