@@ -21,11 +21,12 @@ module coo_fe_retry
   assign pool_full = status.pool_avail >= WB_CNT_W'(WB_POOL);
 
   for (genvar i = 0; i < ENTRIES; i++) begin : gen_entry
+    logic set_locked;
     logic locked;
     logic condition;
 
-    assign locked = (status.lock_valid && status.lock_set == set[i])
-        || (status.resv_valid && status.resv_set == set[i]);
+    assign set_locked = status.lock_valid && status.lock_set == set[i];
+    assign locked = set_locked || (status.resv_valid && status.resv_set == set[i]);
 
     always_comb begin
       case (reason[i])
@@ -39,7 +40,7 @@ module coo_fe_retry
     end
 
     assign clear[i] = ~locked & condition;
-    assign lock_hit[i] = waiting[i] && status.lock_valid && status.lock_set == set[i];
+    assign lock_hit[i] = waiting[i] && set_locked;
   end
 
   assign lock_wait = |lock_hit;
