@@ -56,6 +56,8 @@ module coo_frontend_chk
     input logic      [RT_ENTRIES-1:0]                 is_write,
     input logic      [WBUF_LINES-1:0]                 wbuf_busy,
     input logic      [    R_SLOT_W:0]                 slot_count,
+    input logic                                       slot_avail,
+    input logic      [   R_SLOTS-1:0]                 slot_used,
     input logic      [  R_SLOT_W-1:0]                 slot_head,
     input logic                                       slot_alloc,
     input logic                                       slot_alloc_fill,
@@ -189,6 +191,13 @@ module coo_frontend_chk
   a_slot_count :
   assert property (slot_count <= (R_SLOT_W + 1)'(R_SLOTS));
 
+  a_slot_avail :
+  assert property (slot_avail == (slot_count != (R_SLOT_W + 1)'(R_SLOTS)));
+
+  // The free tail slot is loaded every cycle, so it must really be free.
+  a_tail_free :
+  assert property (slot_avail |-> !slot_used[slot_tail]);
+
   a_slot_overflow :
   assert property (slot_alloc |-> slot_count < (R_SLOT_W + 1)'(R_SLOTS));
 
@@ -302,6 +311,8 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .is_write       (u_table.is_write),
     .wbuf_busy      (u_wbuf.busy),
     .slot_count     (u_rret.count),
+    .slot_avail     (slot_avail),
+    .slot_used      (u_rret.used),
     .slot_head      (u_rret.head),
     .slot_alloc     (slot_alloc),
     .slot_alloc_fill(slot_alloc_fill),

@@ -260,9 +260,11 @@ module coo_fe_commit
     end
   end
 
+  // The free entry's fields are loaded every cycle, whether or not it is reserved, to keep the
+  // issue selection behind reserve off this load. A free entry's fields are never read.
   always_ff @(posedge clk) begin
     for (int c = 0; c < CQ_ENTRIES; c++) begin
-      if (alloc[c]) begin
+      if (slot[c]) begin
         entry[c] <= reserve_entry;
         line[c]  <= reserve_line;
         wbuf[c]  <= reserve_wbuf;

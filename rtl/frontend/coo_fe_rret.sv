@@ -44,6 +44,7 @@ module coo_fe_rret
   line_t [ R_SLOTS-1:0]             data;
 
   logic  [  R_SLOT_W:0]             count;
+  logic                             last_free;  // one slot left
   logic  [R_SLOT_W-1:0]             head;
   logic                             head_filled;
   logic  [         7:0]             beat;
@@ -53,7 +54,7 @@ module coo_fe_rret
   logic  [ R_SLOTS-1:0]             byp_hit;
   logic  [ R_SLOTS-1:0]             full_hit;
 
-  assign avail = count != (R_SLOT_W + 1)'(R_SLOTS);
+  assign last_free = count == (R_SLOT_W + 1)'(R_SLOTS - 1);
 
   // DRAIN
   assign head_filled = used[head] && filled[head] && !voided[head];
@@ -73,6 +74,7 @@ module coo_fe_rret
       head  <= '0;
       tail  <= '0;
       count <= '0;
+      avail <= 1'b1;
       beat  <= '0;
     end else begin
       if (alloc) begin
@@ -84,11 +86,14 @@ module coo_fe_rret
       end else if (beat_take) begin
         beat <= beat + 1'b1;
       end
-      // The sums are formed ahead, so the late alloc only picks one.
+      // The sums and the free flag are formed ahead, so the late alloc only picks one. The flag
+      // is registered because issue selection and the answer handshake read it first thing.
       if (alloc && !pop) begin
         count <= count + 1'b1;
+        avail <= !last_free;
       end else if (!alloc && pop) begin
         count <= count - 1'b1;
+        avail <= 1'b1;
       end
     end
   end
@@ -101,6 +106,9 @@ module coo_fe_rret
         && R_SLOT_W'(full_line.line.dst_idx) == R_SLOT_W'(s);
   end
 
+  // The free slot at the tail is loaded every cycle, whether or not it is allocated, and only
+  // used waits for alloc. This keeps the issue selection behind alloc off the wide slot fields.
+  // A free slot is never read, and no return, void or pop can name it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used   <= '0;
@@ -109,8 +117,8 @@ module coo_fe_rret
       zero   <= '0;
     end else begin
       for (int s = 0; s < R_SLOTS; s++) begin
-        if (alloc && tail == R_SLOT_W'(s)) begin
-          used[s]   <= 1'b1;
+        if (avail && tail == R_SLOT_W'(s)) begin
+          used[s]   <= alloc;
           filled[s] <= alloc_fill;
           voided[s] <= 1'b0;
           zero[s]   <= alloc_zero;
@@ -136,7 +144,7 @@ module coo_fe_rret
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < R_SLOTS; s++) begin
-      if (alloc && tail == R_SLOT_W'(s)) begin
+      if (avail && tail == R_SLOT_W'(s)) begin
         id[s]   <= alloc_id;
         len[s]  <= alloc_len;
         half[s] <= alloc_half;

@@ -272,7 +272,7 @@ module coo_fe_table
     assign request[0][i] = issue_ready[i];
     assign request[3][i] = issue_ready[i] && is_write[i];
     assign err_waiting[i] = state[i] == ST_WAIT && err[i] && !is_write[i] && !err_block[i];
-    assign request[1][i] = err_waiting[i] && err_credit;
+    assign request[1][i] = err_waiting[i];
     assign request[2][i] = state[i] == ST_DONE && !b_block[i];
   end
 
@@ -339,8 +339,9 @@ module coo_fe_table
 
   // The oldest ready write is picked beside the oldest ready request, and the read credit chooses
   // between them. This keeps the credit, which depends on the MSHR answer, off the age matrix.
+  // The error credit gates the oldest error read after the matrix for the same reason.
   assign issue_grant = read_credit ? grant[0] : grant[3];
-  assign err_grant   = grant[1];
+  assign err_grant   = err_credit ? grant[1] : '0;
   assign b_grant     = grant[2];
 
   always_ff @(posedge clk) begin
@@ -370,8 +371,6 @@ module coo_fe_table
     pick_wbuf  = '0;
     pick_len   = '0;
     pick_half  = 1'b0;
-    issue_pick_read = 1'b0;
-    issue_pick_pwrite = 1'b0;
     for (int i = 0; i < Entries; i++) begin
       if (issue_grant[i]) begin
         pick_entry = pick_entry | RT_IDX_W'(i);
@@ -380,8 +379,6 @@ module coo_fe_table
         pick_wbuf  = pick_wbuf | wbuf[i];
         pick_len   = pick_len | len[i];
         pick_half  = pick_half | half[i];
-        issue_pick_read = issue_pick_read | ~is_write[i];
-        issue_pick_pwrite = issue_pick_pwrite | (is_write[i] & ~full[i]);
       end
     end
     if (issue_pick_read) begin
@@ -413,8 +410,13 @@ module coo_fe_table
   assign issue_withdraw = issue_valid && !front_op.ready && issue_kind == OP_READ
       && read_void_q && read_void_id_q == issue_id;
 
+  // A read can only come from grant[0], so the read and any flags are ORed straight from the age
+  // matrix and the read credit picks last. This keeps the credit off the wide OR that feeds the
+  // R slot allocation.
+  assign issue_pick_read = read_credit && |(grant[0] & ~is_write);
+  assign issue_pick_pwrite = read_credit ? |(grant[0] & is_write & ~full) : |(grant[3] & ~full);
+  assign issue_any = read_credit ? |grant[0] : |grant[3];
   assign issue_open = !issue_valid || front_op.ready || issue_withdraw;
-  assign issue_any = |issue_grant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -480,7 +482,7 @@ module coo_fe_table
   end
 
   // Answers come first, then error reads, then new reads, so at most one slot is taken per cycle.
-  assign err_take        = |err_grant;
+  assign err_take        = err_credit && |grant[1];
   assign issue_read_take = issue_open && issue_pick_read;
 
   always_comb begin
