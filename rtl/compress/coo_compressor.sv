@@ -14,16 +14,40 @@ module coo_compressor
 
   localparam int unsigned Words = LINE_W / WORD_W;
 
+  // REQUEST REGISTERS
+  // The arbiter's pick is registered before the encoders, so the grant never reaches the
+  // subtractions and fit tests of stage 1.
+  logic                     req_valid;
+  logic                     req_comp_en;
+  line_t                    req_line;
+  comp_dst_t                req_dst;
+  logic      [TAG_ID_W-1:0] req_dst_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+    end else begin
+      req_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_comp_en <= comp_en;
+    req_line    <= in_req.data;
+    req_dst     <= in_req.dst;
+    req_dst_idx <= in_req.dst_idx;
+  end
+
   // STAGE 1
   logic [Words-1:0] word_same;
   logic             line_zero;
   logic             line_rep8;
 
   for (genvar w = 0; w < Words; w++) begin : gen_word
-    assign word_same[w] = in_req.data[WORD_W*w+:WORD_W] == in_req.data[WORD_W-1:0];
+    assign word_same[w] = req_line[WORD_W*w+:WORD_W] == req_line[WORD_W-1:0];
   end
 
-  assign line_zero = ~(|in_req.data);
+  assign line_zero = ~(|req_line);
   assign line_rep8 = &word_same;
 
   logic                     s1_valid;
@@ -38,17 +62,17 @@ module coo_compressor
     if (!rst_n) begin
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= in_valid;
+      s1_valid <= req_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_comp_en <= comp_en;
+    s1_comp_en <= req_comp_en;
     s1_zero    <= line_zero;
     s1_rep8    <= line_rep8;
-    s1_line    <= in_req.data;
-    s1_dst     <= in_req.dst;
-    s1_dst_idx <= in_req.dst_idx;
+    s1_line    <= req_line;
+    s1_dst     <= req_dst;
+    s1_dst_idx <= req_dst_idx;
   end
 
   // BASE-DELTA ENCODINGS
@@ -62,7 +86,7 @@ module coo_compressor
         .ENC       (bdi_enc_t'(e))
     ) u_bdi (
         .clk    (clk),
-        .line   (in_req.data),
+        .line   (req_line),
         .base_q (s1_line[8*BDI_ELEM_BYTES[e]-1:0]),
         .fit_q  (bdi_fit[e]),
         .payload(bdi_payload[e])
@@ -108,20 +132,13 @@ module coo_compressor
     if (|bdi_take[ENC_B2D1:ENC_B8D4]) size = SIZE_BDI_LONG;
   end
 
-  // OUTPUT REGISTERS
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-    end else begin
-      out_valid <= s1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    out_res.payload <= payload;
-    out_res.size    <= size;
-    out_res.dst     <= s1_dst;
-    out_res.dst_idx <= s1_dst_idx;
-  end
+  // OUTPUT
+  // The result leaves the stage 1 registers through the packing without a register of its own,
+  // so it arrives two cycles after the grant, as the requesters expect.
+  assign out_valid       = s1_valid;
+  assign out_res.payload = payload;
+  assign out_res.size    = size;
+  assign out_res.dst     = s1_dst;
+  assign out_res.dst_idx = s1_dst_idx;
 
 endmodule

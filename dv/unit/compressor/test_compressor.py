@@ -60,11 +60,12 @@ class Bench:
         assert dut.out_dst_idx.value.to_unsigned() == dst_idx, f"cycle {self.cycle}: dst_idx changed"
         self.checked += 1
 
-    async def run(self, schedule, comp_en_of=None, cycles_after=LATENCY + 2):
+    async def run(self, schedule, comp_en_of=None, cycles_after=LATENCY + 2, noise=None):
         """Play a schedule: one dict per cycle of port -> (line, dst_idx, label).
 
         A write or fill item stays offered until the arbiter takes it, and the
         rest of that port's queue waits behind it. Merge items never wait.
+        With a noise generator, an idle port drives random data and fields.
         """
         dut = self.dut
         queues = {port: collections.deque() for port in PORTS}
@@ -91,6 +92,10 @@ class Bench:
                     getattr(dut, f"{port}_data").value = int.from_bytes(item[0], "little")
                     getattr(dut, f"{port}_dst").value = DST_CODE[port]
                     getattr(dut, f"{port}_dst_idx").value = item[1]
+                elif noise is not None:
+                    getattr(dut, f"{port}_data").value = noise.getrandbits(512)
+                    getattr(dut, f"{port}_dst").value = noise.randrange(4)
+                    getattr(dut, f"{port}_dst_idx").value = noise.randrange(TAG_IDS)
 
             await ReadOnly()
             ready = {port: int(getattr(dut, f"{port}_ready").value) for port in PORTS}
@@ -194,6 +199,28 @@ async def random_three_requesters(dut):
     assert bench.checked == total
     missing = set(model.ORDER) - set(bench.encodings)
     assert not missing, f"encodings never chosen: {sorted(missing)}"
+
+
+@cocotb.test()
+async def request_taken_at_grant(dut):
+    """The compressor registers the granted request, so a requester may change its lines after the grant."""
+    rng = random.Random(16)
+    noise = random.Random(17)
+    bench = Bench(dut)
+    await bench.start()
+    schedule = []
+    total = 0
+    for step in range(800):
+        entry = {}
+        for port, chance in (("merge", 0.25), ("write", 0.35), ("fill", 0.35)):
+            if rng.random() < chance:
+                entry[port] = (line_cases.random_line(rng), rng.randrange(TAG_IDS), f"{port} {step}")
+                total += 1
+        schedule.append(entry)
+    toggles = [rng.random() < 0.5 for _ in range(1000)]
+    await bench.run(schedule, comp_en_of=lambda cycle: int(toggles[cycle % len(toggles)]), noise=noise)
+    bench.report()
+    assert bench.checked == total
 
 
 @cocotb.test()
