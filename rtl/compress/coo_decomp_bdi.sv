@@ -36,11 +36,25 @@ module coo_decomp_bdi
   end
 
   // STAGE 2 BASE NEIGHBOURS
+  // Bit k of base + 1 flips when every bit below it is one, and bit k of base - 1 when every bit
+  // below it is zero. Both masks are built as prefix trees of log depth, because an adder by a
+  // constant was mapped to a ripple chain that missed the clock.
+  logic [HighW-1:0] ones_below;
+  logic [HighW-1:0] zeros_below;
   logic [HighW-1:0] base_high_inc;
   logic [HighW-1:0] base_high_dec;
 
-  assign base_high_inc = base_high_q + 1'b1;
-  assign base_high_dec = base_high_q - 1'b1;
+  always_comb begin
+    ones_below  = {base_high_q[ElemW-2:CodeW], 1'b1};
+    zeros_below = {~base_high_q[ElemW-2:CodeW], 1'b1};
+    for (int shift = 1; shift < HighW; shift *= 2) begin
+      ones_below  = ones_below & ~(~ones_below << shift);
+      zeros_below = zeros_below & ~(~zeros_below << shift);
+    end
+  end
+
+  assign base_high_inc = base_high_q ^ ones_below;
+  assign base_high_dec = base_high_q ^ zeros_below;
 
   // STAGE 2 ELEMENTS
   for (genvar i = 0; i < Elems; i++) begin : gen_elem

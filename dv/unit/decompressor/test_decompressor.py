@@ -192,6 +192,50 @@ async def crafted_payloads(dut):
     bench.report()
 
 
+def carry_run_payload(rng, name, run, ones):
+    """A payload whose base high part ends in a run of ones or zeros, with codes that add and take one."""
+    size, header, k, d = model.BASE_DELTA[name]
+    n = model.LINE_BYTES // k
+    code_bits = 8 * d
+    high_bits = 8 * (k - d)
+    mask_low, base_low, code_low, _ = model.field_layout(name)
+    # Above the break the bits are random or copy the run, so every window of the carry masks is met.
+    above = rng.choice([rng.getrandbits(high_bits), -1 if ones else 0])
+    if ones:
+        high = (above << run | ((1 << run) - 1)) & ~(1 << run)
+    else:
+        high = (above << run) | (1 << run)
+    high &= (1 << high_bits) - 1
+    # A low base of all ones carries on +1 and a low base of zero borrows on -1.
+    base_low_value = (1 << code_bits) - 1 if ones else 0
+    base = high << code_bits | base_low_value
+    codes = 0
+    for i in range(n):
+        code = rng.choice([1, (1 << code_bits) - 1, 0, rng.getrandbits(code_bits)])
+        codes |= code << (code_bits * i)
+    mask = (1 << n) - 1 if rng.random() < 0.8 else rng.getrandbits(n)
+    return size, header | (mask << mask_low) | (base << base_low) | (codes << code_low)
+
+
+@cocotb.test()
+async def base_carry_runs(dut):
+    """Base high parts ending in every run length of ones and of zeros, stepped up and down by one."""
+    rng = random.Random(27)
+    bench = Bench(dut)
+    await bench.start()
+    items = []
+    for name, (_, _, k, d) in model.BASE_DELTA.items():
+        for run in range(8 * (k - d) + 1):
+            for ones in (True, False):
+                size, payload = carry_run_payload(rng, name, run, ones)
+                line = model.decompress(size, payload)
+                label = f"{name} run {run} of {'ones' if ones else 'zeros'}"
+                items.append((size, payload, rng.choice(DESTINATIONS), rng.randrange(TAG_IDS), line, label))
+    await bench.play(items)
+    bench.report()
+    assert bench.checked["full"] == len(items)
+
+
 @cocotb.test()
 async def bypass_beside_full_path(dut):
     """A compressed return followed two cycles later by a raw read hit, so both outputs fire together."""
