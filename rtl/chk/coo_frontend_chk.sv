@@ -62,8 +62,6 @@ module coo_frontend_chk
     input logic                                       slot_alloc,
     input logic                                       slot_alloc_fill,
     input logic      [  R_SLOT_W-1:0]                 slot_tail,
-    input logic                                       slot_fail,
-    input logic      [  R_SLOT_W-1:0]                 slot_fail_idx,
     input logic                                       byp_valid,
     input data_dst_t                                  byp_dst,
     input logic      [  TAG_ID_W-1:0]                 byp_idx,
@@ -172,8 +170,7 @@ module coo_frontend_chk
         if (slot_alloc && slot_tail == R_SLOT_W'(s)) begin
           slot_written[s] <= slot_alloc_fill;
         end else if ((byp_valid && byp_dst == DST_R && R_SLOT_W'(byp_idx) == R_SLOT_W'(s))
-            || (full_valid && full_dst == DST_R && R_SLOT_W'(full_idx) == R_SLOT_W'(s))
-            || (slot_fail && slot_fail_idx == R_SLOT_W'(s))) begin
+            || (full_valid && full_dst == DST_R && R_SLOT_W'(full_idx) == R_SLOT_W'(s))) begin
           slot_written[s] <= 1'b1;
         end
       end
@@ -317,8 +314,6 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .slot_alloc     (slot_alloc),
     .slot_alloc_fill(slot_alloc_fill),
     .slot_tail      (slot_tail),
-    .slot_fail      (slot_fail),
-    .slot_fail_idx  (slot_fail_idx),
     .byp_valid      (byp_line.valid),
     .byp_dst        (byp_line.line.dst),
     .byp_idx        (byp_line.line.dst_idx),

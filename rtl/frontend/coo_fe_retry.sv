@@ -34,7 +34,6 @@ module coo_fe_retry
         RSN_MSHR_BUSY:   condition = ~status.mshr_busy[mshr_idx[i]];
         RSN_WB_POOL:     condition = pool_full;
         RSN_ENGINE_BUSY: condition = ~status.engine_busy;
-        RSN_INIT:        condition = status.init_done;
         default:         condition = 1'b1;
       endcase
     end

@@ -18,8 +18,6 @@ module coo_fe_rret
     input  line_t                                            alloc_data,
     input  logic                [         1:0]               void_valid,
     input  logic                [         1:0][R_SLOT_W-1:0] void_idx,
-    input  logic                                             fail,
-    input  logic                [R_SLOT_W-1:0]               fail_idx,
            coo_line_out_if.sink                              byp_line,
            coo_line_out_if.sink                              full_line,
 
@@ -129,10 +127,6 @@ module coo_fe_rret
           if (byp_hit[s] || full_hit[s]) begin
             filled[s] <= 1'b1;
           end
-          if (fail && fail_idx == R_SLOT_W'(s)) begin
-            filled[s] <= 1'b1;
-            zero[s]   <= 1'b1;
-          end
           if ((void_valid[0] && void_idx[0] == R_SLOT_W'(s))
               || (void_valid[1] && void_idx[1] == R_SLOT_W'(s))) begin
             voided[s] <= 1'b1;
@@ -149,8 +143,6 @@ module coo_fe_rret
         len[s]  <= alloc_len;
         half[s] <= alloc_half;
         resp[s] <= alloc_resp;
-      end else if (fail && fail_idx == R_SLOT_W'(s)) begin
-        resp[s] <= AXI_RESP_SLVERR;
       end
     end
   end

@@ -61,8 +61,6 @@ module coo_fe_table
     output line_t                              slot_alloc_data,
     output logic  [         1:0]               slot_void,
     output logic  [         1:0][R_SLOT_W-1:0] slot_void_idx,
-    output logic                               slot_fail,
-    output logic  [R_SLOT_W-1:0]               slot_fail_idx,
 
     // Requests waiting on a set locked for compaction
     output logic lock_wait,
@@ -195,7 +193,6 @@ module coo_fe_table
   logic res_mine;
   logic [RT_IDX_W-1:0] res_entry;
   logic res_read_void;
-  logic res_read_fail;
   logic res_wbuf_free;
 
   assign res_mine = res.res.valid && (res.res.src == SRC_FRONT || res.res.src == SRC_COMMIT);
@@ -203,11 +200,9 @@ module coo_fe_table
 
   assign res_read_void = res_mine && res.res.kind == OP_READ
       && (res.res.res == RES_MISS || res.res.res == RES_REPLAY);
-  assign res_read_fail = res_mine && res.res.kind == OP_READ && res.res.res == RES_ERROR;
   assign res_wbuf_free = res_mine
-      && ((res.res.kind == OP_WRITE && (res.res.res == RES_DONE || res.res.res == RES_ENGINE
-          || res.res.res == RES_ERROR))
-      || (res.res.kind == OP_PWRITE && (res.res.res == RES_MISS || res.res.res == RES_ERROR)));
+      && ((res.res.kind == OP_WRITE && (res.res.res == RES_DONE || res.res.res == RES_ENGINE))
+      || (res.res.kind == OP_PWRITE && res.res.res == RES_MISS));
 
   assign wbuf_release = res_wbuf_free;
   assign wbuf_release_line = wbuf[res_entry];
@@ -512,8 +507,6 @@ module coo_fe_table
   assign slot_void_idx[0] = rslot[res_entry];
   assign slot_void[1]     = issue_withdraw;
   assign slot_void_idx[1] = issue_rslot;
-  assign slot_fail        = res_read_fail;
-  assign slot_fail_idx    = rslot[res_entry];
 
   // B REGISTER
   logic b_open;
@@ -618,14 +611,6 @@ module coo_fe_table
                 RES_DONE: begin
                   if (is_write[i]) begin
                     state_hold[i] = ST_DONE;
-                  end
-                end
-                RES_ERROR: begin
-                  if (is_write[i]) begin
-                    state_hold[i] = ST_DONE;
-                    resp_next[i]  = AXI_RESP_SLVERR;
-                  end else begin
-                    state_hold[i] = ST_IDLE;
                   end
                 end
                 RES_REPLAY: begin

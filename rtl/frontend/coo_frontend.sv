@@ -204,8 +204,6 @@ module coo_frontend
   line_t                                     slot_alloc_data;
   logic       [           1:0]               slot_void;
   logic       [           1:0][R_SLOT_W-1:0] slot_void_idx;
-  logic                                      slot_fail;
-  logic       [  R_SLOT_W-1:0]               slot_fail_idx;
 
   logic                                      table_lock_wait;
   logic                                      commit_lock_wait;
@@ -260,9 +258,7 @@ module coo_frontend
       .slot_alloc_data  (slot_alloc_data),
       .slot_void        (slot_void),
       .slot_void_idx    (slot_void_idx),
-      .slot_fail        (slot_fail),
       .lock_wait        (table_lock_wait),
-      .slot_fail_idx    (slot_fail_idx),
       .s_axi_bid        (s_axi_bid),
       .s_axi_bresp      (s_axi_bresp),
       .s_axi_bvalid     (s_axi_bvalid),
@@ -285,8 +281,6 @@ module coo_frontend
       .alloc_data  (slot_alloc_data),
       .void_valid  (slot_void),
       .void_idx    (slot_void_idx),
-      .fail        (slot_fail),
-      .fail_idx    (slot_fail_idx),
       .byp_line    (byp_line),
       .full_line   (full_line),
       .s_axi_rid   (s_axi_rid),

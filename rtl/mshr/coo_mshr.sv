@@ -307,7 +307,6 @@ module coo_mshr
         RSN_SET_LOCKED:
         retry[i] = !(status.lock_valid && status.lock_set == addr_set(addr_q[i])) &&
             !(status.resv_valid && status.resv_set == addr_set(addr_q[i]));
-        RSN_INIT: retry[i] = status.init_done;
         default: retry[i] = 1'b1;
       endcase
     end

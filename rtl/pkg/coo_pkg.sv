@@ -169,8 +169,7 @@ package coo_pkg;
     RES_MISS = 3'd2,        // read or partial write taken by an MSHR
     RES_MERGE_READ = 3'd3,  // partial write hit, old line follows to the merge path
     RES_ENGINE = 3'd4,      // handed to the compaction engine
-    RES_REPLAY = 3'd5,
-    RES_ERROR = 3'd6
+    RES_REPLAY = 3'd5
   } res_kind_t;
 
   typedef enum logic [3:0] {
