@@ -1,6 +1,7 @@
-// Request table with dependency vectors, issue selection and B return.
+// Request table entries, their states and fields, and the parts that select and order them.
 module coo_fe_table
   import coo_pkg::*;
+  import coo_fe_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -72,18 +73,6 @@ module coo_fe_table
     input  logic              s_axi_bready
 );
 
-  typedef enum logic [3:0] {
-    ST_IDLE   = 4'd0,
-    ST_WAIT   = 4'd1,  // waiting for issue, W data or a retry condition
-    ST_ISSUE  = 4'd2,  // in the issue register or the tag pipeline
-    ST_MISS   = 4'd3,  // taken by an MSHR, answer pending
-    ST_MERGE  = 4'd4,  // partial write between its two passes
-    ST_ENGINE = 4'd5,  // held by the compaction engine
-    ST_RET    = 4'd6,  // error read placed in an R slot, freed next cycle
-    ST_DONE   = 4'd7,  // write done, B not yet sent
-    ST_BRESP  = 4'd8   // B presented
-  } entry_state_t;
-
   localparam int unsigned Entries = RT_ENTRIES;
 
   // ENTRY STORAGE
@@ -111,11 +100,6 @@ module coo_fe_table
   rsn_t         [ Entries-1:0]                 reason_next;
   logic         [ Entries-1:0][MSHR_IDX_W-1:0] mshr_idx_next;
   logic         [ Entries-1:0][           1:0] resp_next;
-
-  // line_dep: older request to the same line that must finish first
-  // id_dep: older request with the same ID and direction
-  logic         [ Entries-1:0][   Entries-1:0] line_dep;
-  logic         [ Entries-1:0][   Entries-1:0] id_dep;
 
   // FREE ENTRIES
   logic         [ Entries-1:0]                 entry_valid;
@@ -217,58 +201,33 @@ module coo_fe_table
   assign ans_write_take = ans.valid && ans.write;
   assign ans.ready      = ans.write || slot_avail;
 
-  // ELIGIBILITY
-  logic issue_valid;
-  logic [RT_IDX_W-1:0] issue_entry;
-  op_kind_t issue_kind;
-  logic [S_ID_W-1:0] issue_id;
-  line_addr_t issue_line;
-  logic [R_SLOT_W-1:0] issue_rslot;
-  logic issue_open;
-  logic issue_withdraw;
-  logic err_wait;
-  logic read_credit;
-  logic err_credit;
-  logic [Entries-1:0] retry_clear;
-  logic [Entries-1:0] line_block;  // registered ORs of the dependency rows
-  logic [Entries-1:0] id_block;
-  logic [Entries-1:0] younger_block;
-  logic [Entries-1:0] err_block;
-  logic [Entries-1:0] b_block;
-  logic read_void_q;
-  logic [S_ID_W-1:0] read_void_id_q;
-  logic [Entries-1:0] pending;
-  logic [Entries-1:0] err_waiting;
-  logic [Entries-1:0] issue_ready;
-  logic [3:0][Entries-1:0] request;
-  logic [3:0][Entries-1:0] grant;
-  logic [Entries-1:0] issue_grant;
-  logic [Entries-1:0] err_grant;
-  logic [Entries-1:0] b_grant;
-  set_idx_t [Entries-1:0] entry_set;
+  // TABLE PARTS
+  logic                    issue_valid;
+  logic     [RT_IDX_W-1:0] issue_entry;
+  op_kind_t                issue_kind;
+  logic     [R_SLOT_W-1:0] issue_rslot;
+  logic                    issue_open;
+  logic                    issue_withdraw;
+  logic                    read_void_q;
+  logic     [ Entries-1:0] issue_grant;
+  logic     [ Entries-1:0] first_grant;
+  logic                    read_open;
+  logic     [ Entries-1:0] err_grant;
+  logic     [ Entries-1:0] b_grant;
+  logic     [ Entries-1:0] retry_clear;
+  logic     [ Entries-1:0] pending;
+  logic     [ Entries-1:0] line_block;
+  logic     [ Entries-1:0] id_block;
+  logic     [ Entries-1:0] younger_block;
+  logic     [ Entries-1:0] err_block;
+  logic     [ Entries-1:0] b_block;
+  logic                    b_open;
+  logic                    b_take;
+  logic     [RT_IDX_W-1:0] b_entry;
+  set_idx_t [ Entries-1:0] entry_set;
 
-  // A read voided last cycle reaches id_block one cycle late, so no read issues in the cycle after
-  // a void. Comparing its ID with every entry would cost more time than the cycle is worth.
-  assign read_credit = slot_avail && !ans_read && !err_wait && !read_void_q;
-  assign err_credit  = err_wait && slot_avail && !ans_read;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_elig
+  for (genvar i = 0; i < Entries; i++) begin : gen_set
     assign entry_set[i] = addr_set(line[i]);
-
-    // A read waits for older same-ID reads without an R slot. Writes issue in any order, because B
-    // order is kept at the B register and same-line writes are ordered by line_dep. Error reads
-    // skip the pipeline and its same-ID replay, so they also wait for older same-ID reads in flight.
-    // A read sent back while younger same-ID reads are still in the pipeline waits until they
-    // are resolved. Those reads are replayed behind it, and a retry that reaches T2 while their
-    // replays sit in the same-ID window would be replayed in turn, round after round.
-    assign issue_ready[i] = state[i] == ST_WAIT && !err[i] && data_ready[i] && retry_clear[i]
-        && !line_block[i] && !id_block[i]
-        && (is_write[i] ? (full[i] || cq_avail) : !younger_block[i]);
-    assign request[0][i] = issue_ready[i];
-    assign request[3][i] = issue_ready[i] && is_write[i];
-    assign err_waiting[i] = state[i] == ST_WAIT && err[i] && !is_write[i] && !err_block[i];
-    assign request[1][i] = err_waiting[i];
-    assign request[2][i] = state[i] == ST_DONE && !b_block[i];
   end
 
   // The retry conditions are registered for the next cycle from this cycle's status, reason and
@@ -319,234 +278,127 @@ module coo_fe_table
     end
   end
 
-  coo_fe_age #(
-      .ENTRIES(Entries),
-      .PICKS  (4),
-      .SLOTS  (2)
-  ) u_age (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot    ({high_free_oh, low_free_oh}),
-      .occupied(entry_valid),
-      .request (request),
-      .grant   (grant)
+  // ISSUE SELECTION
+  coo_fe_issue u_issue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .state          (state),
+      .entry_valid    (entry_valid),
+      .is_write       (is_write),
+      .err            (err),
+      .full           (full),
+      .data_ready     (data_ready),
+      .id             (id),
+      .line           (line),
+      .half           (half),
+      .len            (len),
+      .wbuf           (wbuf),
+      .low_free_oh    (low_free_oh),
+      .high_free_oh   (high_free_oh),
+      .retry_clear    (retry_clear),
+      .line_block     (line_block),
+      .id_block       (id_block),
+      .younger_block  (younger_block),
+      .err_block      (err_block),
+      .b_block        (b_block),
+      .res_read_void  (res_read_void),
+      .res_entry      (res_entry),
+      .ans_read       (ans_read),
+      .ans_read_take  (ans_read_take),
+      .ans_tag_id     (ans.tag_id),
+      .ans_resp       (ans.resp),
+      .ans_data       (ans.data),
+      .issue_grant    (issue_grant),
+      .first_grant    (first_grant),
+      .read_open      (read_open),
+      .err_grant      (err_grant),
+      .b_grant        (b_grant),
+      .issue_open     (issue_open),
+      .issue_withdraw (issue_withdraw),
+      .read_void_q    (read_void_q),
+      .front_op       (front_op),
+      .issue_valid    (issue_valid),
+      .issue_kind     (issue_kind),
+      .issue_entry    (issue_entry),
+      .issue_rslot    (issue_rslot),
+      .issue_wbuf     (issue_wbuf),
+      .issue_data     (issue_data),
+      .issue_strb     (issue_strb),
+      .issue_size     (issue_size),
+      .cq_avail       (cq_avail),
+      .cq_reserve     (cq_reserve),
+      .cq_entry       (cq_entry),
+      .cq_line        (cq_line),
+      .cq_wbuf        (cq_wbuf),
+      .slot_avail     (slot_avail),
+      .slot_tail      (slot_tail),
+      .slot_alloc     (slot_alloc),
+      .slot_alloc_fill(slot_alloc_fill),
+      .slot_alloc_zero(slot_alloc_zero),
+      .slot_alloc_id  (slot_alloc_id),
+      .slot_alloc_len (slot_alloc_len),
+      .slot_alloc_half(slot_alloc_half),
+      .slot_alloc_resp(slot_alloc_resp),
+      .slot_alloc_data(slot_alloc_data)
   );
 
-  // The oldest ready write is picked beside the oldest ready request, and the read credit chooses
-  // between them. This keeps the credit, which depends on the MSHR answer, off the age matrix.
-  // The error credit gates the oldest error read after the matrix for the same reason.
-  assign issue_grant = read_credit ? grant[0] : grant[3];
-  assign err_grant   = err_credit ? grant[1] : '0;
-  assign b_grant     = grant[2];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_wait <= 1'b0;
-    end else begin
-      err_wait <= |err_waiting;
-    end
-  end
-
-  // ISSUE PICK
-  logic issue_any;
-  logic issue_pick_read;
-  logic issue_pick_pwrite;
-  logic [RT_IDX_W-1:0] pick_entry;
-  op_kind_t pick_kind;
-  logic [S_ID_W-1:0] pick_id;
-  line_addr_t pick_line;
-  logic [WBUF_IDX_W-1:0] pick_wbuf;
-  logic [7:0] pick_len;
-  logic pick_half;
-
-  always_comb begin
-    pick_entry = '0;
-    pick_id    = '0;
-    pick_line  = '0;
-    pick_wbuf  = '0;
-    pick_len   = '0;
-    pick_half  = 1'b0;
-    for (int i = 0; i < Entries; i++) begin
-      if (issue_grant[i]) begin
-        pick_entry = pick_entry | RT_IDX_W'(i);
-        pick_id    = pick_id | id[i];
-        pick_line  = pick_line | line[i];
-        pick_wbuf  = pick_wbuf | wbuf[i];
-        pick_len   = pick_len | len[i];
-        pick_half  = pick_half | half[i];
-      end
-    end
-    if (issue_pick_read) begin
-      pick_kind = OP_READ;
-    end else if (issue_pick_pwrite) begin
-      pick_kind = OP_PWRITE;
-    end else begin
-      pick_kind = OP_WRITE;
-    end
-  end
-
-  // A same-ID read that missed or replayed in the last cycle pulls back a read held here, because
-  // the held read would reach T2 after the window in which the pipeline replays it. The void is
-  // taken from a register to keep the resolution off issue selection. A read loaded in the cycle
-  // of the void and granted at once still reaches T2 while the voided read is in T7.
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_void_q <= 1'b0;
-    end else begin
-      read_void_q <= res_read_void;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    read_void_id_q <= id[res_entry];
-  end
-
-  assign issue_withdraw = issue_valid && !front_op.ready && issue_kind == OP_READ
-      && read_void_q && read_void_id_q == issue_id;
-
-  // A read can only come from grant[0], so the read and any flags are ORed straight from the age
-  // matrix and the read credit picks last. This keeps the credit off the wide OR that feeds the
-  // R slot allocation.
-  assign issue_pick_read = read_credit && |(grant[0] & ~is_write);
-  assign issue_pick_pwrite = read_credit ? |(grant[0] & is_write & ~full) : |(grant[3] & ~full);
-  assign issue_any = read_credit ? |grant[0] : |grant[3];
-  assign issue_open = !issue_valid || front_op.ready || issue_withdraw;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_valid <= 1'b0;
-    end else if (issue_open) begin
-      issue_valid <= issue_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_open && issue_any) begin
-      issue_entry <= pick_entry;
-      issue_kind  <= pick_kind;
-      issue_id    <= pick_id;
-      issue_line  <= pick_line;
-      issue_wbuf  <= pick_wbuf;
-      issue_rslot <= slot_tail;
-    end
-  end
-
-  assign cq_reserve = issue_open && issue_pick_pwrite;
-  assign cq_entry   = pick_entry;
-  assign cq_line    = pick_line;
-  assign cq_wbuf    = pick_wbuf;
-
-  // OPERATION
-  always_comb begin
-    front_op.valid         = issue_valid;
-    front_op.op            = '0;
-    front_op.op.kind       = issue_kind;
-    front_op.op.src        = SRC_FRONT;
-    front_op.op.tag_id     = issue_entry;
-    front_op.op.rslot      = issue_rslot;
-    front_op.op.axi_id     = issue_id;
-    front_op.op.addr       = issue_line;
-    front_op.op.evict_mode = EVICT_LINE;
-    front_op.op.orig_kind  = issue_kind;
-    if (issue_kind != OP_READ) begin
-      front_op.op.size = issue_size;
-      front_op.op.data = issue_data;
-      front_op.op.strb = issue_strb;
-    end
-  end
-
-  // R SLOT ALLOCATION
-  logic err_take;
-  logic issue_read_take;
-  logic [S_ID_W-1:0] err_id;
-  logic [7:0] err_len;
-  logic err_half;
-
-  always_comb begin
-    err_id   = '0;
-    err_len  = '0;
-    err_half = 1'b0;
-    for (int i = 0; i < Entries; i++) begin
-      if (err_grant[i]) begin
-        err_id   = err_id | id[i];
-        err_len  = err_len | len[i];
-        err_half = err_half | half[i];
-      end
-    end
-  end
-
-  // Answers come first, then error reads, then new reads, so at most one slot is taken per cycle.
-  assign err_take        = err_credit && |grant[1];
-  assign issue_read_take = issue_open && issue_pick_read;
-
-  always_comb begin
-    slot_alloc      = ans_read_take || err_take || issue_read_take;
-    slot_alloc_fill = ans_read_take || err_take;
-    slot_alloc_zero = !ans_read_take && err_take;
-    slot_alloc_data = ans.data;
-    if (ans_read_take) begin
-      slot_alloc_id   = id[ans.tag_id];
-      slot_alloc_len  = len[ans.tag_id];
-      slot_alloc_half = half[ans.tag_id];
-      slot_alloc_resp = ans.resp;
-    end else if (err_take) begin
-      slot_alloc_id   = err_id;
-      slot_alloc_len  = err_len;
-      slot_alloc_half = err_half;
-      slot_alloc_resp = AXI_RESP_SLVERR;
-    end else begin
-      slot_alloc_id   = pick_id;
-      slot_alloc_len  = pick_len;
-      slot_alloc_half = pick_half;
-      slot_alloc_resp = AXI_RESP_OKAY;
-    end
-  end
-
+  // R SLOT VOIDS
   assign slot_void[0]     = res_read_void;
   assign slot_void_idx[0] = rslot[res_entry];
   assign slot_void[1]     = issue_withdraw;
   assign slot_void_idx[1] = issue_rslot;
 
-  // B REGISTER
-  logic b_open;
-  logic b_take;
-  logic [RT_IDX_W-1:0] b_entry;
-  logic [RT_IDX_W-1:0] b_pick_entry;
-  logic [S_ID_W-1:0] b_pick_id;
-  logic [1:0] b_pick_resp;
 
-  always_comb begin
-    b_pick_entry = '0;
-    b_pick_id    = '0;
-    b_pick_resp  = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (b_grant[i]) begin
-        b_pick_entry = b_pick_entry | RT_IDX_W'(i);
-        b_pick_id    = b_pick_id | id[i];
-        b_pick_resp  = b_pick_resp | resp[i];
-      end
-    end
-  end
+  // DEPENDENCY VECTORS
+  coo_fe_deps u_deps (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .state        (state),
+      .entry_valid  (entry_valid),
+      .is_write     (is_write),
+      .err          (err),
+      .id           (id),
+      .line         (line),
+      .low_free_oh  (low_free_oh),
+      .high_free_oh (high_free_oh),
+      .alloc_ar     (alloc_ar),
+      .ar_take      (ar_take),
+      .ar_id        (ar_id),
+      .ar_line      (ar_line),
+      .ar_err       (ar_err),
+      .aw_id        (aw_id),
+      .aw_line      (aw_line),
+      .first_grant  (first_grant),
+      .read_open    (read_open),
+      .issue_valid  (issue_valid),
+      .issue_kind   (issue_kind),
+      .issue_entry  (issue_entry),
+      .read_void_q  (read_void_q),
+      .b_grant      (b_grant),
+      .b_open       (b_open),
+      .pending      (pending),
+      .line_block   (line_block),
+      .id_block     (id_block),
+      .younger_block(younger_block),
+      .err_block    (err_block),
+      .b_block      (b_block)
+  );
 
-  assign b_take = s_axi_bvalid && s_axi_bready;
-  assign b_open = !s_axi_bvalid || s_axi_bready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s_axi_bvalid <= 1'b0;
-    end else if (b_open) begin
-      s_axi_bvalid <= |b_grant;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_open && |b_grant) begin
-      b_entry     <= b_pick_entry;
-      s_axi_bid   <= b_pick_id;
-      s_axi_bresp <= b_pick_resp;
-    end
-  end
+  // B RETURN
+  coo_fe_bret u_bret (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .b_grant     (b_grant),
+      .id          (id),
+      .resp        (resp),
+      .b_open      (b_open),
+      .b_take      (b_take),
+      .b_entry     (b_entry),
+      .s_axi_bid   (s_axi_bid),
+      .s_axi_bresp (s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready)
+  );
 
   // ENTRY STATE
   // state_hold leaves out the moves made by the three grants and by a withdrawal, which are
@@ -715,164 +567,6 @@ module coo_fe_table
         half[i]     <= 1'b0;
         len[i]      <= '0;
         wbuf[i]     <= aw_wbuf;
-      end
-    end
-  end
-
-  // DEPENDENCY VECTORS
-  logic [Entries-1:0] ar_line_match;
-  logic [Entries-1:0] aw_line_match;
-  logic [Entries-1:0] ar_id_match;
-  logic [Entries-1:0] aw_id_match;
-  logic [Entries-1:0] ar_line_row;
-  logic [Entries-1:0] aw_line_row;
-  logic [Entries-1:0] ar_id_row;
-  logic [Entries-1:0] aw_id_row;
-  logic [Entries-1:0] ar_slot_q;  // next free entries of the last cycle
-  logic [Entries-1:0] aw_slot_q;
-  logic [Entries-1:0] ar_line_row_q;
-  logic [Entries-1:0] aw_line_row_q;
-  logic [Entries-1:0] ar_id_row_q;
-  logic [Entries-1:0] aw_id_row_q;
-  logic [Entries-1:0][Entries-1:0] line_dep_q;
-  logic [Entries-1:0][Entries-1:0] id_dep_q;
-
-  // Rows are masked with this cycle's pending and valid vectors, so a request that ends now leaves
-  // them one cycle later. Its bit is still cleared before the entry can be allocated again,
-  // because a freed entry joins the free pick one cycle late.
-  for (genvar i = 0; i < Entries; i++) begin : gen_match
-    // A write stops blocking its line once it is done, a read once it leaves the table.
-    assign pending[i] = entry_valid[i] && !err[i]
-        && !(is_write[i] && (state[i] == ST_DONE || state[i] == ST_BRESP));
-    assign ar_line_match[i] = line[i] == ar_line;
-    assign aw_line_match[i] = line[i] == aw_line;
-    assign ar_id_match[i] = id[i] == ar_id && !is_write[i];
-    assign aw_id_match[i] = id[i] == aw_id && is_write[i];
-  end
-
-  // Error requests never use their line rows, which therefore skip the late burst check.
-  assign ar_line_row = ar_line_match & is_write & pending;
-  assign aw_line_row = (aw_line_match & pending)
-      | ((ar_take && !ar_err && ar_line == aw_line) ? alloc_ar : '0);
-  assign ar_id_row = ar_id_match & entry_valid;
-  assign aw_id_row = aw_id_match & entry_valid;
-
-  // The rows of the next free entries are staged for a cycle and read from there, whether or not
-  // the handshake happened, to keep the AR and AW compares off the 64 row registers.
-  always_ff @(posedge clk) begin
-    ar_line_row_q <= ar_line_row;
-    aw_line_row_q <= aw_line_row;
-    ar_id_row_q   <= ar_id_row;
-    aw_id_row_q   <= aw_id_row;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_slot_q <= '0;
-      aw_slot_q <= '0;
-    end else begin
-      ar_slot_q <= low_free_oh;
-      aw_slot_q <= high_free_oh;
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      if (ar_slot_q[i]) begin
-        line_dep[i] = ar_line_row_q;
-        id_dep[i]   = ar_id_row_q;
-      end else if (aw_slot_q[i]) begin
-        line_dep[i] = aw_line_row_q;
-        id_dep[i]   = aw_id_row_q;
-      end else begin
-        line_dep[i] = line_dep_q[i];
-        id_dep[i]   = id_dep_q[i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_dep_q <= '0;
-      id_dep_q   <= '0;
-    end else begin
-      for (int i = 0; i < Entries; i++) begin
-        line_dep_q[i] <= line_dep[i] & pending;
-        id_dep_q[i]   <= id_dep[i] & entry_valid;
-      end
-    end
-  end
-
-  // NEXT CYCLE VECTORS
-  // Resolutions and MSHR answers are left out of these vectors to keep them off the blocking
-  // registers. Both only end a block, except for a same-ID read void, which read_credit covers
-  // for the cycle it is missing.
-  logic [Entries-1:0] order_stay;
-  logic [Entries-1:0] read_issue_stay;
-  logic [Entries-1:0] b_wait_stay;
-  logic [Entries-1:0] withdraw_entry;
-
-  // The withdrawal waits on the tag pipeline's ready and on an ID compare, so a read in the issue
-  // register counts as waiting after any void. If it is not withdrawn it blocks one cycle too long.
-  assign withdraw_entry = read_void_q && issue_valid && issue_kind == OP_READ
-      ? Entries'(1) << issue_entry : '0;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_next
-    assign order_stay[i] = !is_write[i]
-        && (state[i] == ST_WAIT || state[i] == ST_MISS || withdraw_entry[i]);
-    assign read_issue_stay[i] = !is_write[i] && state[i] == ST_ISSUE;
-    assign b_wait_stay[i] = state[i] != ST_IDLE && state[i] != ST_BRESP;
-  end
-
-  // BLOCKING REGISTERS
-  // Each bit holds next cycle's OR over its dependency row, so issue selection starts from
-  // registers. The row of the next AR is ORed once and only picked per entry. A new write waits
-  // at least one cycle for its W data, so its blocks start set. The issue and B grants come late,
-  // so the rows are ORed with and without them and the register picks one. An error read granted
-  // this cycle still blocks for one more cycle. younger_block leaves the issue grant out, because
-  // an older read of the same ID only returns to waiting by a void, and no read issues in the
-  // cycle after a void.
-  logic ar_line_block;
-  logic ar_id_block;
-  logic ar_err_block;
-
-  assign ar_line_block = |ar_line_row;
-  assign ar_id_block = issue_open ? |(ar_id_match & order_stay & ~issue_grant)
-      : |(ar_id_match & order_stay);
-  assign ar_err_block = |(ar_id_match & (order_stay | read_issue_stay));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_block    <= '0;
-      id_block      <= '0;
-      younger_block <= '0;
-      err_block     <= '0;
-      b_block       <= '0;
-    end else begin
-      for (int i = 0; i < Entries; i++) begin
-        logic [Entries-1:0] younger;
-
-        for (int j = 0; j < Entries; j++) begin
-          younger[j] = id_dep[j][i];
-        end
-        younger_block[i] <= |(younger & read_issue_stay);
-        if (low_free_oh[i]) begin
-          line_block[i] <= ar_line_block;
-          id_block[i]   <= ar_id_block;
-          err_block[i]  <= ar_err_block;
-          b_block[i]    <= 1'b0;
-        end else if (high_free_oh[i]) begin
-          line_block[i] <= 1'b1;
-          id_block[i]   <= 1'b0;
-          err_block[i]  <= 1'b0;
-          b_block[i]    <= 1'b1;
-        end else begin
-          line_block[i] <= |(line_dep[i] & pending);
-          id_block[i]   <= issue_open ? |(id_dep[i] & order_stay & ~issue_grant)
-              : |(id_dep[i] & order_stay);
-          err_block[i] <= |(id_dep[i] & (order_stay | read_issue_stay));
-          b_block[i] <= b_open ? |(id_dep[i] & b_wait_stay & ~b_grant) : |(id_dep[i] & b_wait_stay);
-        end
       end
     end
   end
