@@ -31,6 +31,7 @@ rtl/tagpipe/coo_tp_decide.sv
 rtl/tagpipe/coo_tp_place.sv
 rtl/tagpipe/coo_tag_pipe.sv
 rtl/compress/coo_bdi_pkg.sv
+rtl/compress/coo_prefix_add.sv
 rtl/compress/coo_comp_bdi.sv
 rtl/compress/coo_compressor.sv
 rtl/compress/coo_compress_unit.sv

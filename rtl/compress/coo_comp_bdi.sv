@@ -39,6 +39,7 @@ module coo_comp_bdi
     logic [HighW-1:0] elem_high;
     logic [HighW-1:0] high_equal;
     logic [CodeW-1:0] diff_low;
+    logic             no_borrow;
     logic             borrow;
     logic             high_same;
     logic             high_above;
@@ -46,14 +47,25 @@ module coo_comp_bdi
 
     assign elem = line[ElemW*i+:ElemW];
     assign elem_high = elem[ElemW-1:CodeW];
-    assign {borrow, diff_low} = {1'b0, elem[CodeW-1:0]} - {1'b0, base[CodeW-1:0]};
+    // elem - base is formed as elem + ~base + 1, which carries out unless it borrows.
+    coo_prefix_add #(
+        .WIDTH(CodeW)
+    ) u_diff (
+        .a        (elem[CodeW-1:0]),
+        .b        (~base[CodeW-1:0]),
+        .carry_in (1'b1),
+        .sum      (diff_low),
+        .carry_out(no_borrow)
+    );
+
+    assign borrow = ~no_borrow;
 
     assign imm_fit[i] = (&elem[ElemW-1:CodeW-1]) | ~(|elem[ElemW-1:CodeW-1]);
 
     // The full difference is never formed. Its high part is elem_high - base_high - borrow, which
     // must equal the sign extension of diff_low. A difference of +1 or -1 is recognised bit by bit
     // (a + ~b sums to zero exactly when bit i of a ^ ~b equals bit i-1 of a | ~b), so no carry
-    // chain follows the request select.
+    // chain of the high part follows the low-part subtraction.
     assign high_equal = ~(elem_high ^ base_high);
     assign high_same = &high_equal;
     assign high_above = high_equal == {elem_high[HighW-2:0] | ~base_high[HighW-2:0], 1'b0};

@@ -24,7 +24,15 @@ module coo_decomp_bdi
   logic [Elems-1:0]            carry;
 
   for (genvar i = 0; i < Elems; i++) begin : gen_sum
-    assign {carry[i], sum[i]} = {1'b0, base_low} + {1'b0, code[i]};
+    coo_prefix_add #(
+        .WIDTH(CodeW)
+    ) u_sum (
+        .a        (base_low),
+        .b        (code[i]),
+        .carry_in (1'b0),
+        .sum      (sum[i]),
+        .carry_out(carry[i])
+    );
   end
 
   logic [Elems-1:0][CodeW-1:0] sum_q;
