@@ -144,34 +144,59 @@ module coo_fe_issue
   end
 
   // ISSUE PICK
+  // The fields are picked from both age matrix picks and the read credit chooses last, which
+  // keeps the credit off the wide ORs. A write granted from grant[0] is the oldest ready write, so
+  // grant[3] names it too and the write fields come from grant[3] alone. The R slot fields are
+  // only used for a read, which only grant[0] gives.
   logic issue_any;
   logic issue_pick_read;
   logic issue_pick_pwrite;
+  logic [RT_IDX_W-1:0] first_entry;
+  logic [S_ID_W-1:0] first_id;
+  line_addr_t first_line;
+  logic [7:0] first_len;
+  logic first_half;
+  logic [RT_IDX_W-1:0] write_entry;
+  logic [S_ID_W-1:0] write_id;
+  line_addr_t write_line;
   logic [RT_IDX_W-1:0] pick_entry;
   op_kind_t pick_kind;
   logic [S_ID_W-1:0] pick_id;
   line_addr_t pick_line;
   logic [WBUF_IDX_W-1:0] pick_wbuf;
-  logic [7:0] pick_len;
-  logic pick_half;
 
   always_comb begin
-    pick_entry = '0;
-    pick_id    = '0;
-    pick_line  = '0;
-    pick_wbuf  = '0;
-    pick_len   = '0;
-    pick_half  = 1'b0;
+    first_entry = '0;
+    first_id    = '0;
+    first_line  = '0;
+    first_len   = '0;
+    first_half  = 1'b0;
+    write_entry = '0;
+    write_id    = '0;
+    write_line  = '0;
+    pick_wbuf   = '0;
     for (int i = 0; i < Entries; i++) begin
-      if (issue_grant[i]) begin
-        pick_entry = pick_entry | RT_IDX_W'(i);
-        pick_id    = pick_id | id[i];
-        pick_line  = pick_line | line[i];
-        pick_wbuf  = pick_wbuf | wbuf[i];
-        pick_len   = pick_len | len[i];
-        pick_half  = pick_half | half[i];
+      if (grant[0][i]) begin
+        first_entry = first_entry | RT_IDX_W'(i);
+        first_id    = first_id | id[i];
+        first_line  = first_line | line[i];
+        first_len   = first_len | len[i];
+        first_half  = first_half | half[i];
+      end
+      if (grant[3][i]) begin
+        write_entry = write_entry | RT_IDX_W'(i);
+        write_id    = write_id | id[i];
+        write_line  = write_line | line[i];
+        pick_wbuf   = pick_wbuf | wbuf[i];
       end
     end
+  end
+
+  assign pick_entry = read_credit ? first_entry : write_entry;
+  assign pick_id    = read_credit ? first_id : write_id;
+  assign pick_line  = read_credit ? first_line : write_line;
+
+  always_comb begin
     if (issue_pick_read) begin
       pick_kind = OP_READ;
     end else if (issue_pick_pwrite) begin
@@ -264,7 +289,7 @@ module coo_fe_issue
     err_len  = '0;
     err_half = 1'b0;
     for (int i = 0; i < Entries; i++) begin
-      if (err_grant[i]) begin
+      if (grant[1][i]) begin
         err_id   = err_id | id[i];
         err_len  = err_len | len[i];
         err_half = err_half | half[i];
@@ -292,9 +317,9 @@ module coo_fe_issue
       slot_alloc_half = err_half;
       slot_alloc_resp = AXI_RESP_SLVERR;
     end else begin
-      slot_alloc_id   = pick_id;
-      slot_alloc_len  = pick_len;
-      slot_alloc_half = pick_half;
+      slot_alloc_id   = first_id;
+      slot_alloc_len  = first_len;
+      slot_alloc_half = first_half;
       slot_alloc_resp = AXI_RESP_OKAY;
     end
   end
