@@ -55,7 +55,6 @@ module coo_frontend_chk
     input logic      [RT_ENTRIES-1:0]                 order_stay,
     input logic      [RT_ENTRIES-1:0]                 is_write,
     input logic      [WBUF_LINES-1:0]                 wbuf_busy,
-    input logic      [    R_SLOT_W:0]                 slot_count,
     input logic                                       slot_avail,
     input logic      [   R_SLOTS-1:0]                 slot_used,
     input logic      [  R_SLOT_W-1:0]                 slot_head,
@@ -185,8 +184,13 @@ module coo_frontend_chk
       |-> byp_idx != full_idx);
 
   // OCCUPANCY
-  a_slot_count :
-  assert property (slot_count <= (R_SLOT_W + 1)'(R_SLOTS));
+  logic [R_SLOT_W:0] slot_count;
+
+  assign slot_count = (R_SLOT_W + 1)'($countones(slot_used));
+
+  // Used slots run from the head to the tail.
+  a_slot_ring :
+  assert property (slot_count[R_SLOT_W-1:0] == slot_tail - slot_head);
 
   a_slot_avail :
   assert property (slot_avail == (slot_count != (R_SLOT_W + 1)'(R_SLOTS)));
@@ -307,7 +311,6 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .order_stay     (u_table.u_deps.order_stay),
     .is_write       (u_table.is_write),
     .wbuf_busy      (u_wbuf.busy),
-    .slot_count     (u_rret.count),
     .slot_avail     (slot_avail),
     .slot_used      (u_rret.used),
     .slot_head      (u_rret.head),

@@ -223,9 +223,13 @@ module coo_fe_commit
 
         res_here = res.res.tag_id == entry[c];
 
-        if (alloc[c]) begin
-          state[c]  <= CQ_PEND;
+        // The free entry's reason is cleared every cycle, like its fields.
+        if (slot[c]) begin
           reason[c] <= RSN_NONE;
+        end
+
+        if (alloc[c]) begin
+          state[c] <= CQ_PEND;
         end else begin
           case (state[c])
             CQ_PEND: begin

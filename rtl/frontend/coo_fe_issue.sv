@@ -242,8 +242,10 @@ module coo_fe_issue
     end
   end
 
+  // The register loads whenever it is open, to keep the late issue_any off its enables. Its
+  // fields are only read while issue_valid is set.
   always_ff @(posedge clk) begin
-    if (issue_open && issue_any) begin
+    if (issue_open) begin
       issue_entry <= pick_entry;
       issue_kind  <= pick_kind;
       issue_id    <= pick_id;

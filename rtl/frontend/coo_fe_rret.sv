@@ -41,7 +41,6 @@ module coo_fe_rret
   logic  [ R_SLOTS-1:0][       1:0] resp;
   line_t [ R_SLOTS-1:0]             data;
 
-  logic  [  R_SLOT_W:0]             count;
   logic                             last_free;  // one slot left
   logic  [R_SLOT_W-1:0]             head;
   logic                             head_filled;
@@ -52,7 +51,9 @@ module coo_fe_rret
   logic  [ R_SLOTS-1:0]             byp_hit;
   logic  [ R_SLOTS-1:0]             full_hit;
 
-  assign last_free = count == (R_SLOT_W + 1)'(R_SLOTS - 1);
+  // The free flag is formed from the used flags, which keeps a slot count and its adder off the
+  // late alloc.
+  assign last_free = $countones(~used) == 1;
 
   // DRAIN
   assign head_filled = used[head] && filled[head] && !voided[head];
@@ -71,7 +72,6 @@ module coo_fe_rret
     if (!rst_n) begin
       head  <= '0;
       tail  <= '0;
-      count <= '0;
       avail <= 1'b1;
       beat  <= '0;
     end else begin
@@ -84,13 +84,11 @@ module coo_fe_rret
       end else if (beat_take) begin
         beat <= beat + 1'b1;
       end
-      // The sums and the free flag are formed ahead, so the late alloc only picks one. The flag
-      // is registered because issue selection and the answer handshake read it first thing.
+      // The free flag is registered because issue selection and the answer handshake read it
+      // first thing. Its next values are formed ahead, so the late alloc only picks one.
       if (alloc && !pop) begin
-        count <= count + 1'b1;
         avail <= !last_free;
       end else if (!alloc && pop) begin
-        count <= count - 1'b1;
         avail <= 1'b1;
       end
     end
