@@ -8,39 +8,34 @@ module coo_decomp_bdi
     localparam int unsigned CodeW = 8 * CODE_BYTES,
     localparam int unsigned Elems = LINE_BYTES / ELEM_BYTES
 ) (
-    input  logic                             clk,
-    input  logic  [    CodeW-1:0]            base_low,     // stage 1
-    input  logic  [    Elems-1:0][CodeW-1:0] code,         // stage 1
-    input  logic  [ElemW-1:CodeW]            base_high_q,  // stage 2
-    input  logic  [    Elems-1:0]            delta_q,      // stage 2
-    input  logic  [    Elems-1:0][CodeW-1:0] code_q,       // stage 2
-    output line_t                            line
+    input  logic  [ElemW-1:0]            base_q,   // stage 2
+    input  logic  [Elems-1:0]            delta_q,  // stage 2
+    input  logic  [Elems-1:0][CodeW-1:0] code_q,   // stage 2
+    output line_t                        line
 );
 
   localparam int unsigned HighW = ElemW - CodeW;
 
-  // STAGE 1 LOW SUMS
-  logic [Elems-1:0][CodeW-1:0] sum;
-  logic [Elems-1:0]            carry;
+  logic [HighW-1:0] base_high_q;
+
+  assign base_high_q = base_q[ElemW-1:CodeW];
+
+  // STAGE 2 LOW SUMS
+  // The sums are formed from the stage 1 registers, which keeps them off the read return
+  // rotation that feeds stage 1.
+  logic [Elems-1:0][CodeW-1:0] sum_q;
+  logic [Elems-1:0]            carry_q;
 
   for (genvar i = 0; i < Elems; i++) begin : gen_sum
     coo_prefix_add #(
         .WIDTH(CodeW)
     ) u_sum (
-        .a        (base_low),
-        .b        (code[i]),
+        .a        (base_q[CodeW-1:0]),
+        .b        (code_q[i]),
         .carry_in (1'b0),
-        .sum      (sum[i]),
-        .carry_out(carry[i])
+        .sum      (sum_q[i]),
+        .carry_out(carry_q[i])
     );
-  end
-
-  logic [Elems-1:0][CodeW-1:0] sum_q;
-  logic [Elems-1:0]            carry_q;
-
-  always_ff @(posedge clk) begin
-    sum_q   <= sum;
-    carry_q <= carry;
   end
 
   // STAGE 2 BASE NEIGHBOURS
@@ -53,8 +48,8 @@ module coo_decomp_bdi
   logic [HighW-1:0] base_high_dec;
 
   always_comb begin
-    ones_below  = {base_high_q[ElemW-2:CodeW], 1'b1};
-    zeros_below = {~base_high_q[ElemW-2:CodeW], 1'b1};
+    ones_below  = {base_high_q[HighW-2:0], 1'b1};
+    zeros_below = {~base_high_q[HighW-2:0], 1'b1};
     for (int shift = 1; shift < HighW; shift *= 2) begin
       ones_below  = ones_below & ~(~ones_below << shift);
       zeros_below = zeros_below & ~(~zeros_below << shift);

@@ -256,8 +256,8 @@ module coo_fe_issue
   end
 
   assign cq_reserve = issue_open && issue_pick_pwrite;
-  assign cq_entry   = pick_entry;
-  assign cq_line    = pick_line;
+  assign cq_entry   = write_entry;
+  assign cq_line    = write_line;
   assign cq_wbuf    = pick_wbuf;
 
   // OPERATION
