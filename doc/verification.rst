@@ -264,7 +264,7 @@ Limits
 Formal proofs
 -------------
 
-We prove the segment allocator, the set invariant and the compaction layout with SymbiYosys on an 8-segment set. Yosys reads the sources through ``read_slang``, whose proofs take immediate assertions or a clocked assertion of one expression, so every proved property is written as an immediate assertion in a proof wrapper under ``formal/``. The same properties run in simulation. The allocator's are deferred immediate assertions in ``coo_seg_alloc_chk``, because the allocator has no clock, and the set invariant is asserted on every tag write by ``coo_tag_pipe_chk``. The compaction layout properties are carried under the same names as concurrent assertions by ``coo_compactor_chk``, which checks every layout result the engine uses.
+We prove the segment allocator, the set invariant and the compaction layout with SymbiYosys on an 8-segment set. Yosys reads the sources through ``read_slang``, whose proofs take immediate assertions or a clocked assertion of one expression, so every proved property is written as an immediate assertion in a proof wrapper under ``formal/``. Each of them also runs in simulation as a concurrent assertion of the same name in a bound checker. The allocator has no clock, so ``coo_first_fit_chk`` is bound to the tag pipeline and to the compaction engine and checks their allocator instance at every clock edge. ``coo_seg_alloc_chk`` keeps deferred immediate assertions of the same properties on every allocator instance, the clockless unit testbench included. The set invariant is asserted on every tag write by ``coo_tag_pipe_chk``, and the layout properties on every layout result the engine uses by ``coo_compactor_chk``.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -280,31 +280,49 @@ We prove the segment allocator, the set invariant and the compaction layout with
      - 8
      - bounded, depth 1
      - 5
-     - 1 s
+     - 2 s
    * - seg_alloc_fit_64
      - coo_seg_alloc_fit
      - 64
      - bounded, depth 1
      - 5
-     - 2 s
+     - 8 s
    * - set_invariant
      - coo_set_invariant
      - 8
      - k-induction, depth 2
      - 4
-     - 40 s
+     - 80 s
    * - compact_invariant
      - coo_compact_invariant
      - 8
      - k-induction, depth 6
      - 12
-     - 64 s
+     - 99 s
    * - compact_invariant_groups
      - coo_compact_invariant
      - 8
      - k-induction, depth 6
      - 12
-     - 64 s
+     - 127 s
+
+The times are from one ``make formal`` run on the 8-core build machine while other jobs kept its load average near 25. An idle machine is faster.
+
+.. list-table:: Proved properties and their simulation checks
+   :header-rows: 1
+
+   * - Property
+     - Proofs
+     - Checker
+   * - ``a_found``, ``a_lowest``, ``a_in_range``, ``a_run_free``, ``a_size_zero``
+     - seg_alloc_fit, seg_alloc_fit_64 (``formal/coo_seg_alloc_fit.sv``)
+     - ``coo_first_fit_chk``, concurrent, on the allocators of ``coo_tp_place`` and ``coo_compactor``. ``coo_seg_alloc_chk`` has the same names as deferred immediate assertions, except ``a_in_range``, which its ``a_run_free`` includes
+   * - ``a_set_count``, ``a_set_overlap``, ``a_set_valid_free``, ``a_set_wrap``
+     - set_invariant (``formal/coo_set_invariant.sv``)
+     - ``coo_tag_pipe_chk``, concurrent, on every tag write
+   * - ``a_layout_overlap``, ``a_layout_wrap``, ``a_layout_free_map``, ``a_layout_count``, ``a_layout_order``, ``a_layout_no_rise``, ``a_layout_packed``, ``a_layout_used``, ``a_layout_held_start``, ``a_layout_invalid``, ``a_layout_moved``, ``a_layout_moved_used``
+     - compact_invariant, compact_invariant_groups (``formal/coo_compact_invariant.sv``)
+     - ``coo_compactor_chk``, concurrent, on every layout result read under the lock
 
 The allocator proof leaves ``free_map`` and all eight codes of ``size`` free. The wrapper computes its reference from shifted run masks and asserts:
 
@@ -313,7 +331,7 @@ The allocator proof leaves ``free_map`` and all eight codes of ``size`` free. Th
 - ``a_in_range`` and ``a_run_free``: the run [``start``, ``start`` + ``size``) lies inside the set and every segment of it is free.
 - ``a_size_zero``: size 0 gives ``found`` 1 and ``start`` 0.
 
-The allocator holds no state, so a bounded proof of depth 1 covers every input and is complete. We run it at the shipped 64 segments as well, which takes two seconds.
+The allocator holds no state, so a bounded proof of depth 1 covers every input and is complete. We run it at the shipped 64 segments as well, which takes a few seconds.
 
 The set proof holds a free map and four line entries (valid, start and size). Its first state is arbitrary apart from the assumption that it meets the set invariant. Each cycle applies one operation to one entry, with any size from 0 to 7, and the allocator places the run:
 
@@ -324,9 +342,16 @@ The set proof holds a free map and four line entries (valid, start and size). It
 
 An operation whose condition fails leaves the set unchanged. The invariant has four assertions: ``a_set_count`` (the sizes of valid lines plus the free segments equal 8), ``a_set_overlap`` (no segment in two lines), ``a_set_valid_free`` (no segment of a valid line is free) and ``a_set_wrap`` (no valid run past the last segment). The last one is needed for induction, because a run past the end would hand back fewer segments than its size when freed. Induction at depth 1 already succeeds. We run depth 2 so that the base case covers one whole operation, and a broken step then ends in a counterexample from a valid set instead of an undecided induction. The set proof uses Bitwuzla, which decides it in about half the time Yices needs.
 
-The compaction proof drives ``coo_compact_layout`` as the engine does, with a reset in the first cycle and ``calc`` and the set inputs free in every cycle after it. The wrapper keeps the inputs of the last four cycles and checks each result when ``ready`` is asserted, four cycles after its ``calc``, against the set it was computed from. A set given with ``calc`` is assumed to meet the set invariant. Exactly one entry is held, no two valid runs overlap (the held line's old run included), no valid run wraps, and the sizes of the kept lines (valid and not held) plus the held size are at most 8. The layout has no free map input, so the count part of the invariant reduces to that bound.
+The compaction proof drives ``coo_compact_layout`` as the engine does, with a reset in the first cycle and ``calc`` and the set inputs free in every cycle after it. The wrapper keeps the inputs of the last ``Latency`` cycles and checks each result when ``ready`` is asserted, ``Latency`` cycles after its ``calc``, against the set it was computed from. ``Latency`` is a constant of the wrapper equal to the layout's four stages, and nothing else in the proofs depends on it. A set given with ``calc`` is assumed to meet the set invariant. Exactly one entry is held, no two valid runs overlap (the held line's old run included), no valid run wraps, and the sizes of the kept lines (valid and not held) plus the held size are at most 8. The layout has no free map input, so the count part of the invariant reduces to that bound.
 
-The module's 32 line entries are fixed by the package. With all of them free the solver did not finish in 10 minutes, so each proof confines lines to the four entries in the wrapper's ``ACTIVE`` parameter. ``compact_invariant`` uses entries 0, 1, 9 and 31, which puts two lines in one group of the summing stage, and ``compact_invariant_groups`` uses entries 4, 13, 22 and 31, one in each group. Sizes range over 0 to 7. The assertions are:
+The module's 32 line entries are fixed by the package, and a proof over all of them does not finish. Every result compares the 32 new starts pairwise, and the summing stage adds up to 32 sizes into every start, which is too wide for the solvers we have. We tried the following, on a machine shared with other jobs:
+
+- k-induction with Bitwuzla and all 32 entries free, stopped after 10 minutes;
+- a bounded run of depth 6 with all 32 entries free, which is complete for this feed-forward pipeline, stopped after 10 minutes in step 5 (the first step with a result) with Bitwuzla and with ABC's ``bmc3``;
+- k-induction with eight entries, two in each group of the summing stage, stopped after 11 minutes;
+- ABC's ``pdr`` on the four-entry proof below, stopped undecided after 8 minutes.
+
+Each proof therefore confines lines to the four entries in the wrapper's ``ACTIVE`` parameter, and the other 28 entries are assumed invalid and not held. ``compact_invariant`` uses entries 0, 1, 9 and 31, which puts two lines in one group of the summing stage, and ``compact_invariant_groups`` uses entries 4, 13, 22 and 31, one in each group. Sizes range over 0 to 7. The module treats every entry alike apart from the group whose sum takes its size, and no sum can overflow (a group sums at most 8 sizes of 7 in 6 bits), so each proof also stands for any four entries spread over the groups in the same way. That is an argument from the source, not part of the proof. The split leaves out sets with more than four lines, that is five to eight lines of size 1 or more, or more than four lines when lines of size 0 are counted. It also leaves out four lines spread over the groups in other ways, for example all four in one group. These sets are checked only in simulation, by ``coo_compactor_chk`` on every compaction and by the model comparison of the layout at 8 segments in the compactor unit testbench. The assertions are:
 
 - ``a_layout_overlap``: no two runs of the new layout overlap, the held run included.
 - ``a_layout_wrap``: no run passes segment 7.
@@ -339,13 +364,13 @@ The module's 32 line entries are fixed by the package. With all of them free the
 - ``a_layout_invalid``: an entry that is neither valid nor held gets start 0.
 - ``a_layout_moved`` and ``a_layout_moved_used``: ``moved`` holds the held run and every run of a kept line whose start changed, and no free segment.
 
-A line of size 0 holds no segment, so ``a_layout_order`` and ``a_layout_no_rise`` skip it. Without that exception the proof fails on a size-0 line whose old start lies inside another line's run, which then gets the same new start as the next line. Nothing is moved for such a line, so the result is harmless. Depth 6 lets the base case run one result from reset to ``ready``. A copy of the module with ``<=`` in the order compare, and one with ``>`` in the free map compare, each end in a counterexample.
+A line of size 0 holds no segment, so ``a_layout_order`` and ``a_layout_no_rise`` skip it. Without that exception the proof fails on a size-0 line whose old start lies inside another line's run, which then gets the same new start as the next line. Nothing is moved for such a line, so the result is harmless. Depth 6 lets the base case run one result from reset to ``ready``. Induction needs a depth of at least ``Latency``, so the same depth also proves a layout with a fifth stage, where the base case then ends before the first result. We tried this on a copy of the module with an extra output stage: with ``Latency`` set to 5 the proof passes, and with ``Latency`` left at 4 the induction fails on ``a_layout_used`` and the proof ends undecided, which ``make formal`` counts as a failure. Adding a stage to the layout therefore needs only the ``Latency`` line of the wrapper changed. A copy of the module with ``<=`` in the order compare, and one with ``>`` in the free map compare, each end in a counterexample.
 
-``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. The target is not part of ``make ci`` yet.
+``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. ``make ci`` runs it after ``make elab``, and the whole run takes 5 min 16 s of wall time and 2 min 33 s of processor time (the sum of the table above).
 
 The proofs leave out the following:
 
-- The compaction proofs cover four of the 32 line entries each. The other entries are assumed invalid and not held.
+- The compaction proofs cover four of the 32 line entries each, so sets of more than four lines are not proved (see above).
 - The layout is checked only in the cycle of ``ready``. The engine reads it later, which is correct only while the engine holds the set inputs unchanged, and that is not proved.
 - The set proof checks the allocator inside a model of the set update. The tag pipeline's own update, which forms the free map in T3 and clears the placed run in T4, is checked only by ``coo_tag_pipe_chk`` in simulation.
 

@@ -1,5 +1,5 @@
 [options]
-# Depth 6 lets the base case run one calc from reset to ready, four cycles later.
+# Induction needs a depth of at least Latency, and with four stages the base case runs one calc to ready.
 mode prove
 depth 6
 

@@ -17,7 +17,7 @@ module coo_compact_invariant #(
     input logic [ SIZE_W-1:0]             held_size
 );
 
-  localparam int unsigned Latency = 4;
+  localparam int unsigned Latency = 4;  // stages of coo_compact_layout
   localparam int unsigned CountW = 8;
 
   typedef struct packed {
