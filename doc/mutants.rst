@@ -63,3 +63,26 @@ against its source and the proof passes. A survivor or a time-out that
 still needs a new test is listed in ``dv/known_issues.txt`` as
 ``mutants::ID`` with its reason, which reports it as a known issue
 instead of failing the target.
+
+``dv/scripts/prove_mutant.sh`` copies the source file and the mutated file
+into ``build/mutants/ID.equiv/`` as ``gold.sv`` and ``gate.sv`` and fills
+in three names in the template: ``@TOP@`` (the module of the row's file),
+``@SOURCES@`` (every other file of ``rtl/coo_llc.f``) and ``@RTL@``. A
+proof that uses only these follows its line into another module once the
+row's file column is updated. A proof that needs a reduced configuration
+also has ``dv/mutants/equiv/ID.sed``, which is applied to copies of all
+sources and of both sides. It must change at least one source, so a stale
+edit fails instead of proving the full size.
+
+=====  ================================================================
+Proof  Set-up
+=====  ================================================================
+m010   the request table alone, with 8 entries instead of 64 and one
+       partition per signal, about 100 s
+m020   the single-port RAM wrapper with its macro as a black box
+m029   the T2 decision alone, with ``free_way`` left unmatched so that
+       the proof compares the placement that reads it, about 75 s
+=====  ================================================================
+
+The times are eqy's wall times in ``dv/scripts/run_mutants.sh m010 m029``
+on the shared build machine.

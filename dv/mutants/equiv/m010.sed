@@ -1,0 +1,2 @@
+s/RT_ENTRIES = 64;/RT_ENTRIES = 8;/
+s/RT_IDX_W = 6;/RT_IDX_W = 3;/
