@@ -311,7 +311,7 @@ The times are from one ``make formal`` run on the 8-core build machine while oth
 .. list-table:: Proved properties and their simulation checks
    :header-rows: 1
 
-   * - Property
+   * - Assertions (same name in wrapper and checker)
      - Proofs
      - Checker
    * - ``a_found``, ``a_lowest``, ``a_in_range``, ``a_run_free``, ``a_size_zero``
