@@ -8,29 +8,33 @@ module coo_decomp_bdi
     localparam int unsigned CodeW = 8 * CODE_BYTES,
     localparam int unsigned Elems = LINE_BYTES / ELEM_BYTES
 ) (
-    input  logic  [ElemW-1:0]            base_q,   // stage 2
-    input  logic  [Elems-1:0]            delta_q,  // stage 2
-    input  logic  [Elems-1:0][CodeW-1:0] code_q,   // stage 2
-    output line_t                        line
+    input  logic                             clk,
+    input  logic  [    CodeW-1:0]            base_low,     // stage 1
+    input  logic  [ElemW-1:CodeW]            base_high_q,  // stage 2
+    input  logic  [    Elems-1:0]            delta_q,      // stage 2
+    input  logic  [    Elems-1:0][CodeW-1:0] code_q,       // stage 2
+    output line_t                            line
 );
 
   localparam int unsigned HighW = ElemW - CodeW;
 
-  logic [HighW-1:0] base_high_q;
-
-  assign base_high_q = base_q[ElemW-1:CodeW];
-
   // STAGE 2 LOW SUMS
   // The sums are formed from the stage 1 registers, which keeps them off the read return
-  // rotation that feeds stage 1.
+  // rotation that feeds stage 1. The low base has a register of its own, so its fan-out to the
+  // adder of every element stays off the payload register.
+  logic [CodeW-1:0]            base_low_q;
   logic [Elems-1:0][CodeW-1:0] sum_q;
   logic [Elems-1:0]            carry_q;
+
+  always_ff @(posedge clk) begin
+    base_low_q <= base_low;
+  end
 
   for (genvar i = 0; i < Elems; i++) begin : gen_sum
     coo_prefix_add #(
         .WIDTH(CodeW)
     ) u_sum (
-        .a        (base_q[CodeW-1:0]),
+        .a        (base_low_q),
         .b        (code_q[i]),
         .carry_in (1'b0),
         .sum      (sum_q[i]),
@@ -48,8 +52,8 @@ module coo_decomp_bdi
   logic [HighW-1:0] base_high_dec;
 
   always_comb begin
-    ones_below  = {base_high_q[HighW-2:0], 1'b1};
-    zeros_below = {~base_high_q[HighW-2:0], 1'b1};
+    ones_below  = {base_high_q[ElemW-2:CodeW], 1'b1};
+    zeros_below = {~base_high_q[ElemW-2:CodeW], 1'b1};
     for (int shift = 1; shift < HighW; shift *= 2) begin
       ones_below  = ones_below & ~(~ones_below << shift);
       zeros_below = zeros_below & ~(~zeros_below << shift);

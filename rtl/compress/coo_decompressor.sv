@@ -70,10 +70,12 @@ module coo_decompressor
         .ELEM_BYTES(BDI_ELEM_BYTES[e]),
         .CODE_BYTES(BDI_CODE_BYTES[e])
     ) u_bdi (
-        .base_q (s1_payload[BaseLsb+:ElemW]),
-        .delta_q(s1_payload[MASK_LSB+:Elems]),
-        .code_q (s1_payload[CodeLsb+:Elems*CodeW]),
-        .line   (bdi_line[e])
+        .clk        (clk),
+        .base_low   (rd_ret.ret.data[BaseLsb+:CodeW]),
+        .base_high_q(s1_payload[BaseLsb+CodeW+:ElemW-CodeW]),
+        .delta_q    (s1_payload[MASK_LSB+:Elems]),
+        .code_q     (s1_payload[CodeLsb+:Elems*CodeW]),
+        .line       (bdi_line[e])
     );
   end
 

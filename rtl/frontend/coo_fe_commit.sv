@@ -215,18 +215,12 @@ module coo_fe_commit
   // ENTRY STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state  <= '{default: CQ_IDLE};
-      reason <= '{default: RSN_NONE};
+      state <= '{default: CQ_IDLE};
     end else begin
       for (int c = 0; c < CQ_ENTRIES; c++) begin
         logic res_here;
 
         res_here = res.res.tag_id == entry[c];
-
-        // The free entry's reason is cleared every cycle, like its fields.
-        if (slot[c]) begin
-          reason[c] <= RSN_NONE;
-        end
 
         if (alloc[c]) begin
           state[c] <= CQ_PEND;
@@ -249,8 +243,7 @@ module coo_fe_commit
             CQ_ISSUE: begin
               if (res_commit && res_here) begin
                 if (res.res.res == RES_REPLAY) begin
-                  state[c]  <= CQ_READY;
-                  reason[c] <= res.res.reason;
+                  state[c] <= CQ_READY;
                 end else begin
                   state[c] <= CQ_IDLE;
                 end
@@ -259,6 +252,23 @@ module coo_fe_commit
             default: begin
             end
           endcase
+        end
+      end
+    end
+  end
+
+  // The free entry's reason is cleared every cycle, like its fields, so that no reason waits for
+  // the late reserve.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reason <= '{default: RSN_NONE};
+    end else begin
+      for (int c = 0; c < CQ_ENTRIES; c++) begin
+        if (slot[c]) begin
+          reason[c] <= RSN_NONE;
+        end else if (state[c] == CQ_ISSUE && res_commit && res.res.res == RES_REPLAY
+            && res.res.tag_id == entry[c]) begin
+          reason[c] <= res.res.reason;
         end
       end
     end
