@@ -10,6 +10,7 @@ module coo_decomp_bdi
 ) (
     input  logic                             clk,
     input  logic  [    CodeW-1:0]            base_low,     // stage 1
+    input  logic  [    Elems-1:0][CodeW-1:0] code,         // stage 1
     input  logic  [ElemW-1:CodeW]            base_high_q,  // stage 2
     input  logic  [    Elems-1:0]            delta_q,      // stage 2
     input  logic  [    Elems-1:0][CodeW-1:0] code_q,       // stage 2
@@ -18,28 +19,28 @@ module coo_decomp_bdi
 
   localparam int unsigned HighW = ElemW - CodeW;
 
-  // STAGE 2 LOW SUMS
-  // The sums are formed from the stage 1 registers, which keeps them off the read return
-  // rotation that feeds stage 1. The low base has a register of its own, so its fan-out to the
-  // adder of every element stays off the payload register.
-  logic [CodeW-1:0]            base_low_q;
-  logic [Elems-1:0][CodeW-1:0] sum_q;
-  logic [Elems-1:0]            carry_q;
-
-  always_ff @(posedge clk) begin
-    base_low_q <= base_low;
-  end
+  // STAGE 1 LOW SUMS
+  logic [Elems-1:0][CodeW-1:0] sum;
+  logic [Elems-1:0]            carry;
 
   for (genvar i = 0; i < Elems; i++) begin : gen_sum
     coo_prefix_add #(
         .WIDTH(CodeW)
     ) u_sum (
-        .a        (base_low_q),
-        .b        (code_q[i]),
+        .a        (base_low),
+        .b        (code[i]),
         .carry_in (1'b0),
-        .sum      (sum_q[i]),
-        .carry_out(carry_q[i])
+        .sum      (sum[i]),
+        .carry_out(carry[i])
     );
+  end
+
+  logic [Elems-1:0][CodeW-1:0] sum_q;
+  logic [Elems-1:0]            carry_q;
+
+  always_ff @(posedge clk) begin
+    sum_q   <= sum;
+    carry_q <= carry;
   end
 
   // STAGE 2 BASE NEIGHBOURS

@@ -72,6 +72,7 @@ module coo_decompressor
     ) u_bdi (
         .clk        (clk),
         .base_low   (rd_ret.ret.data[BaseLsb+:CodeW]),
+        .code       (rd_ret.ret.data[CodeLsb+:Elems*CodeW]),
         .base_high_q(s1_payload[BaseLsb+CodeW+:ElemW-CodeW]),
         .delta_q    (s1_payload[MASK_LSB+:Elems]),
         .code_q     (s1_payload[CodeLsb+:Elems*CodeW]),
