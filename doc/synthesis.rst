@@ -62,7 +62,7 @@ Compression is now enabled by a register, so the encoders of ``coo_compressor`` 
 Critical paths
 --------------
 
-The table gives the worst endpoint of each unit in the same build. Depth counts the cells after the launching register.
+The table gives the worst endpoint of each unit. The rows of the front end, the decompressor and the compressor were timed unit by unit on the netlist of a later ``make synth`` run, after the changes under Timing changes, and the other rows come from the build of the results above. Depth counts the cells after the launching register.
 
 .. list-table::
    :header-rows: 1
@@ -74,11 +74,11 @@ The table gives the worst endpoint of each unit in the same build. Depth counts 
      - Depth
      - Cause in the RTL
    * - Front end
-     - ``u_frontend.u_rret.count``
-     - ``u_frontend.u_rret.zero``
-     - −219.6
-     - 29
-     - The R slot count of ``coo_fe_rret`` reaches the slot zero flags in the same cycle.
+     - ``u_frontend.u_table.state``
+     - ``u_frontend.u_table.u_deps.id_block``
+     - −78.1
+     - 31
+     - An entry state passes the issue eligibility and the age matrix of ``coo_fe_issue``, with a buffer tree on each request and grant bit, before the ID blocks of ``coo_fe_deps``. The R slot allocation behind the same pick has +13.2 ps.
    * - Tag pipeline T2 to T3
      - ``u_tag_pipe.t2_state``
      - ``u_tag_pipe.t3_plan``
@@ -86,17 +86,17 @@ The table gives the worst endpoint of each unit in the same build. Depth counts 
      - 44
      - ``coo_tp_decide`` builds the whole ``t2_plan``, the free map of the evicted runs included, from ``t2_state`` in one cycle.
    * - Decompressor
-     - ``u_decompressor.s1_payload``
-     - ``u_decompressor.full_out.line``
-     - −71.8
-     - 27
-     - Stage 2 of ``coo_decomp_bdi`` increments and decrements the base before the element select.
+     - ``u_data_ctrl.ret_info_q``
+     - ``u_decompressor.gen_bdi[3].u_bdi.sum_q``
+     - +69.3
+     - 24
+     - The read return rotation of ``coo_data_ctrl`` into the stage 1 sums. Stage 2 has +380.2 ps.
    * - Compressor
-     - ``u_compress_unit.fill_turn``
-     - ``u_compressor.gen_bdi[3].u_bdi.fit_q``
-     - −64.0
-     - 40
-     - The arbiter grant selects ``in_req`` ahead of the low-part subtraction and the fit test of ``coo_comp_bdi``.
+     - ``u_compressor.req_line``
+     - ``u_compressor.gen_bdi[5].u_bdi.fit_q``
+     - +537.3
+     - 21
+     - The registered request into the low-part subtraction and the fit test of ``coo_comp_bdi``.
    * - Compaction engine
      - ``u_compactor.u_layout.entries_1``
      - ``u_compactor.u_layout.part_2``
@@ -140,12 +140,21 @@ The table gives the worst endpoint of each unit in the same build. Depth counts 
      - 28
      -
 
-The layout estimate ranks the paths differently. Its latest path runs from ``u_frontend.u_commit.merge_req.valid`` to the compressor fit test (+13 ps), followed by the read return rotation of ``coo_data_ctrl`` into the stage 1 sums of ``coo_decomp_bdi`` (+15 ps) and the compaction port row counter (+24 ps).
+The layout estimate ranks the paths differently. In the build of the results above its latest path runs from ``u_frontend.u_commit.merge_req.valid`` to the compressor fit test (+13 ps), followed by the read return rotation of ``coo_data_ctrl`` into the stage 1 sums of ``coo_decomp_bdi`` (+15 ps) and the compaction port row counter (+24 ps). In the later run the estimate meets the clock by 109 ps, and its latest path is the tag pipeline's T2 plan.
 
 Timing changes
 --------------
 
-* The compressor matches the high part of each element against the base bit by bit. A difference of +1 is recognised because ``elem_high + ~base_high`` is zero exactly when every bit of ``elem_high ^ ~base_high`` equals the bit below it of ``elem_high | ~base_high``, and -1 likewise with the operands swapped. No incrementer of the base sits behind the request select any more. The fit test was the worst report path before this change (−200.9 ps, without the buffer trees) and is now at −64.0 ps.
+* The compressor matches the high part of each element against the base bit by bit. A difference of +1 is recognised because ``elem_high + ~base_high`` is zero exactly when every bit of ``elem_high ^ ~base_high`` equals the bit below it of ``elem_high | ~base_high``, and -1 likewise with the operands swapped. No incrementer of the base sits behind the request select any more. The fit test was the worst report path before this change (−200.9 ps, without the buffer trees) and then stood at −64.0 ps.
 * We also formed the incremented and decremented base of the decompressor in stage 1 and registered them. The report slack of stage 2 improved, but the stage 1 sums behind the read return rotation then missed the layout estimate by 180 ps, so the change was not kept.
+* The compressor registers the granted request and its enable ahead of the zero, REP8 and base-delta checks, so the arbiter grant no longer reaches the fit test. The result leaves the stage 1 registers through the packing without a register of its own. A request therefore still has its result two cycles after its grant, and the merge path keeps its fixed timing, its first priority and its one-cycle request.
+* Once the request was registered, synthesis mapped the low-part subtractions to ripple chains of full adders (−169.1 ps in one run). The subtractions of the compressor and the stage 1 sums of the decompressor are therefore written as prefix adders (``coo_prefix_add``).
+* The decompressor forms base + 1 and base − 1 in stage 2 by flipping the bits whose lower bits are all ones or all zeros, with both masks built as prefix trees. Synthesis had built the increment as a ripple chain of AND gates (−134.2 ps in a run before these changes). The stage registers are unchanged.
+* We also moved the low sums of the decompressor into stage 2, so that stage 1 only registered the read return. Two runs left stage 2 at −1.9 ps and −50.8 ps, against +63.3 ps and −6.5 ps for the stage 1 sums in two runs with the sums in stage 1, so the sums stay in stage 1.
+* The R return registers its free flag (``slot_avail``) and forms its next value from the used flags, so issue selection and the MSHR answer handshake read a register. The free tail slot loads its fields every cycle, and only ``used`` and ``tail`` wait for the allocation. The free commit queue entry likewise loads its fields and clears its reason every cycle.
+* Issue selection ORs its fields from the two picks of the age matrix, the oldest ready request and the oldest ready write, and the read credit chooses last. A write is always the oldest ready write when it issues, so the write buffer and commit fields come from that pick alone, and the R slot fields come from the oldest request, the only source of a read. Only reads hold an ID block, so the ID blocks take the oldest-request pick straight from the age matrix. The issue register loads whenever it is open.
+* The request table is split into ``coo_fe_table`` (entries, states and fields), ``coo_fe_issue``, ``coo_fe_deps`` and ``coo_fe_bret``, with no change in behaviour.
 
-No cycle was added to the read path, so the read hit latencies are those of the previous release.
+The front end remains short because an entry state still passes the eligibility and the 64-entry age matrix in one cycle, and each request and grant bit reaches 64 or more loads through a buffer tree. Synthesis results also moved by up to about 100 ps between runs whose RTL differed only in other units, so a slack within that range of zero is not settled by one run.
+
+No cycle was added to the read path, and ``make test-top_perf`` still measures 9 cycles on every raw hit and 11 on every compressed hit.
