@@ -22,7 +22,7 @@ module coo_compact_layout #(
 );
 
   localparam int unsigned LATENCY = 4;
-  localparam int unsigned GROUPS = 4;
+  localparam int unsigned GROUPS = 8;  // four entries each, to keep the stage 2 sums short
   localparam int unsigned GROUP_SIZE = ENTRIES / GROUPS;
   localparam int unsigned PART_W = $clog2(GROUP_SIZE * coo_pkg::RAW_SEGS + 1);
 
