@@ -10,6 +10,9 @@ module coo_compactor_chk
     input logic                                   idle,
     input logic                                   handoff_valid,
     input op_kind_t                               handoff_kind,
+    input op_src_t                                handoff_src,
+    input logic                                   turn_valid,
+    input op_src_t                                turn_src,
     input logic                                   op_valid,
     input logic                                   op_ready,
     input op_t                                    op,
@@ -171,6 +174,17 @@ module coo_compactor_chk
   a_bg_forced_grant :
   assert property ((bg_force & ~bg_grant) == '0)
   else $error("forced background request not granted");
+
+  // Rows are steered around the next foreground access and last rows that meet it are forced.
+  a_bg_never_refused :
+  assert property ((bg_valid & ~bg_grant) == '0)
+  else $error("background requests %b refused", bg_valid & ~bg_grant);
+
+  // HAND-OFF ORDER
+  a_handoff_turn :
+  assert property (handoff_valid && $past(turn_valid) |-> handoff_src == $past(turn_src))
+  else
+    $error("hand-off from source %0d while source %0d had the turn", handoff_src, $past(turn_src));
 
   // LAYOUT INPUTS
   logic layout_pending;
@@ -346,6 +360,9 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .idle            (engine.idle),
     .handoff_valid   (engine.handoff_valid),
     .handoff_kind    (engine.handoff_op.kind),
+    .handoff_src     (engine.handoff_op.src),
+    .turn_valid      (engine.turn_valid),
+    .turn_src        (engine.turn_src),
     .op_valid        (engine_op.valid),
     .op_ready        (engine_op.ready),
     .op              (engine_op.op),

@@ -5,17 +5,20 @@ module coo_compact_port
     localparam int unsigned ROWS  = SEGS / BANKS,
     localparam int unsigned ROW_W = $clog2(ROWS)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        load,
-    input  logic                        load_first,   // request row 0 of every bank at once
-    input  logic [BANKS-1:0][ ROWS-1:0] load_rows,
-    input  logic [ ROWS-1:0]            eligible,     // rows that may be requested next cycle
-    input  logic [BANKS-1:0]            grant,
-    output logic [BANKS-1:0]            valid,
+    input logic clk,
+    input logic rst_n,
+    input logic load,
+    input logic load_first,  // request row 0 of every bank at once
+    input logic [BANKS-1:0][ROWS-1:0] load_rows,
+    input logic [ROWS-1:0] eligible,  // rows that may be requested next cycle
+    input logic [BANKS-1:0] avoid_valid,  // the foreground takes a row's sub-array next cycle
+    input logic [BANKS-1:0][ROW_W-1:0] avoid_row,
+    input logic [BANKS-1:0] grant,
+    output logic [BANKS-1:0] valid,
     output logic [BANKS-1:0][ROW_W-1:0] row,
-    output logic [BANKS-1:0]            force_grant,
-    output logic                        done
+    output logic [BANKS-1:0] force_grant,
+    output logic done,
+    output logic last  // every remaining row is requested now
 );
 
   logic [BANKS-1:0][ ROWS-1:0] pending;
@@ -24,9 +27,17 @@ module coo_compact_port
   logic [BANKS-1:0]            few;  // at most one row left after this cycle
   logic [BANKS-1:0]            pick_found;
   logic [BANKS-1:0][ROW_W-1:0] pick;
+  logic [BANKS-1:0]            second_found;
+  logic [BANKS-1:0][ROW_W-1:0] second;
+  logic [BANKS-1:0]            pick_avoided;
+  logic [BANKS-1:0]            steer_found;  // a candidate the foreground leaves free
+  logic [BANKS-1:0][ROW_W-1:0] steer;
+  logic [BANKS-1:0]            unpacked;  // a remaining row is not yet eligible
   logic [BANKS-1:0]            refused;
   logic [BANKS-1:0]            granted;
   logic                        all_few;
+  logic                        last_rows;
+  logic [BANKS-1:0]            first_avoided;
 
   function automatic logic [ROWS-1:0] row_bit(logic [ROW_W-1:0] index);
     return ROWS'(1) << index;
@@ -56,13 +67,26 @@ module coo_compact_port
     assign at_most_one = (others[bank] & (others[bank] - ROWS'(1))) == '0;
     assign few[bank] = others[bank] == '0 || (at_most_one && !refused[bank]);
     assign candidates[bank] = others[bank] & eligible;
+    assign unpacked[bank] = (others[bank] & ~eligible) != '0;
     assign {pick_found[bank], pick[bank]} = rotate_pick(candidates[bank], row[bank] + ROW_W'(1));
+    assign {second_found[bank], second[bank]} = rotate_pick(
+        candidates[bank] & ~row_bit(pick[bank]), row[bank] + ROW_W'(1)
+    );
+
+    // The foreground takes one sub-array per bank, so one of two candidates is always free.
+    assign pick_avoided[bank] = avoid_valid[bank] && avoid_row[bank] == pick[bank];
+    assign steer_found[bank] = pick_avoided[bank] ? second_found[bank] : pick_found[bank];
+    assign steer[bank] = pick_avoided[bank] ? second[bank] : pick[bank];
+    assign first_avoided[bank] = avoid_valid[bank] && avoid_row[bank] == '0;
   end
 
-  assign all_few = &few;
+  assign all_few   = &few;
+  assign last_rows = all_few && unpacked == '0;
 
-  // A bank's last row waits until every bank is down to its last row, so the refused last rows
-  // of all banks are forced in the same cycle and a foreground access waits at most once per pass.
+  // Rows are steered around the foreground access of the next cycle, so only a last row can
+  // meet it. A bank's last row waits until every bank is down to its last row and every row is
+  // packed, and a last row that meets the foreground is forced at once. The forced rows of a
+  // pass therefore fall in one cycle, and a foreground access waits at most once per pass.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending <= '0;
@@ -71,10 +95,10 @@ module coo_compact_port
       force_grant <= '0;
     end else if (load) begin
       pending <= load_rows;
-      row <= '0;
       force_grant <= '0;
       for (int bank = 0; bank < BANKS; bank++) begin
-        valid[bank] <= load_first && load_rows[bank][0];
+        row[bank]   <= load_first && first_avoided[bank] ? ROW_W'(1) : '0;
+        valid[bank] <= load_first && load_rows[bank][ROW_W'(first_avoided[bank])];
       end
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
@@ -82,24 +106,21 @@ module coo_compact_port
         valid[bank] <= 1'b0;
         force_grant[bank] <= 1'b0;
 
-        if (refused[bank] && others[bank] == '0) begin
-          valid[bank] <= 1'b1;
-          force_grant[bank] <= 1'b1;
-        end else if (!few[bank]) begin
-          if (pick_found[bank]) begin
+        if (!few[bank]) begin
+          if (steer_found[bank]) begin
             valid[bank] <= 1'b1;
-            row[bank]   <= pick[bank];
-          end else if (refused[bank]) begin
-            valid[bank] <= 1'b1;
+            row[bank]   <= steer[bank];
           end
-        end else if (pick_found[bank] && all_few) begin
+        end else if (pick_found[bank] && last_rows) begin
           valid[bank] <= 1'b1;
-          row[bank]   <= pick[bank];
+          row[bank] <= pick[bank];
+          force_grant[bank] <= pick_avoided[bank];
         end
       end
     end
   end
 
   assign done = pending == '0 && valid == '0;
+  assign last = others == '0;
 
 endmodule

@@ -24,6 +24,13 @@ module coo_compactor
   localparam int unsigned LAYOUT_FREE_LSB = ENTRIES * SEG_IDX_W;  // 192
   localparam int unsigned LAYOUT_WAY_LSB = LAYOUT_FREE_LSB + SEGS;  // 256
   localparam int unsigned LAYOUT_NEW_WAY = LAYOUT_WAY_LSB + WAY_W;  // 259
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned SUB_W = $clog2(SUBARRAYS);
+  localparam int unsigned SOURCES = 2 ** $bits(op_src_t);
+  localparam int unsigned SRC_W = $bits(op_src_t);
+  localparam int unsigned TURN_HOLD = 32;  // idle cycles the turn waits for its source
+  localparam int unsigned HOLD_W = $clog2(TURN_HOLD);
 
   typedef enum logic [2:0] {
     IDLE      = 3'd0,
@@ -107,9 +114,23 @@ module coo_compactor
   logic [ROWS-1:0] packed_rows;
   logic port_load;
   logic port_done;
+  logic port_last;
   logic [BANKS-1:0] port_valid;
   logic [BANKS-1:0][$clog2(ROWS)-1:0] port_row;
   logic [BANKS-1:0] port_force;
+  logic [BANKS-1:0] avoid_valid;
+  logic [BANKS-1:0][ROW_W-1:0] avoid_row;
+
+  // Hand-off order
+  logic [SOURCES-1:0] claim_q;
+  logic [SOURCES-1:0][TAG_ID_W-1:0] claim_tag_q;
+  logic [SOURCES-1:0] claim_pool_q;  // the claimed operation waits for the eviction pool
+  logic [SRC_W-1:0] turn_from_q;  // rotation restarts here
+  logic [HOLD_W-1:0] hold_q;
+  logic turn_valid;
+  logic [SRC_W-1:0] turn;
+  logic accept;
+  logic hold_over;
 
   // RESIDENCY
   assign held_tag  = addr_tag(held_op.addr);
@@ -216,7 +237,9 @@ module coo_compactor
   assign abort = state == CHOOSE && lock_q && !compact_ok;
   assign send_commit = state == COMPACT && layout_done_q && !commit_sent_q;
   assign start_pack = state == COMPACT && !writing_q && port_done && layout_done_q;
-  assign finish = state == COMPACT && writing_q && port_done && commit_done_q;
+  // Requests are never refused, so the lock ends in the cycle of the last row requests.
+  assign finish = state == COMPACT && writing_q && port_last && (port_valid & ~bg.grant) == '0
+      && commit_done_q;
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -428,6 +451,24 @@ module coo_compactor
   end
 
   assign read_rows = lock_result ? '1 : '0;
+
+  // Segment k of the foreground run lies in bank (start + k) mod 4, and row r of the held set in
+  // sub-array (set + r) mod 64, so each bank has at most one row to steer around.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_avoid
+    logic [BANK_W-1:0] seg_k;
+    logic row_carry;
+    logic [ROW_W-1:0] next_row;
+    logic [SUB_W-1:0] distance;
+    logic in_use;
+
+    assign seg_k = BANK_W'(bank) - engine.next_start[BANK_W-1:0];
+    assign in_use = engine.next_valid && SIZE_W'(seg_k) < engine.next_size;
+    assign row_carry = seg_k > ~engine.next_start[BANK_W-1:0];
+    assign next_row = engine.next_start[SEG_IDX_W-1:BANK_W] + ROW_W'(row_carry);
+    assign distance = engine.next_sub_base + SUB_W'(next_row) - addr_set(held_op.addr) [SUB_W-1:0];
+    assign avoid_valid[bank] = in_use && distance < SUB_W'(ROWS);
+    assign avoid_row[bank] = distance[ROW_W-1:0];
+  end
   assign port_load = lock_result || abort || start_pack;
 
   coo_compact_port u_port (
@@ -437,11 +478,14 @@ module coo_compactor
       .load_first (lock_result),
       .load_rows  (start_pack ? write_rows : read_rows),
       .eligible   (writing_q ? packed_rows : '1),
+      .avoid_valid(avoid_valid),
+      .avoid_row  (avoid_row),
       .grant      (bg.grant),
       .valid      (port_valid),
       .row        (port_row),
       .force_grant(port_force),
-      .done       (port_done)
+      .done       (port_done),
+      .last       (port_last)
   );
 
   coo_compact_buf u_buf (
@@ -471,6 +515,73 @@ module coo_compactor
   assign bg.set = addr_set(held_op.addr);
   assign bg.row = port_row;
 
+  // HAND-OFF ORDER
+  // A source whose operation was replayed as engine busy holds a claim, and while claims are
+  // held only the next claiming source in rotation may hand off. A claim survives replays that
+  // never wait on the engine (busy, pool, set lock) and is dropped on any other result, because
+  // its operation may then wait for another one that needs the engine. Sources of the higher
+  // priorities at T0 retry only in their own turn, so they cannot keep the turn's source out.
+  always_comb begin
+    turn = turn_from_q;
+    for (int step = SOURCES - 1; step >= 0; step--) begin
+      if (claim_q[SRC_W'(step)+turn_from_q]) begin
+        turn = SRC_W'(step) + turn_from_q;
+      end
+    end
+  end
+
+  assign turn_valid = claim_q != '0;
+  assign accept = state == IDLE && engine.handoff_valid;
+  assign hold_over = state == IDLE && turn_valid && !accept && hold_q == HOLD_W'(TURN_HOLD - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claim_q <= '0;
+      claim_pool_q <= '0;
+      turn_from_q <= '0;
+      hold_q <= '0;
+    end else begin
+      if (res.res.valid) begin
+        if (!claim_q[res.res.src]) begin
+          if (result_replay && res.res.reason == RSN_ENGINE_BUSY) begin
+            claim_q[res.res.src] <= 1'b1;
+            claim_pool_q[res.res.src] <= 1'b0;
+          end
+        end else if (res.res.tag_id == claim_tag_q[res.res.src]) begin
+          claim_pool_q[res.res.src] <= result_replay && res.res.reason == RSN_WB_POOL;
+          if (!(result_replay
+              && res.res.reason inside {RSN_ENGINE_BUSY, RSN_WB_POOL, RSN_SET_LOCKED})) begin
+            claim_q[res.res.src] <= 1'b0;
+          end
+        end
+      end
+      if (accept) begin
+        claim_q[engine.handoff_op.src] <= 1'b0;
+      end
+
+      // An unclaimed turn moves on, so a source that cannot reach T3 never stalls the engine.
+      if (accept) begin
+        turn_from_q <= SRC_W'(engine.handoff_op.src) + SRC_W'(1);
+      end else if (hold_over) begin
+        turn_from_q <= turn + SRC_W'(1);
+      end
+
+      // A turn whose operation waits for the pool is kept, so that it cannot lose the engine
+      // while it waits for the pool and the pool while it waits for the engine.
+      if (state != IDLE || !turn_valid || accept || hold_over) begin
+        hold_q <= '0;
+      end else if (!claim_pool_q[turn]) begin
+        hold_q <= hold_q + HOLD_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (res.res.valid && !claim_q[res.res.src]) begin
+      claim_tag_q[res.res.src] <= res.res.tag_id;
+    end
+  end
+
   // EVENTS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -492,6 +603,10 @@ module coo_compactor
 
   // OUTPUTS
   assign engine.idle = state == IDLE;
+  assign engine.turn_valid = turn_valid;
+  assign engine.turn_src = op_src_t'(turn);
+  assign status_out.engine_hold_mshr = claim_q[SRC_MSHR] && turn != SRC_W'(SRC_MSHR);
+  assign status_out.engine_hold_maint = claim_q[SRC_MAINT] && turn != SRC_W'(SRC_MAINT);
   assign engine_op.valid = op_valid_q;
   assign engine_op.op = op_q;
 

@@ -2,26 +2,39 @@
 interface coo_status_if;
   import coo_pkg::*;
 
-  logic                init_done;
-  logic [MSHRS-1:0]    mshr_busy;
-  logic [WB_CNT_W-1:0] pool_avail;
-  logic                engine_busy;
-  logic                engine_pool_wait;  // engine claims the eviction pool first
-  logic                lock_valid;
-  set_idx_t            lock_set;
-  logic                resv_valid;
-  set_idx_t            resv_set;
+  logic                    init_done;
+  logic     [   MSHRS-1:0] mshr_busy;
+  logic     [WB_CNT_W-1:0] pool_avail;
+  logic                    engine_busy;
+  logic                    engine_pool_wait;  // engine claims the eviction pool first
+  logic                    engine_hold_mshr;  // MSHRs hold an engine claim and it is not their turn
+  logic                    engine_hold_maint;
+  logic                    lock_valid;
+  set_idx_t                lock_set;
+  logic                    resv_valid;
+  set_idx_t                resv_set;
 
   modport pipe(output init_done);
   modport mshr(output mshr_busy);
   modport wb(output pool_avail);
-  modport engine(output engine_busy, output engine_pool_wait, output lock_valid, output lock_set, output resv_valid, output resv_set);
+  modport engine(
+      output engine_busy,
+      output engine_pool_wait,
+      output engine_hold_mshr,
+      output engine_hold_maint,
+      output lock_valid,
+      output lock_set,
+      output resv_valid,
+      output resv_set
+  );
   modport reader(
       input init_done,
       input mshr_busy,
       input pool_avail,
       input engine_busy,
       input engine_pool_wait,
+      input engine_hold_mshr,
+      input engine_hold_maint,
       input lock_valid,
       input lock_set,
       input resv_valid,

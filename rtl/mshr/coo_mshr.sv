@@ -303,7 +303,7 @@ module coo_mshr
     for (int i = 0; i < MSHRS; i++) begin
       case (reason_q[i])
         RSN_WB_POOL: retry[i] = pool_ready;
-        RSN_ENGINE_BUSY: retry[i] = !status.engine_busy;
+        RSN_ENGINE_BUSY: retry[i] = !status.engine_busy && !status.engine_hold_mshr;
         RSN_SET_LOCKED:
         retry[i] = !(status.lock_valid && status.lock_set == addr_set(addr_q[i])) &&
             !(status.resv_valid && status.resv_set == addr_set(addr_q[i]));

@@ -283,7 +283,8 @@ module coo_tag_pipe
   );
 
   // T3 PLACEMENT
-  assign engine_ok = engine.idle && !(t4_valid && t4_ret.handoff);
+  assign engine_ok = engine.idle && !(t4_valid && t4_ret.handoff)
+      && (!engine.turn_valid || t3_op.src == engine.turn_src);
 
   coo_tp_place u_place (
       .op       (t3_op),
@@ -329,6 +330,42 @@ module coo_tag_pipe
       fg.valid = own_ready;
       if (t4_ret.pass) begin
         fg.req.dst_idx = TAG_ID_W'(wb.free_idx);
+      end
+    end
+  end
+
+  // NEXT FOREGROUND ACCESS
+  // The compaction engine steers its row requests around this access. It is formed as if this
+  // cycle had no stall, because only a forced row stalls, and that ends the engine's pass.
+  always_comb begin
+    logic [VICTIMS-1:0] victims_left;
+    victims_left = t4_ret.victims;
+    if (victim_phase && wb.free_valid) begin
+      victims_left[victim_sel] = 1'b0;
+    end
+
+    engine.next_valid = 1'b0;
+    engine.next_sub_base = t4_set[$clog2(SUBARRAYS)-1:0];
+    engine.next_start = t4_ret.access_req.start;
+    engine.next_size = t4_ret.access_req.size;
+    if (t4_valid && (victim_phase || (own_access && !own_ready))) begin
+      engine.next_valid = victims_left != '0 || t4_ret.access;
+      for (int sub = VICTIMS - 1; sub >= 0; sub--) begin
+        if (victims_left[sub]) begin
+          engine.next_start = t4_ret.victim_start[sub];
+          engine.next_size  = t4_ret.victim_size[sub];
+        end
+      end
+    end else begin
+      engine.next_valid = t3_valid && (t3_retire.victims != '0 || t3_retire.access);
+      engine.next_sub_base = addr_set(t3_op.addr) [$clog2(SUBARRAYS)-1:0];
+      engine.next_start = t3_retire.access_req.start;
+      engine.next_size = t3_retire.access_req.size;
+      for (int sub = VICTIMS - 1; sub >= 0; sub--) begin
+        if (t3_retire.victims[sub]) begin
+          engine.next_start = t3_retire.victim_start[sub];
+          engine.next_size  = t3_retire.victim_size[sub];
+        end
       end
     end
   end

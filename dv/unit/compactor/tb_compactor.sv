@@ -21,6 +21,8 @@ module tb_compactor
     input  logic       [         SET_TAGS_W-1:0] handoff_tags,
     input  free_map_t                            handoff_free,
     output logic                                 idle,
+    output logic                                 turn_valid,
+    output logic       [                    2:0] turn_src,
     // Engine operations
     output logic                                 op_valid,
     input  logic                                 op_ready,
@@ -36,6 +38,7 @@ module tb_compactor
     // Resolutions
     input  logic                                 res_valid,
     input  logic       [                    2:0] res_src,
+    input  logic       [           TAG_ID_W-1:0] res_tag_id,
     input  logic       [                    3:0] res_kind,
     input  logic       [                    2:0] res_res,
     input  logic       [                    3:0] res_reason,
@@ -55,6 +58,10 @@ module tb_compactor
     input  logic       [          SEG_IDX_W-1:0] fg_start,
     input  logic       [             SIZE_W-1:0] fg_size,
     input  line_t                                fg_data,
+    input  logic                                 fg_next_valid,
+    input  set_idx_t                             fg_next_set,
+    input  logic       [          SEG_IDX_W-1:0] fg_next_start,
+    input  logic       [             SIZE_W-1:0] fg_next_size,
     output logic                                 fg_stall,
     output logic                                 ret_valid,
     output line_t                                ret_data,
@@ -101,6 +108,12 @@ module tb_compactor
   assign engine.handoff_tags = handoff_tags;
   assign engine.handoff_free = handoff_free;
   assign idle = engine.idle;
+  assign turn_valid = engine.turn_valid;
+  assign turn_src = engine.turn_src;
+  assign engine.next_valid = fg_next_valid;
+  assign engine.next_sub_base = fg_next_set[$clog2(SUBARRAYS)-1:0];
+  assign engine.next_start = fg_next_start;
+  assign engine.next_size = fg_next_size;
   assign cfg = '{alloc_en: 1'b1, comp_en: 1'b1, compact_en: compact_en};
 
   // OPERATIONS
@@ -121,6 +134,7 @@ module tb_compactor
     res.res = '0;
     res.res.valid = res_valid;
     res.res.src = op_src_t'(res_src);
+    res.res.tag_id = res_tag_id;
     res.res.kind = op_kind_t'(res_kind);
     res.res.res = res_kind_t'(res_res);
     res.res.reason = rsn_t'(res_reason);

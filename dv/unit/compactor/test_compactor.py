@@ -29,6 +29,7 @@ SEG_MASK = (1 << SEG_BITS) - 1
 TAG_BITS = 22
 SMALL_SEGS = 8
 LOCK_LIMIT = 48
+LOCK_BOUND = 40  # worst case of the row steering, from the sum in the microarchitecture
 HIT_LOSS_LIMIT = 2
 
 OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT, OP_COMMIT, OP_INSTALL = 1, 2, 3, 4, 5, 6
@@ -137,10 +138,12 @@ class Bench:
         self.shadow = {}
         self.fg_queue = deque()
         self.fg_current = None
+        self.fg_following = None  # access of the next cycle, shown to the engine a cycle ahead
         self.fg_expect = deque()
         self.traffic_sets = []
         self.traffic_rate = 0.0
         self.aim = None
+        self.worst_set = None
         self.stall_cycles = 0
         self.max_access_stalls = 0
         self.res_plan = {}
@@ -164,8 +167,9 @@ class Bench:
         for name in ("compact_en", "handoff_valid", "handoff_kind", "handoff_src", "handoff_tag_id",
                      "handoff_addr", "handoff_size", "handoff_data", "handoff_dirty", "handoff_tags",
                      "handoff_free", "op_ready", "res_valid", "res_src", "res_kind", "res_res",
-                     "res_reason", "res_addr", "res_tags", "res_free", "fg_valid", "fg_write", "fg_set",
-                     "fg_start", "fg_size", "fg_data", "small_calc", "small_valid", "small_start",
+                     "res_reason", "res_addr", "res_tags", "res_free", "res_tag_id", "fg_valid", "fg_write",
+                     "fg_set", "fg_start", "fg_size", "fg_data", "fg_next_valid", "fg_next_set",
+                     "fg_next_start", "fg_next_size", "small_calc", "small_valid", "small_start",
                      "small_size", "small_held", "small_held_size"):
             getattr(dut, name).value = 0
         dut.compact_en.value = 1
@@ -207,6 +211,7 @@ class Bench:
             dut.res_kind.value = plan["kind"]
             dut.res_res.value = plan["res"]
             dut.res_reason.value = plan.get("reason", 0)
+            dut.res_tag_id.value = plan.get("tag_id", 0)
             dut.res_addr.value = plan["addr"]
             dut.res_tags.value = plan.get("tags", 0)
             dut.res_free.value = plan.get("free", 0)
@@ -235,13 +240,15 @@ class Bench:
         }
 
     # FOREGROUND PORT
+    # Like T3 and T4 of the tag pipeline, the port knows the access of the next cycle, which
+    # takes its place unless the current one is stalled.
     def drive_foreground(self):
         dut = self.dut
-        if self.fg_current is None:
+        if self.fg_following is None:
             if self.fg_queue:
-                self.fg_current = self.fg_queue.popleft()
+                self.fg_following = self.fg_queue.popleft()
             elif self.traffic_sets and self.rng.random() < self.traffic_rate:
-                self.fg_current = self.random_access()
+                self.fg_following = self.random_access()
         access = self.fg_current
         dut.fg_valid.value = int(access is not None)
         if access is not None:
@@ -250,6 +257,16 @@ class Bench:
             dut.fg_start.value = access["start"]
             dut.fg_size.value = access["size"]
             dut.fg_data.value = join_segments(access["data"]) if access["write"] else 0
+        following = self.fg_following
+        dut.fg_next_valid.value = int(following is not None)
+        if following is not None:
+            dut.fg_next_set.value = following["set"]
+            dut.fg_next_start.value = following["start"]
+            dut.fg_next_size.value = following["size"]
+
+    def advance_foreground(self):
+        self.fg_current = self.fg_following
+        self.fg_following = None
 
     def sample_foreground(self):
         dut = self.dut
@@ -266,6 +283,7 @@ class Bench:
                 )
         access = self.fg_current
         if access is None:
+            self.advance_foreground()
             return
         if int(dut.fg_stall.value):
             self.stall_cycles += 1
@@ -278,12 +296,31 @@ class Bench:
         else:
             access["expect"] = [self.shadow[(access["set"], access["start"] + k)] for k in range(access["size"])]
             self.fg_expect.append((self.cycle + 2, access))
-        self.fg_current = None
+        self.advance_foreground()
+
+    def worst_row(self):
+        """The row the engine most needs next: a bank's only packed row, else a bank's last row."""
+        port = self.dut.u_dut.u_port
+        pending = int(port.pending.value)
+        rows = SEGS // 4
+        writing = int(self.dut.u_dut.writing_q.value)
+        eligible = int(self.dut.u_dut.packed_rows.value) if writing else (1 << rows) - 1
+        banks = [(pending >> (rows * bank)) & ((1 << rows) - 1) for bank in range(4)]
+        for mask in banks:
+            if popcount(mask & eligible) == 1:
+                return (mask & eligible).bit_length() - 1
+        for mask in banks:
+            if popcount(mask) == 1:
+                return mask.bit_length() - 1
+        choices = [row for row in range(rows) if any((mask >> row) & 1 for mask in banks)]
+        return self.rng.choice(choices) if choices else self.rng.randrange(rows)
 
     def random_access(self):
         set_index = self.rng.choice(self.traffic_sets)
         size = self.rng.randint(1, 4)
         start = self.rng.randint(0, SEGS - size)
+        if self.worst_set is not None:
+            self.aim = (self.worst_set, self.worst_row())
         if self.aim is not None:
             # Every bank of a 4-segment run in row (row - offset) of set (set + offset) uses the
             # sub-array that holds the aimed row of the compacted set.
@@ -332,7 +369,7 @@ def traffic_around(set_index):
     return [(set_index + offset) % SETS for offset in range(-15, 16) if offset != 0]
 
 
-async def compact_once(bench, case, set_index, traffic, aimed=False, stall_replay=True):
+async def compact_once(bench, case, set_index, traffic, aimed=False, stall_replay=True, worst=False):
     """Hands one operation to the engine and checks the whole compaction."""
     dut = bench.dut
     rng = bench.rng
@@ -353,9 +390,11 @@ async def compact_once(bench, case, set_index, traffic, aimed=False, stall_repla
             for start in range(0, SEGS, 4):
                 bench.write_run(other, start, [rng.getrandbits(SEG_BITS) for _ in range(4)])
         await bench.drain()
-        bench.traffic_rate = 1.0 if aimed else 0.9
+        bench.traffic_rate = 1.0 if aimed or worst else 0.9
         if aimed:
             bench.aim = (set_index, rng.randrange(SEGS // 4))
+        if worst:
+            bench.worst_set = set_index
     bench.stall_cycles = 0
     bench.max_access_stalls = 0
     bench.ops.clear()
@@ -407,6 +446,7 @@ async def compact_once(bench, case, set_index, traffic, aimed=False, stall_repla
     assert not bench.res_plan, f"resolutions left unsent: {sorted(bench.res_plan)}"
     bench.traffic_rate = 0.0
     bench.aim = None
+    bench.worst_set = None
 
     check_commit(case, commit[1], held_addr, handoff)
     check_lock(bench, lock_grant, done, replay_cycle)
@@ -493,7 +533,7 @@ def check_lock(bench, grant, done, replay_cycle):
         f"foreground held {bench.stall_cycles} cycles during one compaction, limit {HIT_LOSS_LIMIT}")
 
 
-async def run_cases(dut, count, traffic, aimed=False, full=False):
+async def run_cases(dut, count, traffic, aimed=False, full=False, worst_traffic=False):
     bench = Bench(dut)
     await bench.start()
     worst = 0
@@ -502,11 +542,12 @@ async def run_cases(dut, count, traffic, aimed=False, full=False):
         size = bench.rng.choice([2, 3, 4])
         case = Case(bench.rng, size, scenarios[index % 3], full)
         set_index = bench.rng.randrange(SETS)
-        interval = await compact_once(bench, case, set_index, traffic, aimed)
+        interval = await compact_once(bench, case, set_index, traffic, aimed, worst=worst_traffic)
         worst = max(worst, interval)
         dut._log.info(f"case {index}: {scenarios[index % 3]} size {size} set {set_index}, "
                       f"lock {interval} cycles, {bench.stall_cycles} foreground stall cycles")
     dut._log.info(f"longest lock {worst} cycles from the LOCK's T2")
+    return worst
 
 
 @cocotb.test()
@@ -531,6 +572,13 @@ async def test_compact_full(dut):
 async def test_compact_aimed(dut):
     """Every foreground access uses the sub-array of one row of the compacted set, so its last reads and writes are forced."""
     await run_cases(dut, 12, traffic=True, aimed=True)
+
+
+@cocotb.test()
+async def test_compact_worst_traffic(dut):
+    """Full sets compacted while every foreground access takes the sub-array of the row the engine needs most."""
+    worst = await run_cases(dut, 12, traffic=True, full=True, worst_traffic=True)
+    assert worst <= LOCK_BOUND, f"lock held {worst} cycles from the LOCK's T2, bound {LOCK_BOUND}"
 
 
 @cocotb.test()
@@ -617,8 +665,8 @@ async def test_layout_small(dut):
     """The layout at 8 segments against the model."""
     rng = random.Random(cocotb.RANDOM_SEED)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    Bench(dut).idle_inputs()
     dut.rst_n.value = 0
-    dut.small_calc.value = 0
     for _ in range(3):
         await FallingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -665,3 +713,145 @@ async def test_layout_small(dut):
         await FallingEdge(dut.clk)
         checked += 1
     dut._log.info(f"{checked} layouts at {SMALL_SEGS} segments")
+
+
+RSN_WB_POOL, RSN_ENGINE_BUSY, RSN_MSHR_BUSY = 3, 4, 2
+TURN_HOLD = 32
+SOURCES = 8
+
+
+class TurnModel:
+    """Hand-off order as the microarchitecture gives it, advanced once per cycle."""
+
+    KEEP = (RSN_ENGINE_BUSY, RSN_WB_POOL, RSN_SET_LOCKED)
+
+    def __init__(self):
+        self.claims = {}
+        self.pool = set()  # sources whose claimed operation waits for the eviction pool
+        self.start = 0
+        self.waited = 0
+
+    def turn(self):
+        for step in range(SOURCES):
+            source = (self.start + step) % SOURCES
+            if source in self.claims:
+                return source
+        return None
+
+    def clock(self, idle, result, handoff):
+        turn = self.turn()
+        accept = idle and handoff is not None
+        if result is not None:
+            source = result["src"]
+            replay = result["res"] == RES_REPLAY
+            if source not in self.claims:
+                if replay and result.get("reason") == RSN_ENGINE_BUSY:
+                    self.claims[source] = result.get("tag_id", 0)
+                    self.pool.discard(source)
+            elif self.claims[source] == result.get("tag_id", 0):
+                if replay and result.get("reason") == RSN_WB_POOL:
+                    self.pool.add(source)
+                else:
+                    self.pool.discard(source)
+                if not (replay and result.get("reason") in self.KEEP):
+                    del self.claims[source]
+        passed = idle and turn is not None and not accept and self.waited == TURN_HOLD - 1
+        if accept:
+            self.claims.pop(handoff["src"], None)
+            self.start = (handoff["src"] + 1) % SOURCES
+        elif passed:
+            self.start = (turn + 1) % SOURCES
+        if not idle or turn is None or accept or passed:
+            self.waited = 0
+        elif turn not in self.pool:
+            self.waited += 1
+
+
+@cocotb.test()
+async def test_handoff_rotation(dut):
+    """Sources replayed as engine busy are served in rotation, and a turn that is not taken moves on."""
+    bench = Bench(dut)
+    await bench.start()
+    model = TurnModel()
+    checked = {"turns": 0, "handoffs": 0, "passed": 0}
+
+    async def cycle(result=None, handoff=None):
+        if result is not None:
+            bench.res_plan[bench.cycle + 1] = {"kind": OP_WRITE, "addr": 0, **result}
+        await bench.step(handoff)
+        turn = model.turn()
+        seen = (int(dut.turn_src.value) if int(dut.turn_valid.value) else None)
+        assert seen == turn, f"cycle {bench.cycle}: turn {seen}, expected {turn}"
+        checked["turns"] += turn is not None
+        before = model.start
+        model.clock(int(dut.idle.value) == 1, result, handoff)
+        checked["passed"] += handoff is None and model.start != before
+
+    def busy(source, tag):
+        return {"src": source, "tag_id": tag, "res": RES_REPLAY, "reason": RSN_ENGINE_BUSY}
+
+    async def serve(source, tag):
+        """Hands off an operation of the source that finds a run, and places it."""
+        case = Case(bench.rng, 1, "fit")
+        while not case.fits:
+            case = Case(bench.rng, 1, "fit")
+        addr = line_address(case.tag, bench.rng.randrange(SETS), case.held_line)
+        handoff = {"kind": case.kind, "src": source, "tag_id": tag, "addr": addr, "size": 1, "data": 0,
+                   "dirty": 0, "tags": pack_tags(case.ways), "free": case.free}
+        bench.ops.clear()
+        await cycle(handoff=handoff)
+        for _ in range(20):
+            if bench.ops:
+                break
+            await cycle()
+        assert bench.ops, "no PLACE after the hand-off"
+        issued, op = bench.ops.pop(0)
+        assert op["kind"] == OP_PLACE and op["src"] == source, f"{op}"
+        while bench.cycle < issued + 3:
+            await cycle()
+        await cycle({"src": source, "tag_id": tag, "kind": OP_PLACE, "res": RES_DONE})
+        for _ in range(8):
+            if int(dut.idle.value):
+                break
+            await cycle()
+        assert int(dut.idle.value), "engine not idle after PLACE"
+        checked["handoffs"] += 1
+
+    # Three sources are refused while the engine is busy, the front end first.
+    await serve(SRC_MSHR, 30)
+    for source, tag in ((SRC_FRONT, 9), (SRC_COMMIT, 3), (SRC_MSHR, 12)):
+        await cycle(busy(source, tag))
+
+    # Replays that never wait on the engine keep a claim, other results of other tags too.
+    await cycle({"src": SRC_FRONT, "tag_id": 9, "res": RES_REPLAY, "reason": RSN_WB_POOL})
+    await cycle({"src": SRC_COMMIT, "tag_id": 3, "res": RES_REPLAY, "reason": RSN_SET_LOCKED})
+    await cycle({"src": SRC_FRONT, "tag_id": 44, "res": RES_DONE})
+
+    # The rotation starts after the MSHR served last, so the front end comes first.
+    order = []
+    for _ in range(3):
+        turn = model.turn()
+        order.append(turn)
+        await serve(turn, model.claims[turn])
+    assert order == [SRC_FRONT, SRC_COMMIT, SRC_MSHR], f"served in order {order}"
+
+    # A claim ends when its own operation resolves another way, here waiting for an MSHR.
+    await cycle(busy(SRC_FRONT, 17))
+    await cycle(busy(SRC_COMMIT, 5))
+    await cycle({"src": SRC_FRONT, "tag_id": 17, "res": RES_REPLAY, "reason": RSN_MSHR_BUSY})
+
+    # Nobody takes the turn, so it moves on after the hold, and comes back to the commit queue.
+    await cycle(busy(SRC_MSHR, 2))
+    for _ in range(3 * TURN_HOLD):
+        await cycle()
+    assert checked["passed"] >= 2, f"the turn moved on {checked['passed']} times without a hand-off"
+
+    # A turn whose operation waits for the pool stays until that operation is back.
+    turn = model.turn()
+    await cycle({"src": turn, "tag_id": model.claims[turn], "res": RES_REPLAY, "reason": RSN_WB_POOL})
+    for _ in range(3 * TURN_HOLD):
+        await cycle()
+    assert model.turn() == turn, "the turn moved on while its operation waited for the pool"
+    await serve(turn, model.claims[turn])
+    dut._log.info(f"{checked['handoffs']} hand-offs in rotation, {checked['turns']} cycles with a turn, "
+                  f"{checked['passed']} turns passed on")

@@ -101,6 +101,8 @@ module tb_regs
   assign status.pool_avail = pool_avail;
   assign status.engine_busy = engine_busy;
   assign status.engine_pool_wait = engine_pool_wait;
+  assign status.engine_hold_mshr = 1'b0;
+  assign status.engine_hold_maint = 1'b0;
   assign status.lock_valid = lock_valid;
   assign status.lock_set = lock_set;
   assign status.resv_valid = resv_valid;

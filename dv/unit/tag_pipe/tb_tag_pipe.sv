@@ -75,6 +75,8 @@ module tb_tag_pipe
 
   // ENGINE AND DATA ARRAY
   assign engine.idle = engine_idle;
+  assign engine.turn_valid = 1'b0;
+  assign engine.turn_src = SRC_INIT;
   assign handoff_valid = engine.handoff_valid;
   assign fg.stall = fg_stall && fg.valid;
   assign fg_valid = fg.valid;
