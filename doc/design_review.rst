@@ -33,8 +33,8 @@ Serious findings
    * - R4
      - Hits to other sets that share a sub-array with the compacting set always win the data array, so the lock grows without bound
      - target missed
-     - Row r of set s is placed in sub-array (s + r) mod 64. The engine reads and writes rows in any order and takes a cycle only when a bank's last row was refused
-     - top_compaction::test_compaction_under_hit_stream
+     - Row r of set s is placed in sub-array (s + r) mod 64. The engine reads and writes rows in any order, steers them around the foreground access of the next cycle and forces only last rows, all of a pass in one cycle
+     - top_compaction::test_compaction_under_hit_stream, compactor::test_compact_worst_traffic
    * - R5
      - An INSTALL replayed as engine busy in the cycle the engine goes idle misses that one-cycle event, and a read merged into its MSHR is never answered
      - hang
@@ -107,7 +107,7 @@ Less serious findings
      - COMMITs keep the engine busy and INSTALLs never reach it
      - hang
      - The engine serves waiting sources in rotation
-     - None. The engine takes whichever hand-off reaches T2 first, which is listed as a known issue
+     - compactor::test_handoff_rotation
    * - L6
      - A write-back that gets an error response loses the dirty data, and a later read returns memory's older data
      - minor
@@ -176,6 +176,36 @@ Second review
      - hang
      - Fixed. Every MSHR release is a pipeline operation (INSTALL or RELEASE)
      - model A, model B, top_review::test_review_no_allocate_double_read, top_review::test_review_release_under_read_stream
+
+Compaction lock and hand-off order
+----------------------------------
+
+A third review checked the row steering of the compaction engine and its hand-off order before their RTL was written, with the same rules as the first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - While the engine holds the turn for a front-end write, six MSHR INSTALLs refused as engine busy retry at once, take every T0 slot ahead of the front end, and the turn passes on after 32 cycles in every rotation
+     - hang
+     - Fixed. MSHR INSTALLs and maintenance retry an engine-busy replay only in their own turn. The commit queue and the front end cannot fill T0 alone
+     - compactor::test_handoff_rotation checks the turn. No top-level test builds six INSTALLs and a growing write into fragmented sets yet
+   * - C2
+     - The limit of 48 cycles is on a request's wait, not on the lock. A read replayed on the lock is re-issued after the unlock behind up to four COMMITs of the same set that the unlock wakes too, which take T0 first and hold it in T1 behind their allocations, for about 51 cycles
+     - target missed
+     - Partly fixed. The lock ends in the cycle of the engine's last row requests, one cycle earlier. The order in which the unlock wakes the set's waiting requests is not changed, so the case stays open and is listed as a known issue
+     - top_compaction::test_grow_one_to_four_fragmented measures the wait without the waiting COMMITs. No test builds them yet
+   * - C3
+     - An INSTALL that needs pool entries at T2 and the engine at T3 loses the engine turn after 32 cycles while it waits for the pool, and the pool turn on its engine-busy replay, and alternates between the two for ever
+     - hang
+     - Fixed. The turn is kept without a time limit while its operation was last replayed for the pool, and a pool waiter never waits for the engine turn. Deciding the pool only for operations that find a run in T3 would also remove the case, and is left to the T2 decision
+     - compactor::test_handoff_rotation
 
 Model findings
 --------------

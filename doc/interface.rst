@@ -148,6 +148,8 @@ These limits are measured by the tests. A hit's latency is counted from the cycl
 
 A raw hit never returns ahead of an older compressed hit with the same ID.
 
+The two compaction limits apply to every traffic pattern, including hits at full rate to sets that share sub-arrays with the compacting set. One set is compacted or evicted for space at a time. A write or fill that needs this while another set is being handled waits its turn, and the waiting kinds of request (partial-write merges, fills, maintenance commands and full-line writes) are served in rotation. Such a request therefore waits for at most the set in progress and one set for each other kind. A turn that is not taken within 32 cycles passes to the next kind, which keeps the slice live but can cost a request one more round. Requests of one kind are served in the order that kind keeps.
+
 The capacity mix is built from 4 KiB pages in equal shares of three kinds:
 
 - zero pages, every byte zero;

@@ -179,7 +179,24 @@ The layout module has a ``SEGS`` parameter (64 in the product, 8 for proofs) and
 Background port
 ~~~~~~~~~~~~~~~
 
-The background port yields to the foreground port. A refused request is retried with another row of the same bank in the next cycle. A bank's last row is held back until every bank is down to its last row, and any last row that is then refused is forced in the next cycle. All forced grants of one pass therefore fall in the same cycle, and a foreground access waits at most once per pass. Each bank requests its rows in rotating order, starting after the row it requested last, so a refused row is tried again only after the others.
+The background port yields to the foreground port, but the engine steers its row requests so that the foreground never refuses one. The tag pipeline gives the engine the access that T4 will present in the next cycle (``next_valid``, ``next_sub_base``, ``next_start`` and ``next_size`` on ``coo_engine_if``). That is the current T4 access while T4 waits for a write-back entry, the next victim or the own access once a victim read completes, and the first access of T3 otherwise. It is formed as if the current cycle had no stall, which is always true when it matters, because a stall comes only from a forced row and a forced row ends its pass.
+
+A foreground access takes at most one sub-array per bank, so the engine has at most one row per bank to avoid. Each bank picks its next two candidate rows in rotating order (pending rows, and during writes only packed ones), starting after the row it requested last, and takes the second when the first is the avoided row. A bank whose only candidate is avoided requests nothing in that cycle. At the start of the read pass row 1 is requested in place of an avoided row 0.
+
+A bank's last row is held back until every bank has at most one pending row and every pending row is packed. A bank with no row to write counts as done. The last rows are then requested in the same cycle, and a last row whose sub-array the next foreground access takes is forced at once, which stalls that access for one cycle. Every forced grant of a pass therefore falls in one cycle, and a foreground access waits at most once per pass. A background request is never refused, which the checker asserts.
+
+Hand-off order
+~~~~~~~~~~~~~~
+
+An operation that reaches T3 without a run while the engine is busy is replayed with RSN_ENGINE_BUSY, and its source retries when the engine goes idle. Because T0 has fixed priority, the engine serves the waiting sources in rotation so that none of them loses every time.
+
+- A source holds a claim from the first RSN_ENGINE_BUSY replay of one of its operations. The claim records that operation's ``tag_id``.
+- The claim ends when a hand-off from that source is accepted, or when the recorded operation resolves with anything other than a replay for RSN_ENGINE_BUSY, RSN_WB_POOL or RSN_SET_LOCKED. Those three never wait for the engine's turn, while any other replay (an MSHR or a same-ID wait, for example) may wait for an operation that itself needs the engine, so the claim is given up.
+- While claims are held, the turn belongs to the first claiming source at or after the rotation start (``turn_valid``, ``turn_src``), and T3 hands off only an operation of that source. Others are replayed as engine busy. An accepted hand-off moves the rotation start past its source.
+- MSHR INSTALLs and maintenance do not retry an engine-busy replay while their source holds a claim and the turn is another's (``engine_hold_mshr``, ``engine_hold_maint`` on the status interface), so the many MSHRs cannot fill T0 with refused retries ahead of the turn's source. A source without a claim retries as before, so an operation that waits while its source's claim ended another way still reaches T3 and claims again. The commit queue (4 entries, at least 5 cycles from one T0 pass to the next) leaves at least one T0 slot in five, and the front end has the lowest priority, so both keep the plain engine-idle condition.
+- If the turn is not taken within 32 idle cycles, the rotation start moves past that source and its claim stays. This keeps the engine live when the turn's source cannot reach T3 for reasons of its own. The count stops while the turn's operation was last replayed for the eviction pool, so that such an operation cannot lose the engine turn while it waits for the pool and the pool while it waits for the engine.
+
+Four sources can hand off (the commit queue, the MSHRs, maintenance and the front end), so a claiming source waits for at most the job in progress and one job of each of the other three, provided its retry reaches T3 within 32 cycles of its turn. A turn that waits for the pool is bounded by the pool's own order, not by the engine. The order among the operations of one source is that source's own. The engine keeps its first claim on the eviction pool, and a claim survives a pool replay, so an INSTALL that needs both the pool and the engine cannot lose the turn it waits for to the pool.
 
 CCOMMIT operation
 ~~~~~~~~~~~~~~~~~
@@ -241,9 +258,29 @@ Cycles are counted from the cycle in which the LOCK is granted in T0.
      - packing, one row per cycle (row 0 written into the buffer in cycle 24)
    * - 25 to 40
      - row writes, one row per bank per cycle
-   * - 42
+   * - 41
      - ``lock_valid`` low and ``compaction_done`` pulse
 
-With no refused request the lock therefore lasts 40 cycles from the LOCK's T2 (measured on sets that are full after compaction). Each refused request delays its bank by one cycle, and the final forced grant of a pass adds at most one. The specification's limit of 48 cycles leaves room for 8 such cycles in one compaction. Foreground traffic that refuses more requests than that can stretch the lock beyond the limit, because forcing is only used for a bank's last row.
+The engine leaves COMPACT in the cycle of its last row requests, because a request is never refused, and an operation that passes T2 in the next cycle makes its data access after the last write. With no foreground traffic the lock lasts 39 cycles from the LOCK's T2 (measured on sets that are full after compaction). Foreground traffic can lengthen it in one place only. During packing one row becomes eligible per cycle, and a bank whose only packed row is the avoided one writes nothing in that cycle. Its backlog then never exceeds two rows, so it ends the pass at most one cycle late. The worst case is the sum below, measured at 40 cycles by ``compactor::test_compact_worst_traffic``, where every foreground access takes the sub-array of the row the engine needs most.
 
-A hit in another set loses at most one cycle to a compaction. The LOCK and the CCOMMIT each take one T0 slot, and each pass adds at most one forced cycle. These four events lie at least 5 cycles apart, which is longer than a hit spends between T0 and T4, so no single hit meets two of them.
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+   * - LOCK from T2 to its resolution
+     - 2
+   * - read pass, 16 rows per bank, last rows forced in the same cycle
+     - 16
+   * - last read data, packing start and first packed row
+     - 4
+   * - write pass, 16 rows per bank
+     - 16
+   * - write lag behind an avoided packed row
+     - 1
+   * - last row requests to ``lock_valid`` low
+     - 1
+   * - Total
+     - 40
+
+A hit in another set loses at most one cycle to a compaction. The LOCK and the CCOMMIT each take one T0 slot, and each pass has at most one forced cycle. These four events lie at least 5 cycles apart, which is longer than a hit spends between T0 and T4, so no single hit meets two of them.

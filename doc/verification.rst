@@ -326,7 +326,7 @@ An operation whose condition fails leaves the set unchanged. The invariant has f
 
 The compaction proof drives ``coo_compact_layout`` as the engine does, with a reset in the first cycle and ``calc`` and the set inputs free in every cycle after it. The wrapper keeps the inputs of the last four cycles and checks each result when ``ready`` is asserted, four cycles after its ``calc``, against the set it was computed from. A set given with ``calc`` is assumed to meet the set invariant. Exactly one entry is held, no two valid runs overlap (the held line's old run included), no valid run wraps, and the sizes of the kept lines (valid and not held) plus the held size are at most 8. The layout has no free map input, so the count part of the invariant reduces to that bound.
 
-The module's 32 line entries are fixed by the package. With all of them free the solver did not finish in 10 minutes, so each proof confines lines to the four entries in the wrapper's ``ACTIVE`` parameter. ``compact_invariant`` uses entries 0, 1, 9 and 31, which puts two lines in one group of the summing stage, and ``compact_invariant_groups`` uses entries 4, 13, 22 and 31, one in each group. Sizes range over 0 to 7. The assertions are:
+The module's 32 line entries are fixed by the package. With all of them free the solver did not finish in 10 minutes, so each proof confines lines to the four entries in the wrapper's ``ACTIVE`` parameter. ``compact_invariant`` uses entries 0, 1, 9 and 31, which puts two lines in one group of the summing stage, and ``compact_invariant_groups`` uses entries 4, 13, 22 and 31, each in a different group (the stage has eight groups of four entries). Sizes range over 0 to 7. The assertions are:
 
 - ``a_layout_overlap``: no two runs of the new layout overlap, the held run included.
 - ``a_layout_wrap``: no run passes segment 7.

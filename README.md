@@ -71,8 +71,8 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-94.8 ps), decompressor stage 2 (-71.8 ps), the compressor's arbiter into its fit test (-64.0 ps) and the compaction layout (-57.6 ps) also short. Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
 | Layout, equivalence and gate-level simulation not run | `make pnr`, the equivalence check of a routed netlist and the netlist test from unknown state are not built yet |
 | Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
-| Open mutant survivors | m008, m010, m027, m028, m029, m031 and m033 are listed in `dv/known_issues.txt`. Each needs a new test, and m010 and m029 an equivalence proof that finishes (eqy did not finish on the 64-entry request table or on the T2 decision) |
-| Compaction lock bound | The engine forces a bank only on its last row, so traffic that refuses it more than 8 times in one compaction could stretch the lock past 48 cycles |
-| Eviction pool and engine fairness | The pool is not granted by age, and the engine takes whichever hand-off reaches it first, so a waiter could in principle lose repeatedly. No test has shown it |
+| Open mutant survivors | m008, m010, m027, m028, m029 and m033 are listed in `dv/known_issues.txt`. Each needs a new test, and m010 and m029 an equivalence proof that finishes (eqy did not finish on the 64-entry request table or on the T2 decision) |
+| Compaction wait behind woken COMMITs | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind COMMITs of the same set woken with it, which take T0 first. By reasoning, four such COMMITs bring the read's wait to about 50 cycles. No test builds the case |
+| Eviction pool fairness | The pool is not granted by age, so a waiter could in principle lose repeatedly. No test has shown it. The compaction engine serves its waiting sources in rotation |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
 | No-allocate reads | With allocation disabled, reads of one absent line are not merged onto one fill (26 fills for 112 reads in one test). Data are correct |
