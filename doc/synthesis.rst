@@ -98,11 +98,11 @@ The table gives the worst endpoint of each unit in the same build. Depth counts 
      - 40
      - The arbiter grant selects ``in_req`` ahead of the low-part subtraction and the fit test of ``coo_comp_bdi``.
    * - Compaction engine
-     - ``u_compactor.u_layout.entries_1``
-     - ``u_compactor.u_layout.part_2``
-     - −57.6
-     - 25
-     - The layout partition of ``coo_compact_layout``.
+     - ``u_wb_buf.valid_q``
+     - ``u_compactor.u_port.row``
+     - +8.5
+     - 38
+     - A free write-back entry decides whether T4 waits, which selects the next foreground access. Its avoided row then picks one of the two candidate rows of ``coo_compact_port``.
    * - Sub-array write data
      - ``u_tag_pipe.t4_ret``
      - ``u_data_ctrl`` macro ``wd_in``
@@ -140,12 +140,15 @@ The table gives the worst endpoint of each unit in the same build. Depth counts 
      - 28
      -
 
+The compaction rows come from a later ``make synth`` run than the rest of the table, on the RTL that steers the engine's rows around the next foreground access. Because the report lists only its 20 worst endpoints, all in the front end, we timed that run's netlist again with the synthesis tool's own path report to read the compaction endpoints. The layout partition of ``coo_compact_layout`` (``entries_1`` to ``part_2``), which was at −57.6 ps with four groups of eight entries, is at +659.4 ps with eight groups of four, and the layout's worst endpoint is at +389.3 ps. In the layout estimate of that run the path from T3 (``u_tag_pipe.t3_op``) through the predicted access to ``u_compactor.u_port.row`` has +27.2 ps and is among the four latest.
+
 The layout estimate ranks the paths differently. Its latest path runs from ``u_frontend.u_commit.merge_req.valid`` to the compressor fit test (+13 ps), followed by the read return rotation of ``coo_data_ctrl`` into the stage 1 sums of ``coo_decomp_bdi`` (+15 ps) and the compaction port row counter (+24 ps).
 
 Timing changes
 --------------
 
 * The compressor matches the high part of each element against the base bit by bit. A difference of +1 is recognised because ``elem_high + ~base_high`` is zero exactly when every bit of ``elem_high ^ ~base_high`` equals the bit below it of ``elem_high | ~base_high``, and -1 likewise with the operands swapped. No incrementer of the base sits behind the request select any more. The fit test was the worst report path before this change (−200.9 ps, without the buffer trees) and is now at −64.0 ps.
+* The compaction port first found its second candidate row by a second search with the first one masked out, which put two searches in series behind the packed rows (−100.6 ps). Both candidates now come from one rotated mask, the second after clearing its lowest bit, and the search starts at the row requested last instead of the row after it, which removes the incrementer from the shift amount. The port's worst endpoint went to −3.5 ps and then to +8.5 ps.
 * We also formed the incremented and decremented base of the decompressor in stage 1 and registered them. The report slack of stage 2 improved, but the stage 1 sums behind the read return rotation then missed the layout estimate by 180 ps, so the change was not kept.
 
 No cycle was added to the read path, so the read hit latencies are those of the previous release.

@@ -5,20 +5,20 @@ module coo_compact_port
     localparam int unsigned ROWS  = SEGS / BANKS,
     localparam int unsigned ROW_W = $clog2(ROWS)
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic load,
-    input logic load_first,  // request row 0 of every bank at once
-    input logic [BANKS-1:0][ROWS-1:0] load_rows,
-    input logic [ROWS-1:0] eligible,  // rows that may be requested next cycle
-    input logic [BANKS-1:0] avoid_valid,  // the foreground takes a row's sub-array next cycle
-    input logic [BANKS-1:0][ROW_W-1:0] avoid_row,
-    input logic [BANKS-1:0] grant,
-    output logic [BANKS-1:0] valid,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        load,
+    input  logic                        load_first,   // request row 0 of every bank at once
+    input  logic [BANKS-1:0][ ROWS-1:0] load_rows,
+    input  logic [ ROWS-1:0]            eligible,     // rows that may be requested next cycle
+    input  logic [BANKS-1:0]            avoid_valid,  // row taken by the next foreground access
+    input  logic [BANKS-1:0][ROW_W-1:0] avoid_row,
+    input  logic [BANKS-1:0]            grant,
+    output logic [BANKS-1:0]            valid,
     output logic [BANKS-1:0][ROW_W-1:0] row,
-    output logic [BANKS-1:0] force_grant,
-    output logic done,
-    output logic last  // every remaining row is requested now
+    output logic [BANKS-1:0]            force_grant,
+    output logic                        done,
+    output logic                        last          // every remaining row is requested now
 );
 
   logic [BANKS-1:0][ ROWS-1:0] pending;
@@ -43,18 +43,27 @@ module coo_compact_port
     return ROWS'(1) << index;
   endfunction
 
-  // First candidate at or after a row, wrapping around.
-  function automatic logic [ROW_W:0] rotate_pick(logic [ROWS-1:0] mask, logic [ROW_W-1:0] from);
-    logic [2*ROWS-1:0] doubled;
-    logic [ROW_W:0] result;
-    doubled = {mask, mask} >> from;
-    result  = '0;
+  // First two candidates at or after a row, wrapping around. Both are found side by side,
+  // the second after clearing the lowest bit, to keep the pair off a serial chain. The search
+  // starts at the row requested last, which is never a candidate once it has been granted.
+  function automatic logic [2*ROW_W+1:0] rotate_pick(logic [ROWS-1:0] mask, logic [ROW_W-1:0] from);
+    logic [ROWS-1:0] rotated;
+    logic [ROWS-1:0] rest;
+    logic [ ROW_W:0] first;
+    logic [ ROW_W:0] next;
+    rotated = ROWS'({mask, mask} >> from);
+    rest = rotated & (rotated - ROWS'(1));
+    first = '0;
+    next = '0;
     for (int index = ROWS - 1; index >= 0; index--) begin
-      if (doubled[index]) begin
-        result = {1'b1, ROW_W'(index) + from};
+      if (rotated[index]) begin
+        first = {1'b1, ROW_W'(index) + from};
+      end
+      if (rest[index]) begin
+        next = {1'b1, ROW_W'(index) + from};
       end
     end
-    return result;
+    return {first, next};
   endfunction
 
   // NEXT REQUEST
@@ -68,9 +77,8 @@ module coo_compact_port
     assign few[bank] = others[bank] == '0 || (at_most_one && !refused[bank]);
     assign candidates[bank] = others[bank] & eligible;
     assign unpacked[bank] = (others[bank] & ~eligible) != '0;
-    assign {pick_found[bank], pick[bank]} = rotate_pick(candidates[bank], row[bank] + ROW_W'(1));
-    assign {second_found[bank], second[bank]} = rotate_pick(
-        candidates[bank] & ~row_bit(pick[bank]), row[bank] + ROW_W'(1)
+    assign {pick_found[bank], pick[bank], second_found[bank], second[bank]} = rotate_pick(
+        candidates[bank], row[bank]
     );
 
     // The foreground takes one sub-array per bank, so one of two candidates is always free.

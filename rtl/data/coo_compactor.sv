@@ -469,6 +469,7 @@ module coo_compactor
     assign avoid_valid[bank] = in_use && distance < SUB_W'(ROWS);
     assign avoid_row[bank] = distance[ROW_W-1:0];
   end
+
   assign port_load = lock_result || abort || start_pack;
 
   coo_compact_port u_port (
@@ -559,7 +560,8 @@ module coo_compactor
         claim_q[engine.handoff_op.src] <= 1'b0;
       end
 
-      // An unclaimed turn moves on, so a source that cannot reach T3 never stalls the engine.
+      // A turn not taken within the hold moves on, so a source that cannot reach T3 never
+      // stalls the engine.
       if (accept) begin
         turn_from_q <= SRC_W'(engine.handoff_op.src) + SRC_W'(1);
       end else if (hold_over) begin
