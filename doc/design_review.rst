@@ -194,7 +194,7 @@ A third review checked the row steering of the compaction engine and its hand-of
    * - C1
      - While the engine holds the turn for a front-end write, six MSHR INSTALLs refused as engine busy retry at once, take every T0 slot ahead of the front end, and the turn passes on after 32 cycles in every rotation
      - hang
-     - Fixed. MSHR INSTALLs and maintenance retry an engine-busy replay only in their own turn. The commit queue and the front end cannot fill T0 alone
+     - Fixed. While their source holds a claim, MSHR INSTALLs and maintenance retry an engine-busy replay only in their own turn. The commit queue and the front end cannot fill T0 alone
      - compactor::test_handoff_rotation checks the turn. No top-level test builds six INSTALLs and a growing write into fragmented sets yet
    * - C2
      - The limit of 48 cycles is on a request's wait, not on the lock. A read replayed on the lock is re-issued after the unlock behind up to four COMMITs of the same set that the unlock wakes too, which take T0 first and hold it in T1 behind their allocations, for about 51 cycles
