@@ -195,7 +195,7 @@ A third review checked the row steering of the compaction engine and its hand-of
      - While the engine holds the turn for a front-end write, six MSHR INSTALLs refused as engine busy retry at once, take every T0 slot ahead of the front end, and the turn passes on after 32 cycles in every rotation
      - hang
      - Fixed. While their source holds a claim, MSHR INSTALLs and maintenance retry an engine-busy replay only in their own turn. The commit queue and the front end cannot fill T0 alone
-     - compactor::test_handoff_rotation checks the turn. No top-level test builds six INSTALLs and a growing write into fragmented sets yet
+     - compactor::test_handoff_rotation checks the turn. top_review::test_review_engine_turn_under_install_stream builds the case with eight fills and a full-line write, and the write is served second. It is served second also without this fix and without the rotation, because the refused INSTALLs do not fill T0 in this RTL, so the test does not show the starvation
    * - C2
      - The limit of 48 cycles is on a request's wait, not on the lock. A read replayed on the lock is re-issued after the unlock behind up to four COMMITs of the same set that the unlock wakes too, which take T0 first and hold it in T1 behind their allocations, for about 51 cycles
      - target missed

@@ -245,3 +245,53 @@ async def test_review_release_under_read_stream(dut):
     await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
     await env.read_back([line for line, _ in rounds if line < ERROR_BASE] + others)
     await finish(env)
+
+
+# CASE 7: A FULL-LINE WRITE WAITS FOR THE ENGINE BEHIND A BURST OF FILLS THAT NEED IT
+@cocotb.test()
+async def test_review_engine_turn_under_install_stream(dut):
+    """Eight fills and a full-line write each need a compaction. The write arrives while the first fill
+    is being placed, and the specification lets it wait for that set and one set of each other kind."""
+    env, rng = await start(dut)
+    write_set = 300
+    fill_sets = [320 + 37 * index for index in range(8)]
+    targets = {}
+    lines = []
+    for set_index in [write_set] + fill_sets:
+        # 21 lines of 3 segments, then one of them zeroed: 4 free segments in runs of 3 and 1.
+        own = [address(0x50 + index // 4, set_index, index % 4) for index in range(21)]
+        await env.wait([env.write_line(line, sized_line(rng, 3), identifier=1) for line in own])
+        await env.wait([env.write_line(own[5], bytes(64), identifier=2)])
+        targets[set_index] = address(0x55, set_index, 1)  # absent line of a resident super-block
+        lines += own + [targets[set_index]]
+    await env.cycles(20)
+
+    # Raw lines arrive together from memory, so their INSTALLs reach the engine one behind the other.
+    for set_index in fill_sets:
+        env.preload(targets[set_index], random_line(rng))
+    env.hold_downstream(["r"])
+    reads = [env.read(targets[set_index], identifier=3 + index) for index, set_index in enumerate(fill_sets)]
+    await env.cycles(150)
+    before = await env.reg_read("CNT_COMPACTIONS")
+    env.hold_downstream(["r"], held=False)
+    await env.cycles(12)
+    write = env.write_line(targets[write_set], random_line(rng), identifier=12)
+    await env.wait([write])
+    ahead = await env.reg_read("CNT_COMPACTIONS") - before
+    await env.wait(reads)
+    total = ahead
+    for _ in range(100):
+        total = await env.reg_read("CNT_COMPACTIONS") - before
+        if total >= len(fill_sets) + 1:
+            break
+        await env.cycles(20)
+
+    env.result("review_engine_turn_compactions_ahead_of_write", ahead, "compactions")
+    env.result("review_engine_turn_compactions", total, "compactions")
+    if total != len(fill_sets) + 1:
+        env.error(f"{total} compactions for {len(fill_sets)} fills and one write, each of which needs one")
+    if ahead > 2:
+        env.error(f"the write's B came after {ahead} finished compactions, but it may wait only for the set in"
+                  " progress and one set of the fills")
+    await env.read_back(lines)
+    await finish(env)
