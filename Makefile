@@ -26,7 +26,7 @@ INFRA := $(BUILD)/infra
 
 # RAM MACROS
 MACRO_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-MACRO_LIBS = $(MACRO_LIB_DIR)/fakeram_256x128.lib $(wildcard $(MACRO_LIB_DIR)/fakeregfile_*.lib)
+MACRO_LIBS = $(addprefix $(MACRO_LIB_DIR)/,fakeram_256x128.lib fakeregfile_128x64.lib fakeregfile_32x46.lib)
 ELAB_BLACKBOXES ?=
 
 # SUITES
@@ -94,7 +94,8 @@ CELL_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 CELL_LIBS = $(addprefix $(CELL_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-SYNTH_MACRO_LIBS = $(MACRO_LIB_DIR)/fakeram_256x128.lib $(MACRO_LIB_DIR)/fakeregfile_128x64.lib
+SYNTH_MACRO_LIBS = $(addprefix $(MACRO_LIB_DIR)/,fakeram_256x128.lib fakeregfile_128x64.lib \
+	fakeregfile_32x46.lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 synth:

@@ -12,9 +12,11 @@ export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc
 
 # RAM MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
-	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
-	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 

@@ -15,9 +15,13 @@ module coo_ram_1r1w #(
 );
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam int unsigned MACRO_DEPTH = 128;
-  localparam int unsigned MACRO_WIDTH = 64;
-  localparam int unsigned MACRO_ADDR_W = 7;
+  localparam int unsigned SHALLOW_DEPTH = 32;
+
+  // Arrays of up to 32 rows take the 32 x 46 macro, deeper ones the 128 x 64 macro.
+  localparam bit SHALLOW = DEPTH <= SHALLOW_DEPTH;
+  localparam int unsigned MACRO_DEPTH = SHALLOW ? 32 : 128;
+  localparam int unsigned MACRO_WIDTH = SHALLOW ? 46 : 64;
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
@@ -78,17 +82,31 @@ module coo_ram_1r1w #(
     // MACRO ARRAY
     for (genvar row = 0; row < ROW_GROUPS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .ren_in   (rd_en && rd_group == GROUP_W'(row)),
-            .raddr_in (macro_rd_addr),
-            .rdata_out(group_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wclk     (clk),
-            .wen_in   (wr_en && wr_group == GROUP_W'(row)),
-            .waddr_in (macro_wr_addr),
-            .wdata_in (wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in (wr_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        if (SHALLOW) begin : g_shallow
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk),
+              .ren_in   (rd_en && rd_group == GROUP_W'(row)),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(group_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (wr_en && wr_group == GROUP_W'(row)),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (wr_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_deep
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (rd_en && rd_group == GROUP_W'(row)),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(group_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (wr_en && wr_group == GROUP_W'(row)),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (wr_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
 
