@@ -20,7 +20,6 @@ module coo_wb_buf
   logic [WB_SLOTS-1:0] sent_q;  // taken by the master
   logic [WB_SLOTS-1:0] after_q[WB_SLOTS];  // older same-line entries still waiting for B
   line_addr_t addr_q[WB_SLOTS];
-  line_t line_q[WB_SLOTS];
 
   logic [WB_CNT_W-1:0] free_count_q;
   logic [WB_CNT_W-1:0] resv_q;
@@ -60,7 +59,7 @@ module coo_wb_buf
   assign resv.gnt = resv_q < WB_CNT_W'(WB_FILL_RESV_MAX)
       && {1'b0, free_count_q} > {1'b0, resv_q} + pipe.pool_claims + (WB_CNT_W + 1)'(WB_POOL);
   assign take_resv = resv.req && resv.gnt;
-  assign use_resv  = alloc && pipe.alloc_use_resv;
+  assign use_resv = alloc && pipe.alloc_use_resv;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -136,8 +135,23 @@ module coo_wb_buf
     end
   end
 
-  assign dn.req_id   = M_ID_W'(offer_idx_q);
-  assign dn.req_data = line_q[offer_idx_q];
+  assign dn.req_id = M_ID_W'(offer_idx_q);
+
+  // LINE DATA
+  // The offered line is read when the offer is loaded, and the read data stay put until the next load.
+  coo_ram_1r1w #(
+      .DEPTH(WB_SLOTS),
+      .WIDTH(LINE_W)
+  ) u_line_ram (
+      .clk    (clk),
+      .rd_en  (load),
+      .rd_addr(pick),
+      .rd_data(dn.req_data),
+      .wr_en  (victim_valid),
+      .wr_addr(victim_idx),
+      .wr_data(victim.line.data),
+      .wr_mask('1)
+  );
 
   // ENTRY UPDATE
   always_ff @(posedge clk) begin
@@ -165,7 +179,6 @@ module coo_wb_buf
   always_ff @(posedge clk) begin
     for (int i = 0; i < WB_SLOTS; i++) begin
       if (alloc_sel[i]) addr_q[i] <= pipe.alloc_addr;
-      if (victim_valid && victim_idx == WB_IDX_W'(i)) line_q[i] <= victim.line.data;
     end
   end
 
