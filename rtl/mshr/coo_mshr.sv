@@ -42,7 +42,7 @@ module coo_mshr
   logic [MSHRS-1:0] write_open_q;  // write target not yet answered
   logic [TAG_ID_W-1:0] write_tag_q[MSHRS];
   line_strb_t strb_q[MSHRS];
-  line_t fill_q[MSHRS];
+  line_t buffer_line;  // fill buffer read data
   logic [MSHRS-1:0] beat_q;  // first beat received
   logic [MSHRS-1:0] filled_q;
   logic [MSHRS-1:0] err_q;
@@ -271,7 +271,7 @@ module coo_mshr
       .take_idx    (take_pick_q),
       .take_release(release_kind[take_pick_q]),
       .take_addr   (addr_q[take_pick_q]),
-      .take_line   (fill_q[take_pick_q]),
+      .take_line   (buffer_line),
       .comp_addr   (addr_q[MSHR_IDX_W'(comp_res.res.dst_idx)]),
       .comp_dirty  (write_q[MSHR_IDX_W'(comp_res.res.dst_idx)]),
       .fill_req    (fill_req),
@@ -357,7 +357,8 @@ module coo_mshr
     ans_pick_q <= ans_pick;
   end
 
-  assign ans_load  = ans_pick_valid_q && ans_wait[ans_pick_q] && (!ans.valid || ans.ready);
+  // The fill buffer has one read port, so an answer waits for a cycle in which no entry is taken.
+  assign ans_load  = ans_pick_valid_q && ans_wait[ans_pick_q] && (!ans.valid || ans.ready) && !take_valid;
   assign ans_write = ~|read_valid_q[ans_pick_q];
 
   always_comb begin
@@ -394,8 +395,23 @@ module coo_mshr
     end
   end
 
-  // The fill buffer stays unchanged while its entry is held, so the line is read at the output.
-  assign ans.data = fill_q[ans_idx_q];
+  // The line is taken from the buffer's read data in the cycle after the load and held after that.
+  logic  ans_fresh_q;
+  line_t ans_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ans_fresh_q <= 1'b0;
+    end else begin
+      ans_fresh_q <= ans_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ans_fresh_q) ans_data_q <= buffer_line;
+  end
+
+  assign ans.data = ans_fresh_q ? buffer_line : ans_data_q;
 
   // ENTRY UPDATE
   logic [MSHRS-1:0] release_ok;
@@ -493,17 +509,62 @@ module coo_mshr
     end
   end
 
-  // Write data go in first and the fill fills only the bytes without a strobe.
+  // FILL BUFFER
+  // Write data and fill beats are kept in two RAMs, so that an allocation and a beat can be
+  // written in the same cycle. They are merged under the write strobes when the line is read.
+  logic                   buffer_read;
+  logic  [MSHR_IDX_W-1:0] buffer_read_idx;
+  logic  [MSHR_IDX_W-1:0] buffer_idx_q;
+  line_t                  write_mask;
+  line_t                  beat_mask;
+  line_t                  buffer_mask;
+  line_t                  write_line;
+  line_t                  fill_line;
+
+  assign buffer_read     = take_valid || ans_load;
+  assign buffer_read_idx = take_valid ? take_pick_q : ans_pick_q;
+
   always_ff @(posedge clk) begin
-    for (int i = 0; i < MSHRS; i++) begin
-      if (alloc_sel[i] && pipe.alloc_write) fill_q[i] <= pipe.alloc_data;
-      for (int b = 0; b < LINE_BYTES; b++) begin
-        if (beat_sel[i] && beat_q[i] == (b >= AXI_STRB_W) && !strb_q[i][b]) begin
-          fill_q[i][8*b+:8] <= dn.r_data[8*(b%AXI_STRB_W)+:8];
-        end
-      end
+    if (buffer_read) buffer_idx_q <= buffer_read_idx;
+  end
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      write_mask[8*b+:8]  = {8{pipe.alloc_strb[b]}};
+      beat_mask[8*b+:8]   = {8{beat_q[r_idx] == (b >= AXI_STRB_W)}};
+      buffer_mask[8*b+:8] = {8{strb_q[buffer_idx_q][b]}};
     end
   end
+
+  coo_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_W)
+  ) u_write_ram (
+      .clk    (clk),
+      .rd_en  (buffer_read),
+      .rd_addr(buffer_read_idx),
+      .rd_data(write_line),
+      .wr_en  (pipe.alloc_valid && pipe.alloc_new && pipe.alloc_write),
+      .wr_addr(pipe.alloc_idx),
+      .wr_data(pipe.alloc_data),
+      .wr_mask(write_mask)
+  );
+
+  coo_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_W)
+  ) u_fill_ram (
+      .clk    (clk),
+      .rd_en  (buffer_read),
+      .rd_addr(buffer_read_idx),
+      .rd_data(fill_line),
+      .wr_en  (dn.r_valid),
+      .wr_addr(r_idx),
+      .wr_data({dn.r_data, dn.r_data}),
+      .wr_mask(beat_mask)
+  );
+
+  assign buffer_line = (write_line & buffer_mask) | (fill_line & ~buffer_mask);
 
   logic unused;
   assign unused = ^{cfg.comp_en, cfg.compact_en, dn.r_last};

@@ -9,7 +9,7 @@ module coo_mshr_install
     input logic [MSHR_IDX_W-1:0] take_idx,
     input logic take_release,
     input line_addr_t take_addr,
-    input line_t take_line,
+    input line_t take_line,  // fill buffer read data, a cycle after the take
     input line_addr_t comp_addr,  // line of the MSHR named by comp_res
     input logic comp_dirty,
     coo_comp_req_if.requester fill_req,
@@ -31,27 +31,44 @@ module coo_mshr_install
     logic                  dirty;
   } slot_t;
 
-  logic  [COUNT_W-1:0] claims_q;
-  logic  [COUNT_W-1:0] count_q;
-  logic  [  PTR_W-1:0] head_q;
-  slot_t               slot_q       [DEPTH];
+  logic  [   COUNT_W-1:0] claims_q;
+  logic  [   COUNT_W-1:0] count_q;
+  logic  [     PTR_W-1:0] head_q;
+  slot_t                  slot_q         [DEPTH];
 
-  logic                take;
-  logic                take_install;
-  logic                comp_push;
-  logic                pop;
+  logic                   take;
+  logic                   take_install;
+  logic                   take_install_q;
+  logic  [MSHR_IDX_W-1:0] take_idx_q;
+  logic                   comp_push;
+  logic                   pop;
 
-  assign take_ready   = claims_q < COUNT_W'(DEPTH) && (!fill_req.valid || fill_req.ready);
-  assign take         = take_valid && take_ready;
+  // The request register is loaded a cycle after the take, when the line has been read, so a
+  // take is refused in the cycle after another.
+  assign take_ready   = claims_q < COUNT_W'(DEPTH) && (!fill_req.valid || fill_req.ready)
+      && !take_install_q;
+  assign take = take_valid && take_ready;
   assign take_install = take && !take_release;
-  assign comp_push    = comp_res.valid && comp_res.res.dst == CDST_FILL;
-  assign pop          = install_op.valid && install_op.ready;
+  assign comp_push = comp_res.valid && comp_res.res.dst == CDST_FILL;
+  assign pop = install_op.valid && install_op.ready;
 
   // FILL REQUEST
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      take_install_q <= 1'b0;
+    end else begin
+      take_install_q <= take_install;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_install) take_idx_q <= take_idx;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       fill_req.valid <= 1'b0;
-    end else if (take_install) begin
+    end else if (take_install_q) begin
       fill_req.valid <= 1'b1;
     end else if (fill_req.ready) begin
       fill_req.valid <= 1'b0;
@@ -59,10 +76,10 @@ module coo_mshr_install
   end
 
   always_ff @(posedge clk) begin
-    if (take_install) begin
+    if (take_install_q) begin
       fill_req.req.data    <= take_line;
       fill_req.req.dst     <= CDST_FILL;
-      fill_req.req.dst_idx <= TAG_ID_W'(take_idx);
+      fill_req.req.dst_idx <= TAG_ID_W'(take_idx_q);
     end
   end
 
