@@ -16,6 +16,7 @@ module coo_fe_commit
 
     // Merge path
            coo_line_out_if.sink                       full_line,
+    output logic                                      merge_read,
     output logic                     [WBUF_IDX_W-1:0] merge_line,
     input  line_t                                     merge_data,
     input  line_strb_t                                merge_strb,
@@ -89,6 +90,9 @@ module coo_fe_commit
   logic [CQ_ENTRIES-1:0] merge_hit;
   logic [CQ_ENTRIES-1:0] comp_hit;
   logic merge_take;
+  logic merge_take_q;
+  line_t merge_old_q;
+  logic [TAG_ID_W-1:0] merge_idx_q;
   line_t merged;
 
   for (genvar c = 0; c < CQ_ENTRIES; c++) begin : gen_match
@@ -104,27 +108,44 @@ module coo_fe_commit
       if (merge_hit[c]) merge_line = merge_line | wbuf[c];
     end
     for (int b = 0; b < LINE_BYTES; b++) begin
-      merged[8*b+:8] = merge_strb[b] ? merge_data[8*b+:8] : full_line.line.data[8*b+:8];
+      merged[8*b+:8] = merge_strb[b] ? merge_data[8*b+:8] : merge_old_q[8*b+:8];
     end
   end
 
   assign merge_take    = |merge_hit;
+  assign merge_read    = merge_take;
   assign merge_release = merge_take;
+
+  // The W buffer line is read in the cycle of the hit and merged in the next one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_take_q <= 1'b0;
+    end else begin
+      merge_take_q <= merge_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_take) begin
+      merge_old_q <= full_line.line.data;
+      merge_idx_q <= full_line.line.dst_idx;
+    end
+  end
 
   // The compressor always takes the merge path, so the request stays valid for one cycle only.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       merge_req.valid <= 1'b0;
     end else begin
-      merge_req.valid <= merge_take;
+      merge_req.valid <= merge_take_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (merge_take) begin
+    if (merge_take_q) begin
       merge_req.req.data    <= merged;
       merge_req.req.dst     <= CDST_COMMIT;
-      merge_req.req.dst_idx <= full_line.line.dst_idx;
+      merge_req.req.dst_idx <= merge_idx_q;
     end
   end
 

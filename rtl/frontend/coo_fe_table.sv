@@ -33,6 +33,7 @@ module coo_fe_table
 
     // Issue register
            coo_op_if.source                  front_op,
+    output logic                             issue_load,
     output logic            [WBUF_IDX_W-1:0] issue_wbuf,
     input  line_t                            issue_data,
     input  line_strb_t                       issue_strb,
@@ -435,6 +436,7 @@ module coo_fe_table
     end
   end
 
+  assign issue_load = issue_open && issue_any;
   assign cq_reserve = issue_open && issue_pick_pwrite;
   assign cq_entry   = pick_entry;
   assign cq_line    = pick_line;

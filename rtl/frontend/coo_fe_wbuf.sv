@@ -30,24 +30,28 @@ module coo_fe_wbuf
     input logic [1:0]                 release_valid,
     input logic [1:0][WBUF_IDX_W-1:0] release_line,
 
-    // Read ports
+    // Read ports, with the data a cycle after the read
+    input  logic                        issue_read,
+    input  logic       [WBUF_IDX_W-1:0] issue_read_line,
     input  logic       [WBUF_IDX_W-1:0] issue_line,
     output line_t                       issue_data,
     output line_strb_t                  issue_strb,
     output logic       [    SIZE_W-1:0] issue_size,
+    input  logic                        merge_read,
     input  logic       [WBUF_IDX_W-1:0] merge_line,
     output line_t                       merge_data,
     output line_strb_t                  merge_strb
 );
 
-  localparam int unsigned HalfBytes = LINE_BYTES / 2;
   localparam int unsigned QueueW = WBUF_IDX_W;
 
-  line_t      [WBUF_LINES-1:0]               data;
-  line_strb_t [WBUF_LINES-1:0]               strb;
-  logic       [WBUF_LINES-1:0][  SIZE_W-1:0] size;
-  logic       [WBUF_LINES-1:0][RT_IDX_W-1:0] owner;
-  logic       [WBUF_LINES-1:0]               busy;
+  line_strb_t [WBUF_LINES-1:0] strb;
+  logic [WBUF_LINES-1:0] packed_line;  // data replaced by the compressed payload
+  logic [WBUF_LINES-1:0][SIZE_W-1:0] size;
+  logic [WBUF_LINES-1:0][RT_IDX_W-1:0] owner;
+  logic [WBUF_LINES-1:0] busy;
+  logic payload_write;
+  logic [WBUF_IDX_W-1:0] payload_line;
 
   // FREE LINES
   always_comb begin
@@ -98,23 +102,93 @@ module coo_fe_wbuf
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packed_line <= '0;
+    end else begin
+      for (int l = 0; l < WBUF_LINES; l++) begin
+        if (alloc && free_line == WBUF_IDX_W'(l)) begin
+          packed_line[l] <= 1'b0;
+        end else if (payload_write && payload_line == WBUF_IDX_W'(l)) begin
+          packed_line[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int l = 0; l < WBUF_LINES; l++) begin
       if (alloc && free_line == WBUF_IDX_W'(l)) begin
         owner[l] <= alloc_entry;
       end
-      if (beat_valid && beat_line == WBUF_IDX_W'(l)) begin
-        for (int b = 0; b < LINE_BYTES; b++) begin
-          if (beat_mask[b]) begin
-            data[l][8*b+:8] <= beat_data[8*(b%HalfBytes)+:8];
-          end
-        end
-      end else if (comp_res.valid && comp_res.res.dst == CDST_WRITE
-          && WBUF_IDX_W'(comp_res.res.dst_idx) == WBUF_IDX_W'(l)) begin
-        data[l] <= comp_res.res.payload;
+      if (payload_write && payload_line == WBUF_IDX_W'(l)) begin
         size[l] <= comp_res.res.size;
       end
     end
   end
+
+  // LINE DATA
+  // The W data go to two RAMs with the same contents, one read by the merge and the compression
+  // queue and one by issue. The compressed payload of a full line goes to a third RAM, so that
+  // a payload and a W beat can be written in the same cycle.
+  line_t                  beat_bits;
+  line_t                  beat_line_data;
+  line_t                  shared_data;
+  line_t                  issue_raw;
+  line_t                  issue_payload;
+  logic                   shared_read;
+  logic  [WBUF_IDX_W-1:0] shared_line;
+
+  assign payload_write  = comp_res.valid && comp_res.res.dst == CDST_WRITE;
+  assign payload_line   = WBUF_IDX_W'(comp_res.res.dst_idx);
+  assign beat_line_data = {beat_data, beat_data};
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      beat_bits[8*b+:8] = {8{beat_mask[b]}};
+    end
+  end
+
+  coo_ram_1r1w #(
+      .DEPTH(WBUF_LINES),
+      .WIDTH(LINE_W)
+  ) u_shared_ram (
+      .clk    (clk),
+      .rd_en  (shared_read),
+      .rd_addr(shared_line),
+      .rd_data(shared_data),
+      .wr_en  (beat_valid),
+      .wr_addr(beat_line),
+      .wr_data(beat_line_data),
+      .wr_mask(beat_bits)
+  );
+
+  coo_ram_1r1w #(
+      .DEPTH(WBUF_LINES),
+      .WIDTH(LINE_W)
+  ) u_issue_ram (
+      .clk    (clk),
+      .rd_en  (issue_read),
+      .rd_addr(issue_read_line),
+      .rd_data(issue_raw),
+      .wr_en  (beat_valid),
+      .wr_addr(beat_line),
+      .wr_data(beat_line_data),
+      .wr_mask(beat_bits)
+  );
+
+  coo_ram_1r1w #(
+      .DEPTH(WBUF_LINES),
+      .WIDTH(LINE_W)
+  ) u_payload_ram (
+      .clk    (clk),
+      .rd_en  (issue_read),
+      .rd_addr(issue_read_line),
+      .rd_data(issue_payload),
+      .wr_en  (payload_write),
+      .wr_addr(payload_line),
+      .wr_data(comp_res.res.payload),
+      .wr_mask('1)
+  );
 
   // COMPRESSION QUEUE
   logic [WBUF_LINES-1:0][WBUF_IDX_W-1:0] queue;
@@ -125,9 +199,10 @@ module coo_fe_wbuf
   logic queue_pop;
   logic req_open;
 
+  // A merge read takes the shared port first, because the merge path has fixed timing.
   assign queue_push = beat_valid && beat_last && last_full;
   assign req_open   = !write_req.valid || write_req.ready;
-  assign queue_pop  = req_open && queue_count != '0;
+  assign queue_pop  = req_open && queue_count != '0 && !merge_read;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,30 +227,53 @@ module coo_fe_wbuf
   end
 
   // WRITE REQUEST REGISTER
+  logic  req_fresh_q;
+  line_t req_data_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_req.valid <= 1'b0;
-    end else if (req_open) begin
-      write_req.valid <= queue_count != '0;
+      req_fresh_q     <= 1'b0;
+    end else begin
+      if (req_open) write_req.valid <= queue_pop;
+      req_fresh_q <= queue_pop;
     end
   end
 
   always_ff @(posedge clk) begin
     if (queue_pop) begin
-      write_req.req.data    <= data[queue[queue_head]];
       write_req.req.dst     <= CDST_WRITE;
       write_req.req.dst_idx <= TAG_ID_W'(queue[queue_head]);
     end
   end
 
+  // The line comes from the shared read data in the cycle after the pop, and from a copy after that.
+  always_ff @(posedge clk) begin
+    if (req_fresh_q) req_data_q <= shared_data;
+  end
+
+  assign write_req.req.data = req_fresh_q ? shared_data : req_data_q;
+
   assign comp_done_valid = comp_res.valid && comp_res.res.dst == CDST_WRITE;
   assign comp_done_entry = owner[WBUF_IDX_W'(comp_res.res.dst_idx)];
 
   // READ PORTS
-  assign issue_data = data[issue_line];
+  logic issue_packed_q;
+
+  assign shared_read = merge_read || queue_pop;
+  assign shared_line = merge_read ? merge_line : queue[queue_head];
+
+  always_ff @(posedge clk) begin
+    if (issue_read) issue_packed_q <= packed_line[issue_read_line];
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_read) merge_strb <= strb[merge_line];
+  end
+
+  assign issue_data = issue_packed_q ? issue_payload : issue_raw;
   assign issue_strb = strb[issue_line];
   assign issue_size = size[issue_line];
-  assign merge_data = data[merge_line];
-  assign merge_strb = strb[merge_line];
+  assign merge_data = shared_data;
 
 endmodule

@@ -149,10 +149,13 @@ module coo_frontend
   logic       [  RT_IDX_W-1:0]                 comp_done_entry;
   logic       [           1:0]                 wbuf_release;
   logic       [           1:0][WBUF_IDX_W-1:0] wbuf_release_line;
+  logic                                        issue_load;
+  logic       [WBUF_IDX_W-1:0]                 cq_wbuf;
   logic       [WBUF_IDX_W-1:0]                 issue_wbuf;
   line_t                                       issue_data;
   line_strb_t                                  issue_strb;
   logic       [    SIZE_W-1:0]                 issue_size;
+  logic                                        merge_read;
   logic       [WBUF_IDX_W-1:0]                 merge_line;
   line_t                                       merge_data;
   line_strb_t                                  merge_strb;
@@ -177,38 +180,40 @@ module coo_frontend
       .comp_done_entry(comp_done_entry),
       .release_valid  (wbuf_release),
       .release_line   (wbuf_release_line),
+      .issue_read     (issue_load),
+      .issue_read_line(cq_wbuf),
       .issue_line     (issue_wbuf),
       .issue_data     (issue_data),
       .issue_strb     (issue_strb),
       .issue_size     (issue_size),
+      .merge_read     (merge_read),
       .merge_line     (merge_line),
       .merge_data     (merge_data),
       .merge_strb     (merge_strb)
   );
 
   // REQUEST TABLE
-  logic                                      cq_avail;
-  logic                                      cq_reserve;
-  logic       [  RT_IDX_W-1:0]               cq_entry;
-  line_addr_t                                cq_line;
-  logic       [WBUF_IDX_W-1:0]               cq_wbuf;
-  logic                                      slot_avail;
-  logic       [  R_SLOT_W-1:0]               slot_tail;
-  logic                                      slot_alloc;
-  logic                                      slot_alloc_fill;
-  logic                                      slot_alloc_zero;
-  logic       [    S_ID_W-1:0]               slot_alloc_id;
-  logic       [           7:0]               slot_alloc_len;
-  logic                                      slot_alloc_half;
-  logic       [           1:0]               slot_alloc_resp;
-  line_t                                     slot_alloc_data;
-  logic       [           1:0]               slot_void;
-  logic       [           1:0][R_SLOT_W-1:0] slot_void_idx;
-  logic                                      slot_fail;
-  logic       [  R_SLOT_W-1:0]               slot_fail_idx;
+  logic                                    cq_avail;
+  logic                                    cq_reserve;
+  logic       [RT_IDX_W-1:0]               cq_entry;
+  line_addr_t                              cq_line;
+  logic                                    slot_avail;
+  logic       [R_SLOT_W-1:0]               slot_tail;
+  logic                                    slot_alloc;
+  logic                                    slot_alloc_fill;
+  logic                                    slot_alloc_zero;
+  logic       [  S_ID_W-1:0]               slot_alloc_id;
+  logic       [         7:0]               slot_alloc_len;
+  logic                                    slot_alloc_half;
+  logic       [         1:0]               slot_alloc_resp;
+  line_t                                   slot_alloc_data;
+  logic       [         1:0]               slot_void;
+  logic       [         1:0][R_SLOT_W-1:0] slot_void_idx;
+  logic                                    slot_fail;
+  logic       [R_SLOT_W-1:0]               slot_fail_idx;
 
-  logic                                      table_lock_wait;
-  logic                                      commit_lock_wait;
+  logic                                    table_lock_wait;
+  logic                                    commit_lock_wait;
 
   coo_fe_table u_table (
       .clk              (clk),
@@ -236,6 +241,7 @@ module coo_frontend
       .wbuf_release     (wbuf_release[0]),
       .wbuf_release_line(wbuf_release_line[0]),
       .front_op         (front_op),
+      .issue_load       (issue_load),
       .issue_wbuf       (issue_wbuf),
       .issue_data       (issue_data),
       .issue_strb       (issue_strb),
@@ -308,6 +314,7 @@ module coo_frontend
       .reserve_wbuf (cq_wbuf),
       .res          (res),
       .full_line    (full_line),
+      .merge_read   (merge_read),
       .merge_line   (merge_line),
       .merge_data   (merge_data),
       .merge_strb   (merge_strb),
