@@ -35,7 +35,10 @@ module coo_mshr_chk
     input logic                        ans_ready,
     input logic       [  TAG_ID_W-1:0] ans_tag_id,
     input logic                        ans_write,
-    input logic       [           1:0] ans_resp
+    input logic       [           1:0] ans_resp,
+    input line_t                       ans_data,
+    input logic       [     MSHRS-1:0] status_busy,
+    input logic       [     MSHRS-1:0] status_open
 );
 
   default clocking @(posedge clk);
@@ -133,9 +136,14 @@ module coo_mshr_chk
 
   a_ans_stable :
   assert property (ans_valid && !ans_ready |=> ans_valid && $stable(
-      {ans_tag_id, ans_write, ans_resp}
+      {ans_tag_id, ans_write, ans_resp, ans_data}
   ))
   else $error("answer changed before it was taken");
+
+  // NO-ALLOCATE LINGER
+  a_open_busy :
+  assert property ((status_open & ~status_busy) == '0)
+  else $error("MSHR invites reads back while it is free");
 
 endmodule
 
@@ -173,5 +181,8 @@ bind coo_mshr coo_mshr_chk u_mshr_chk (
     .ans_ready    (ans.ready),
     .ans_tag_id   (ans.tag_id),
     .ans_write    (ans.write),
-    .ans_resp     (ans.resp)
+    .ans_resp     (ans.resp),
+    .ans_data     (ans.data),
+    .status_busy  (status_out.mshr_busy),
+    .status_open  (status_out.mshr_open)
 );

@@ -176,6 +176,7 @@ module coo_fe_commit
       .set      (entry_set),
       .reason   (reason),
       .mshr_idx (mshr_idx),
+      .read     ('0),
       .waiting  (entry_waiting),
       .clear    (retry_clear),
       .lock_wait(lock_wait_next)

@@ -8,6 +8,7 @@ module coo_fe_retry
     input set_idx_t [ENTRIES-1:0] set,
     input rsn_t [ENTRIES-1:0] reason,
     input logic [ENTRIES-1:0][MSHR_IDX_W-1:0] mshr_idx,
+    input logic [ENTRIES-1:0] read,
     input logic [ENTRIES-1:0] waiting,
     output logic [ENTRIES-1:0] clear,
     output logic lock_wait  // a waiting entry's set is locked
@@ -23,7 +24,11 @@ module coo_fe_retry
   for (genvar i = 0; i < ENTRIES; i++) begin : gen_entry
     logic set_locked;
     logic locked;
+    logic mshr_ready;
     logic condition;
+
+    // A read also retries when the lingering MSHR it waits on has a free target again.
+    assign mshr_ready = ~status.mshr_busy[mshr_idx[i]] | (read[i] & status.mshr_open[mshr_idx[i]]);
 
     assign set_locked = status.lock_valid && status.lock_set == set[i];
     assign locked = set_locked || (status.resv_valid && status.resv_set == set[i]);
@@ -31,7 +36,7 @@ module coo_fe_retry
     always_comb begin
       case (reason[i])
         RSN_MSHR_FULL:   condition = mshr_free;
-        RSN_MSHR_BUSY:   condition = ~status.mshr_busy[mshr_idx[i]];
+        RSN_MSHR_BUSY:   condition = mshr_ready;
         RSN_WB_POOL:     condition = pool_full;
         RSN_ENGINE_BUSY: condition = ~status.engine_busy;
         RSN_INIT:        condition = status.init_done;

@@ -4,6 +4,7 @@ interface coo_status_if;
 
   logic                init_done;
   logic [MSHRS-1:0]    mshr_busy;
+  logic [MSHRS-1:0]    mshr_open;  // lingering without allocation, with a free target
   logic [WB_CNT_W-1:0] pool_avail;
   logic                engine_busy;
   logic                engine_pool_wait;  // engine claims the eviction pool first
@@ -13,12 +14,13 @@ interface coo_status_if;
   set_idx_t            resv_set;
 
   modport pipe(output init_done);
-  modport mshr(output mshr_busy);
+  modport mshr(output mshr_busy, output mshr_open);
   modport wb(output pool_avail);
   modport engine(output engine_busy, output engine_pool_wait, output lock_valid, output lock_set, output resv_valid, output resv_set);
   modport reader(
       input init_done,
       input mshr_busy,
+      input mshr_open,
       input pool_avail,
       input engine_busy,
       input engine_pool_wait,

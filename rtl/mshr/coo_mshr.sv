@@ -213,6 +213,58 @@ module coo_mshr
     fill_err_addr <= addr_q[r_idx];
   end
 
+  // NO-ALLOCATE LINGER
+  // With allocation disabled a filled read entry holds back its RELEASE while reads of its line
+  // keep merging, so that a stream of reads shares one fill. The entry lets go after LINGER_QUIET
+  // cycles without a merge and after LINGER_MAX cycles in any case, which bounds the wait of a
+  // write to the line.
+  localparam int unsigned LINGER_MAX = 255;
+  localparam int unsigned LINGER_QUIET = 15;
+  localparam int unsigned LINGER_AGE_W = $clog2(LINGER_MAX + 1);
+  localparam int unsigned LINGER_QUIET_W = $clog2(LINGER_QUIET + 1);
+
+  logic [LINGER_AGE_W-1:0] linger_age_q[MSHRS];
+  logic [LINGER_QUIET_W-1:0] linger_quiet_q[MSHRS];
+  logic [MSHRS-1:0] fill_end;
+  logic [MSHRS-1:0] linger;
+
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      fill_end[i] = beat_sel[i] && beat_q[i] && state_q[i] == ST_FILL;
+      linger[i] = state_q[i] == ST_READY && !cfg.alloc_en && !write_q[i] && !err_q[i]
+          && linger_age_q[i] != '0 && linger_quiet_q[i] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < MSHRS; i++) begin
+        linger_age_q[i]   <= '0;
+        linger_quiet_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < MSHRS; i++) begin
+        if (fill_end[i]) begin
+          linger_age_q[i]   <= LINGER_AGE_W'(LINGER_MAX);
+          linger_quiet_q[i] <= LINGER_QUIET_W'(LINGER_QUIET);
+        end else begin
+          if (linger_age_q[i] != '0) linger_age_q[i] <= linger_age_q[i] - 1'b1;
+          if (merge_sel[i]) linger_quiet_q[i] <= LINGER_QUIET_W'(LINGER_QUIET);
+          else if (linger_quiet_q[i] != '0) linger_quiet_q[i] <= linger_quiet_q[i] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reads replayed on full targets of a lingering entry retry when one of its targets is free.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_out.mshr_open <= '0;
+    end else begin
+      status_out.mshr_open <= linger & ~full;
+    end
+  end
+
   // INSTALL PATH
   logic [MSHRS-1:0] ready_wait;
   logic [MSHRS-1:0] release_kind;
@@ -227,7 +279,7 @@ module coo_mshr
   // A merged write keeps its INSTALL with allocation disabled, or its data would be lost.
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
-      ready_wait[i]   = state_q[i] == ST_READY;
+      ready_wait[i]   = state_q[i] == ST_READY && !linger[i];
       release_kind[i] = err_q[i] || (!cfg.alloc_en && !write_q[i]);
     end
   end
