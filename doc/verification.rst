@@ -201,6 +201,20 @@ Every test in top_compaction ends with a read-back, a flush of every way of the 
    * - test_capacity_mix
      - 2.25 MiB of the page mix (576 pages in equal shares of zero, small-integer and pointer pages, nine super-blocks for each set) written with full-line writes over all sets. Once idle, CNT_LINES must be at least 1.7 times 16,384. The same run with COMP_EN written to 0 after reset is reported beside it
 
+.. list-table:: top_buffers
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_buffers_fill_and_write_data
+     - 32 misses (partial writes and reads with two targets) wait on held fill data, then the fill data stream under R pauses while 24 more partial-write misses and reads arrive, and upstream R pauses hold the answers. Every read and every merged line matches the model
+   * - test_buffers_write_mix
+     - 160 full-line writes (both beat orders) and partial writes to 16 cached and 16 absent lines, back to back on random IDs with upstream pauses, then a read-back
+   * - test_buffers_writebacks_held_b
+     - 32 full-line writes to a full set evict dirty lines while B is held and AW and W pause, so 16 write-backs are open at once. The lines read back from memory with the written data
+   * - test_buffers_no_allocate_read_stream
+     - With ALLOC_EN 0, 48 reads of one absent line are offered one per cycle while its fill is held, with a full-line write to the line among them. The reads share one fill, and the line reads back with the model's data with ALLOC_EN 0 and 1
+
 We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
 
 Cover points
@@ -235,7 +249,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction`` and ``top_capacity``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity`` and ``top_buffers``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
@@ -245,6 +259,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``init_cycles`` after every reset, and the largest numbers of outstanding fills and write-backs from the stress tests
 - ``capacity_lines_compressed``, ``capacity_lines_raw`` and ``capacity_ratio`` from test_capacity_mix
 - ``occupancy_lines``, ``flush_under_miss_stream`` and ``review_grow_compactions`` from the register and review suites
+- ``buffers_writebacks_open_max`` and ``buffers_no_allocate_fills`` from the buffer suite
 - ``compaction_own_set_wait`` (the longest wait beyond the unloaded latency of a hit to a compacting set), ``compaction_first_hit_wait`` and ``compaction_grow_write_response`` from test_grow_one_to_four_fragmented, ``compaction_fill_outstanding_wait`` from test_compaction_with_fill_outstanding
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
