@@ -396,7 +396,7 @@ Enables
 
 The enables can be changed while traffic runs. Lines already stored stay valid and are read as usual.
 
-- With ALLOC_EN at 0, hits are still served. A miss is served from the fill buffer and its line is not stored, so a written line goes back to memory as a write-back.
+- With ALLOC_EN at 0, hits are still served. A miss is served from the fill buffer and its line is not stored, so a written line goes back to memory as a write-back. Reads of an absent line share its fill as they do with ALLOC_EN at 1. After the fill's last beat the slice keeps the line for further reads until 15 cycles pass in which no read of it is taken on as a target of the fill, and for at most 255 cycles. A write to the line waits until then, and a read that comes later starts a new fill.
 - With COMP_EN at 0, every new line is stored raw (4 segments). Lines stored compressed before the change keep their encoding.
 - With COMPACT_EN at 0, the compaction engine evicts further lines until a run fits instead of compacting the set.
 

@@ -146,6 +146,8 @@ Before an MSHR sends its AR it takes a fill reservation in the write-back buffer
 
 A clean or flush finishes when every write-back of its set that was allocated before or by it has its B response. The write-back buffer takes a snapshot of those entries when the MAINT resolves and keeps the register block's BUSY set until each of them has had its B.
 
+With allocation disabled, a filled read MSHR lingers before its RELEASE, so that a stream of reads to one absent line shares one fill instead of making one fill per 4 targets. It stays in READY while reads of its line keep merging, and lets go after 15 cycles without a merge or 255 cycles after its fill, whichever comes first. The second bound keeps the wait of a write to the line finite. Reads merged into it are answered from the fill buffer at once, which frees their targets again. A read replayed with RSN_MSHR_BUSY normally retries only when that MSHR is freed. While the MSHR lingers with a free target, it also drives ``mshr_open`` for that MSHR in the status interface, and a waiting read (not a write) retries on it. A lingering MSHR holds its fill reservation until the RELEASE returns it. An MSHR whose fill failed or that holds a write does not linger.
+
 With allocation disabled, a write that misses is not stored. Its payload goes to the write-back buffer through the data controller's read return, flagged so that the macros are not touched, and the decompressor expands it as for a victim.
 
 Credits
@@ -156,7 +158,37 @@ A read reserves one of 8 R slots, and a partial write one of 4 commit queue entr
 Memories
 --------
 
-Every RAM sits behind a wrapper, ``coo_ram_1p`` (one port, no write mask) or ``coo_ram_1r1w`` (one read and one write port, bit write mask). An array over 4,096 bits maps to the ASAP7 platform macros, and smaller arrays become flip-flops. The data array uses one 256 x 128 macro per sub-array, 256 in all. Row r of set s lies in sub-array (s + r) mod 64 of its bank at address {s[9:6], r}, so the 16 rows of one set lie in 16 different macros of each bank. The tag array (1,024 x 544 bits) and the free map (1,024 x 64 bits) tile 128 x 64 register-file macros.
+Every RAM sits behind a wrapper, ``coo_ram_1p`` (one port, no write mask) or ``coo_ram_1r1w`` (one read and one write port, bit write mask). An array over 4,096 bits maps to the ASAP7 platform macros, and smaller arrays become flip-flops. The data array uses one 256 x 128 macro per sub-array, 256 in all. Row r of set s lies in sub-array (s + r) mod 64 of its bank at address {s[9:6], r}, so the 16 rows of one set lie in 16 different macros of each bank. The tag array (1,024 x 544 bits) and the free map (1,024 x 64 bits) tile 128 x 64 register-file macros. ``coo_ram_1r1w`` takes the 32 x 46 register-file macro instead for arrays of up to 32 rows.
+
+The line buffers of the MSHR file, the W buffer and the write-back buffer are such shallow arrays. Each macro has one write port, so a buffer with two writers that can meet in one cycle is split into one RAM per writer, and a buffer read by several consumers in one cycle has one copy per read port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - RAMs (rows x bits)
+     - Written by
+     - Read by
+   * - MSHR fill buffer
+     - write data (32 x 512), fill beats (32 x 512)
+     - allocation of a partial write miss, R beats under a beat mask
+     - INSTALL take, answers (one shared port, the take first)
+   * - W buffer
+     - W data twice (16 x 512 each), compressed payload (16 x 512)
+     - W beats under their strobes, compressor results of full lines
+     - merge and compression queue (shared, the merge first), issue
+   * - Write-back buffer
+     - lines (16 x 512)
+     - dirty victims
+     - the downstream offer
+
+A read gives its data in the next cycle, and every consumer issues it one cycle early or takes the data one cycle later:
+
+- The MSHR fill buffer merges the two RAMs under the write strobes on the way out. An answer reads when it is loaded, and the line is copied into a register after its first cycle so that the output holds while R is stalled. The INSTALL path loads its compressor request a cycle after the take and takes no entry in that next cycle.
+- The W buffer is read for issue with the entry that the issue selection loads, so the data reach the issue register's output with it. The partial-write merge reads in the cycle of the old line's arrival and merges in the next cycle. The compression queue pops only in cycles without a merge read, and its request holds the line in a register like the answers.
+- The write-back buffer reads the offered line when the offer is loaded, and the output holds until the next load.
+
+The write strobes, sizes and flags of these buffers stay in flip-flops. Hits use none of these buffers, so their latency and throughput do not depend on them.
 
 Compaction
 ----------
