@@ -247,7 +247,7 @@ module coo_fe_wbuf
     end
   end
 
-  // The line comes from the shared read data in the cycle after the pop, and from a copy after that.
+  // The line comes from the shared read data in the cycle after the pop and from a copy later.
   always_ff @(posedge clk) begin
     if (req_fresh_q) req_data_q <= shared_data;
   end

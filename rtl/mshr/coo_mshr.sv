@@ -410,7 +410,8 @@ module coo_mshr
   end
 
   // The fill buffer has one read port, so an answer waits for a cycle in which no entry is taken.
-  assign ans_load  = ans_pick_valid_q && ans_wait[ans_pick_q] && (!ans.valid || ans.ready) && !take_valid;
+  assign ans_load  = ans_pick_valid_q && ans_wait[ans_pick_q] && (!ans.valid || ans.ready)
+      && !take_valid;
   assign ans_write = ~|read_valid_q[ans_pick_q];
 
   always_comb begin

@@ -138,7 +138,7 @@ module coo_wb_buf
   assign dn.req_id = M_ID_W'(offer_idx_q);
 
   // LINE DATA
-  // The offered line is read when the offer is loaded, and the read data stay put until the next load.
+  // The offered line is read when the offer is loaded, and the data hold until the next load.
   coo_ram_1r1w #(
       .DEPTH(WB_SLOTS),
       .WIDTH(LINE_W)
