@@ -437,7 +437,8 @@ module coo_fe_table
     end
   end
 
-  assign issue_load = issue_open && issue_any;
+  // The W buffer is read whenever the register may load, which keeps the grant off its read enable.
+  assign issue_load = issue_open;
   assign cq_reserve = issue_open && issue_pick_pwrite;
   assign cq_entry   = pick_entry;
   assign cq_line    = pick_line;
