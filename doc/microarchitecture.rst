@@ -185,7 +185,7 @@ The line buffers of the MSHR file, the W buffer and the write-back buffer are su
 A read gives its data in the next cycle, and every consumer issues it one cycle early or takes the data one cycle later:
 
 - The MSHR fill buffer merges the two RAMs under the write strobes on the way out. An answer reads when it is loaded, and the line is copied into a register after its first cycle so that the output holds while R is stalled. The INSTALL path loads its compressor request a cycle after the take and takes no entry in that next cycle.
-- The W buffer is read for issue with the entry that the issue selection loads, so the data reach the issue register's output with it. The partial-write merge reads in the cycle of the old line's arrival and merges in the next cycle. The compression queue pops only in cycles without a merge read, and its request holds the line in a register like the answers.
+- The W buffer is read for issue with the entry that the issue selection loads, so the data reach the issue register's output with it. The partial-write merge reads in the cycle of the old line's arrival and merges in the next cycle. The compression queue pops only in cycles without a merge read and not in two cycles in a row, and its request register is loaded with the line in the cycle after the pop.
 - The write-back buffer reads the offered line when the offer is loaded, and the output holds until the next load.
 
 The write strobes, sizes and flags of these buffers stay in flip-flops. Hits use none of these buffers, so their latency and throughput do not depend on them.

@@ -149,3 +149,42 @@ Timing changes
 * We also formed the incremented and decremented base of the decompressor in stage 1 and registered them. The report slack of stage 2 improved, but the stage 1 sums behind the read return rotation then missed the layout estimate by 180 ps, so the change was not kept.
 
 No cycle was added to the read path, so the read hit latencies are those of the previous release.
+
+Line storage
+------------
+
+The line buffers outside the data array were the last arrays over 4,096 bits in flip-flops. They now sit behind ``coo_ram_1r1w``, which takes the platform's ``fakeregfile_32x46`` for arrays of up to 32 rows. The macro has one read port and one write port with a bit mask, and its read data follow the clock edge by 218 ps at the slow corner. A 512-bit row takes 12 macros side by side, of which 40 bits stay unused. For the 16-row buffers we also considered ``fakeregfile_64x64``, which needs only 8 macros per row but is 2.8 times larger each, so the 12 smaller macros take less area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Rows x bits
+     - RAMs
+     - Macros
+   * - MSHR write data (``coo_mshr``)
+     - 32 x 512
+     - 1
+     - 12
+   * - MSHR fill beats (``coo_mshr``)
+     - 32 x 512
+     - 1
+     - 12
+   * - W buffer data (``coo_fe_wbuf``)
+     - 16 x 512
+     - 2 copies
+     - 24
+   * - W buffer compressed payload (``coo_fe_wbuf``)
+     - 16 x 512
+     - 1
+     - 12
+   * - Write-back lines (``coo_wb_buf``)
+     - 16 x 512
+     - 1
+     - 12
+
+The MSHR buffer and the W buffer each have two writers that can meet in one cycle, a T4 allocation and an R beat, or a W beat and a compressor result, so each writer has a RAM of its own. The W data are kept twice because issue and the merge path can read in the same cycle. The W buffer strobes (16 x 64 bits), sizes and flags stay in flip-flops, because they are small and the full-line check reads the strobes in the cycle of the beat.
+
+The compaction set buffer of ``coo_compact_buf`` (64 segments of 128 bits, 8,192 bits) stays in flip-flops. In one cycle it takes a row from each of the four banks, in any row order, and the packing step reads four source segments from anywhere in the set while the write-back step reads four more. No register-file macro has that many ports, and banking it would not remove the arbitrary segment reads.
+
+Each consumer issues its read a cycle ahead or takes the data a cycle later, as the section Memories of the microarchitecture describes. No cycle was added to a hit.

@@ -197,18 +197,20 @@ module coo_fe_wbuf
   logic [QueueW:0] queue_count;
   logic queue_push;
   logic queue_pop;
+  logic pop_q;
   logic req_open;
 
   // A merge read takes the shared port first, because the merge path has fixed timing.
   assign queue_push = beat_valid && beat_last && last_full;
   assign req_open   = !write_req.valid || write_req.ready;
-  assign queue_pop  = req_open && queue_count != '0 && !merge_read;
+  assign queue_pop  = req_open && queue_count != '0 && !merge_read && !pop_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_head  <= '0;
       queue_tail  <= '0;
       queue_count <= '0;
+      pop_q       <= 1'b0;
     end else begin
       if (queue_push) begin
         queue_tail <= queue_tail + 1'b1;
@@ -217,6 +219,7 @@ module coo_fe_wbuf
         queue_head <= queue_head + 1'b1;
       end
       queue_count <= queue_count + (QueueW + 1)'(queue_push) - (QueueW + 1)'(queue_pop);
+      pop_q <= queue_pop;
     end
   end
 
@@ -227,16 +230,15 @@ module coo_fe_wbuf
   end
 
   // WRITE REQUEST REGISTER
-  logic  req_fresh_q;
-  line_t req_data_q;
-
+  // The request is loaded in the cycle after the pop, when the line has been read, so a pop is
+  // refused in the cycle after another. The compressor then sees the line from a register.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_req.valid <= 1'b0;
-      req_fresh_q     <= 1'b0;
-    end else begin
-      if (req_open) write_req.valid <= queue_pop;
-      req_fresh_q <= queue_pop;
+    end else if (pop_q) begin
+      write_req.valid <= 1'b1;
+    end else if (write_req.ready) begin
+      write_req.valid <= 1'b0;
     end
   end
 
@@ -245,14 +247,8 @@ module coo_fe_wbuf
       write_req.req.dst     <= CDST_WRITE;
       write_req.req.dst_idx <= TAG_ID_W'(queue[queue_head]);
     end
+    if (pop_q) write_req.req.data <= shared_data;
   end
-
-  // The line comes from the shared read data in the cycle after the pop and from a copy later.
-  always_ff @(posedge clk) begin
-    if (req_fresh_q) req_data_q <= shared_data;
-  end
-
-  assign write_req.req.data = req_fresh_q ? shared_data : req_data_q;
 
   assign comp_done_valid = comp_res.valid && comp_res.res.dst == CDST_WRITE;
   assign comp_done_entry = owner[WBUF_IDX_W'(comp_res.res.dst_idx)];
