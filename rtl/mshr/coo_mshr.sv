@@ -42,7 +42,8 @@ module coo_mshr
   logic [MSHRS-1:0] write_open_q;  // write target not yet answered
   logic [TAG_ID_W-1:0] write_tag_q[MSHRS];
   line_strb_t strb_q[MSHRS];
-  line_t buffer_line;  // fill buffer read data
+  line_t buffer_line;  // fill buffer line of the entry taken last
+  line_t beat_mask;
   logic [MSHRS-1:0] beat_q;  // first beat received
   logic [MSHRS-1:0] filled_q;
   logic [MSHRS-1:0] err_q;
@@ -200,6 +201,12 @@ module coo_mshr
 
   assign last_beat = dn.r_valid && beat_q[r_idx];
   assign last_err  = err_q[r_idx] || dn.r_resp[1];
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      beat_mask[8*b+:8] = {8{beat_q[r_idx] == (b >= AXI_STRB_W)}};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -409,9 +416,7 @@ module coo_mshr
     ans_pick_q <= ans_pick;
   end
 
-  // The fill buffer has one read port, so an answer waits for a cycle in which no entry is taken.
-  assign ans_load  = ans_pick_valid_q && ans_wait[ans_pick_q] && (!ans.valid || ans.ready)
-      && !take_valid;
+  assign ans_load  = ans_pick_valid_q && ans_wait[ans_pick_q] && (!ans.valid || ans.ready);
   assign ans_write = ~|read_valid_q[ans_pick_q];
 
   always_comb begin
@@ -448,23 +453,21 @@ module coo_mshr
     end
   end
 
-  // The line is taken from the buffer's read data in the cycle after the load and held after that.
-  logic  ans_fresh_q;
-  line_t ans_data_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ans_fresh_q <= 1'b0;
-    end else begin
-      ans_fresh_q <= ans_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ans_fresh_q) ans_data_q <= buffer_line;
-  end
-
-  assign ans.data = ans_fresh_q ? buffer_line : ans_data_q;
+  // A read entry holds no write data, so its answer is read from a copy of the fill beats alone.
+  // The copy is read only when an answer is loaded, so its data hold while R is stalled.
+  coo_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_W)
+  ) u_answer_ram (
+      .clk    (clk),
+      .rd_en  (ans_load),
+      .rd_addr(ans_pick_q),
+      .rd_data(ans.data),
+      .wr_en  (dn.r_valid),
+      .wr_addr(r_idx),
+      .wr_data({dn.r_data, dn.r_data}),
+      .wr_mask(beat_mask)
+  );
 
   // ENTRY UPDATE
   logic [MSHRS-1:0] release_ok;
@@ -564,27 +567,20 @@ module coo_mshr
 
   // FILL BUFFER
   // Write data and fill beats are kept in two RAMs, so that an allocation and a beat can be
-  // written in the same cycle. They are merged under the write strobes when the line is read.
-  logic                   buffer_read;
-  logic  [MSHR_IDX_W-1:0] buffer_read_idx;
+  // written in the same cycle. They are merged under the write strobes when an entry is taken.
   logic  [MSHR_IDX_W-1:0] buffer_idx_q;
   line_t                  write_mask;
-  line_t                  beat_mask;
   line_t                  buffer_mask;
   line_t                  write_line;
   line_t                  fill_line;
 
-  assign buffer_read     = take_valid || ans_load;
-  assign buffer_read_idx = take_valid ? take_pick_q : ans_pick_q;
-
   always_ff @(posedge clk) begin
-    if (buffer_read) buffer_idx_q <= buffer_read_idx;
+    if (take_valid) buffer_idx_q <= take_pick_q;
   end
 
   always_comb begin
     for (int b = 0; b < LINE_BYTES; b++) begin
       write_mask[8*b+:8]  = {8{pipe.alloc_strb[b]}};
-      beat_mask[8*b+:8]   = {8{beat_q[r_idx] == (b >= AXI_STRB_W)}};
       buffer_mask[8*b+:8] = {8{strb_q[buffer_idx_q][b]}};
     end
   end
@@ -594,8 +590,8 @@ module coo_mshr
       .WIDTH(LINE_W)
   ) u_write_ram (
       .clk    (clk),
-      .rd_en  (buffer_read),
-      .rd_addr(buffer_read_idx),
+      .rd_en  (take_valid),
+      .rd_addr(take_pick_q),
       .rd_data(write_line),
       .wr_en  (pipe.alloc_valid && pipe.alloc_new && pipe.alloc_write),
       .wr_addr(pipe.alloc_idx),
@@ -608,8 +604,8 @@ module coo_mshr
       .WIDTH(LINE_W)
   ) u_fill_ram (
       .clk    (clk),
-      .rd_en  (buffer_read),
-      .rd_addr(buffer_read_idx),
+      .rd_en  (take_valid),
+      .rd_addr(take_pick_q),
       .rd_data(fill_line),
       .wr_en  (dn.r_valid),
       .wr_addr(r_idx),
