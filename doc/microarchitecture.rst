@@ -170,9 +170,9 @@ The line buffers of the MSHR file, the W buffer and the write-back buffer are su
      - Written by
      - Read by
    * - MSHR fill buffer
-     - write data (32 x 512), fill beats (32 x 512)
+     - write data (32 x 512), fill beats twice (32 x 512 each)
      - allocation of a partial write miss, R beats under a beat mask
-     - INSTALL take, answers (one shared port, the take first)
+     - INSTALL take (write data and one copy of the beats), answers (the other copy)
    * - W buffer
      - W data twice (16 x 512 each), compressed payload (16 x 512)
      - W beats under their strobes, compressor results of full lines
@@ -184,7 +184,7 @@ The line buffers of the MSHR file, the W buffer and the write-back buffer are su
 
 A read gives its data in the next cycle, and every consumer issues it one cycle early or takes the data one cycle later:
 
-- The MSHR fill buffer merges the two RAMs under the write strobes on the way out. An answer reads when it is loaded, and the line is copied into a register after its first cycle so that the output holds while R is stalled. The INSTALL path loads its compressor request a cycle after the take and takes no entry in that next cycle.
+- A read MSHR holds no write data, so an answer reads only its copy of the fill beats, when the answer is loaded, and the data hold while R is stalled. The INSTALL path merges the write data and the beats under the write strobes, loads its compressor request a cycle after the take and takes no entry in that next cycle.
 - The W buffer is read for issue with the entry that the issue selection loads, so the data reach the issue register's output with it. The partial-write merge reads in the cycle of the old line's arrival and merges in the next cycle. The compression queue pops only in cycles without a merge read and not in two cycles in a row, and its request register is loaded with the line in the cycle after the pop.
 - The write-back buffer reads the offered line when the offer is loaded, and the output holds until the next load.
 

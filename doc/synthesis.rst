@@ -168,8 +168,8 @@ The line buffers outside the data array were the last arrays over 4,096 bits in 
      - 12
    * - MSHR fill beats (``coo_mshr``)
      - 32 x 512
-     - 1
-     - 12
+     - 2 copies
+     - 24
    * - W buffer data (``coo_fe_wbuf``)
      - 16 x 512
      - 2 copies
@@ -183,7 +183,7 @@ The line buffers outside the data array were the last arrays over 4,096 bits in 
      - 1
      - 12
 
-The MSHR buffer and the W buffer each have two writers that can meet in one cycle, a T4 allocation and an R beat, or a W beat and a compressor result, so each writer has a RAM of its own. The W data are kept twice because issue and the merge path can read in the same cycle. The W buffer strobes (16 x 64 bits), sizes and flags stay in flip-flops, because they are small and the full-line check reads the strobes in the cycle of the beat.
+The MSHR buffer and the W buffer each have two writers that can meet in one cycle, a T4 allocation and an R beat, or a W beat and a compressor result, so each writer has a RAM of its own. The MSHR fill beats are kept twice, one copy for the INSTALL path and one for the answers, because a shared read port put the take's checks in front of the answer register. The W data are kept twice because issue and the merge path can read in the same cycle. The W buffer strobes (16 x 64 bits), sizes and flags stay in flip-flops, because they are small and the full-line check reads the strobes in the cycle of the beat.
 
 The compaction set buffer of ``coo_compact_buf`` (64 segments of 128 bits, 8,192 bits) stays in flip-flops. In one cycle it takes a row from each of the four banks, in any row order, and the packing step reads four source segments from anywhere in the set while the write-back step reads four more. No register-file macro has that many ports, and banking it would not remove the arbitrary segment reads.
 

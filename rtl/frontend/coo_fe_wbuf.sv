@@ -254,20 +254,16 @@ module coo_fe_wbuf
   assign comp_done_entry = owner[WBUF_IDX_W'(comp_res.res.dst_idx)];
 
   // READ PORTS
-  logic issue_packed_q;
-
   assign shared_read = merge_read || queue_pop;
   assign shared_line = merge_read ? merge_line : queue[queue_head];
-
-  always_ff @(posedge clk) begin
-    if (issue_read) issue_packed_q <= packed_line[issue_read_line];
-  end
 
   always_ff @(posedge clk) begin
     if (merge_read) merge_strb <= strb[merge_line];
   end
 
-  assign issue_data = issue_packed_q ? issue_payload : issue_raw;
+  // A line's flag is set before its WRITE can issue and cleared only when the line is allocated
+  // again, so the flag of the registered line is valid for the data read a cycle earlier.
+  assign issue_data = packed_line[issue_line] ? issue_payload : issue_raw;
   assign issue_strb = strb[issue_line];
   assign issue_size = size[issue_line];
   assign merge_data = shared_data;
