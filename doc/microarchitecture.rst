@@ -185,7 +185,7 @@ The line buffers of the MSHR file, the W buffer and the write-back buffer are su
 A read gives its data in the next cycle, and every consumer issues it one cycle early or takes the data one cycle later:
 
 - A read MSHR holds no write data, so an answer reads only its copy of the fill beats, when the answer is loaded, and the data hold while R is stalled. The INSTALL path merges the write data and the beats under the write strobes, loads its compressor request a cycle after the take and takes no entry in that next cycle.
-- The W buffer is read for issue with the entry that the issue selection loads, so the data reach the issue register's output with it. The partial-write merge reads in the cycle of the old line's arrival and merges in the next cycle. The compression queue pops only in cycles without a merge read and not in two cycles in a row, and its request register is loaded with the line in the cycle after the pop.
+- The W buffer's issue copy and payload RAM are read every cycle at the line that the issue selection picks, so the data reach the issue register's output with a newly loaded entry. A register holds them while the entry waits, and the issue register's load drives no macro. The partial-write merge reads in the cycle of the old line's arrival and merges in the next cycle. The compression queue pops only in cycles without a merge read and not in two cycles in a row, and its request register is loaded with the line in the cycle after the pop.
 - The write-back buffer reads the offered line when the offer is loaded, and the output holds until the next load.
 
 The write strobes, sizes and flags of these buffers stay in flip-flops. Hits use none of these buffers, so their latency and throughput do not depend on them.

@@ -437,7 +437,7 @@ module coo_fe_table
     end
   end
 
-  // The W buffer is read whenever the register may load, which keeps the grant off its read enable.
+  // The W buffer takes new issue data after every cycle in which the register may load.
   assign issue_load = issue_open;
   assign cq_reserve = issue_open && issue_pick_pwrite;
   assign cq_entry   = pick_entry;

@@ -167,7 +167,7 @@ module coo_fe_wbuf
       .WIDTH(LINE_W)
   ) u_issue_ram (
       .clk    (clk),
-      .rd_en  (issue_read),
+      .rd_en  (1'b1),
       .rd_addr(issue_read_line),
       .rd_data(issue_raw),
       .wr_en  (beat_valid),
@@ -181,7 +181,7 @@ module coo_fe_wbuf
       .WIDTH(LINE_W)
   ) u_payload_ram (
       .clk    (clk),
-      .rd_en  (issue_read),
+      .rd_en  (1'b1),
       .rd_addr(issue_read_line),
       .rd_data(issue_payload),
       .wr_en  (payload_write),
@@ -261,9 +261,30 @@ module coo_fe_wbuf
     if (merge_read) merge_strb <= strb[merge_line];
   end
 
+  // The issue RAMs are read every cycle at the line being picked, so that the issue register's
+  // load signal drives no macro. The data of a load are taken in the cycle after it and held in a
+  // register while the issue register holds.
   // A line's flag is set before its WRITE can issue and cleared only when the line is allocated
   // again, so the flag of the registered line is valid for the data read a cycle earlier.
-  assign issue_data = packed_line[issue_line] ? issue_payload : issue_raw;
+  logic  issue_fresh_q;
+  line_t issue_fresh;
+  line_t issue_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_fresh_q <= 1'b0;
+    end else begin
+      issue_fresh_q <= issue_read;
+    end
+  end
+
+  assign issue_fresh = packed_line[issue_line] ? issue_payload : issue_raw;
+
+  always_ff @(posedge clk) begin
+    if (issue_fresh_q) issue_held_q <= issue_fresh;
+  end
+
+  assign issue_data = issue_fresh_q ? issue_fresh : issue_held_q;
   assign issue_strb = strb[issue_line];
   assign issue_size = size[issue_line];
   assign merge_data = shared_data;
