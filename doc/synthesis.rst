@@ -153,7 +153,7 @@ No cycle was added to the read path, so the read hit latencies are those of the 
 Line storage
 ------------
 
-The line buffers outside the data array were the last arrays over 4,096 bits in flip-flops. They now sit behind ``coo_ram_1r1w``, which takes the platform's ``fakeregfile_32x46`` for arrays of up to 32 rows. The macro has one read port and one write port with a bit mask, and its read data follow the clock edge by 218 ps at the slow corner. A 512-bit row takes 12 macros side by side, of which 40 bits stay unused. For the 16-row buffers we also considered ``fakeregfile_64x64``, which needs only 8 macros per row but is 2.8 times larger each, so the 12 smaller macros take less area.
+The MSHR fill buffers, the W buffer lines and the write-back lines are each larger than 4,096 bits, so they sit behind ``coo_ram_1r1w``, which takes the platform's ``fakeregfile_32x46`` for arrays of up to 32 rows. The macro has one read port and one write port with a bit mask, and its read data follow the clock edge by 218 ps at the slow corner. A 512-bit row takes 12 macros side by side, of which 40 bits stay unused. For the 16-row buffers we also considered ``fakeregfile_64x64``, which needs only 8 macros per row but is 2.8 times larger each, so the 12 smaller macros take less area.
 
 .. list-table::
    :header-rows: 1
@@ -188,3 +188,46 @@ The MSHR buffer and the W buffer each have two writers that can meet in one cycl
 The compaction set buffer of ``coo_compact_buf`` (64 segments of 128 bits, 8,192 bits) stays in flip-flops. In one cycle it takes a row from each of the four banks, in any row order, and the packing step reads four source segments from anywhere in the set while the write-back step reads four more. No register-file macro has that many ports, and banking it would not remove the arbitrary segment reads.
 
 Each consumer issues its read a cycle ahead or takes the data a cycle later, as the section Memories of the microarchitecture describes. No cycle was added to a hit.
+
+The table compares ``make synth`` on the commit before this change with the change. We ran both on the same day, and the first column also gives the figures of the Results section where they differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Flip-flop buffers
+     - Buffers in RAMs
+   * - Registers
+     - 95,379
+     - 64,152
+   * - Cells, macros included
+     - 619,526 (619,445 in Results)
+     - 476,734
+   * - Cell area
+     - 457,589 um² (457,530 in Results)
+     - 443,393 um²
+   * - ``fakeram_256x128`` instances
+     - 256
+     - 256
+   * - ``fakeregfile_128x64`` instances
+     - 80
+     - 80
+   * - ``fakeregfile_32x46`` instances
+     - 0
+     - 84
+   * - Worst setup slack in the report
+     - −178.4 ps (−219.6 in Results)
+     - −170.3 ps
+   * - Worst setup slack against the layout estimate
+     - +17 ps
+     - +40 ps
+
+The worst report path stays in the front end. With the change it runs from the MSHR answer register ``u_mshr.ans.write`` into the R slot count of ``coo_fe_rret``. The layout estimate's latest path is the read return of ``coo_data_ctrl`` into ``coo_decomp_bdi`` in both runs.
+
+Three intermediate versions of the change were worse, and each was changed before the final run:
+
+* With one read port shared by the answers and the INSTALL path, the answer load waited for the take's checks, and the answer register missed by 237.9 ps in the report.
+* With the issue register's load as the read enable of the W buffer's issue RAMs, the issue selection's paths into the commit queue missed by up to 518.4 ps.
+* With the compression request taken from the RAM output in its first cycle, the layout estimate's latest path ran from the W buffer into the compressor fit test and met the clock by only 4 ps.
+
+The report slack of the front end moved by up to 80 ps between our runs of nearly the same RTL, so we read only larger differences as caused by a change.
