@@ -148,6 +148,8 @@ These limits are measured by the tests. A hit's latency is counted from the cycl
 
 A raw hit never returns ahead of an older compressed hit with the same ID.
 
+The two compaction limits apply to every traffic pattern, including hits at full rate to sets that share sub-arrays with the compacting set. One set is compacted or evicted for space at a time. A write or fill that needs this while another set is being handled waits its turn, and the waiting kinds of request (partial-write merges, fills, maintenance commands and full-line writes) are served in rotation. Such a request therefore waits for at most the set in progress and one set for each other kind. A turn that is not taken within 32 cycles passes to the next kind, which keeps the slice live but can cost a request one more round. Requests of one kind are served in the order that kind keeps.
+
 The capacity mix is built from 4 KiB pages in equal shares of three kinds:
 
 - zero pages, every byte zero;
@@ -396,7 +398,7 @@ Enables
 
 The enables can be changed while traffic runs. Lines already stored stay valid and are read as usual.
 
-- With ALLOC_EN at 0, hits are still served. A miss is served from the fill buffer and its line is not stored, so a written line goes back to memory as a write-back.
+- With ALLOC_EN at 0, hits are still served. A miss is served from the fill buffer and its line is not stored, so a written line goes back to memory as a write-back. Reads of an absent line share its fill as they do with ALLOC_EN at 1. After the fill's last beat the slice keeps the line for further reads until 15 cycles pass in which no read of it is taken on as a target of the fill, and for at most 255 cycles. A write to the line waits until then, and a read that comes later starts a new fill.
 - With COMP_EN at 0, every new line is stored raw (4 segments). Lines stored compressed before the change keep their encoding.
 - With COMPACT_EN at 0, the compaction engine evicts further lines until a run fits instead of compacting the set.
 

@@ -146,6 +146,8 @@ Before an MSHR sends its AR it takes a fill reservation in the write-back buffer
 
 A clean or flush finishes when every write-back of its set that was allocated before or by it has its B response. The write-back buffer takes a snapshot of those entries when the MAINT resolves and keeps the register block's BUSY set until each of them has had its B.
 
+With allocation disabled, a filled read MSHR lingers before its RELEASE, so that a stream of reads to one absent line shares one fill instead of making one fill per 4 targets. It stays in READY while reads of its line keep merging, and lets go after 15 cycles without a merge or 255 cycles after its fill, whichever comes first. The second bound keeps the wait of a write to the line finite. Reads merged into it are answered from the fill buffer at once, which frees their targets again. A read replayed with RSN_MSHR_BUSY normally retries only when that MSHR is freed. While the MSHR lingers with a free target, it also drives ``mshr_open`` for that MSHR in the status interface, and a waiting read (not a write) retries on it. A lingering MSHR holds its fill reservation until the RELEASE returns it. An MSHR whose fill failed or that holds a write does not linger.
+
 With allocation disabled, a write that misses is not stored. Its payload goes to the write-back buffer through the data controller's read return, flagged so that the macros are not touched, and the decompressor expands it as for a victim.
 
 Credits
@@ -156,7 +158,37 @@ A read reserves one of 8 R slots, and a partial write one of 4 commit queue entr
 Memories
 --------
 
-Every RAM sits behind a wrapper, ``coo_ram_1p`` (one port, no write mask) or ``coo_ram_1r1w`` (one read and one write port, bit write mask). An array over 4,096 bits maps to the ASAP7 platform macros, and smaller arrays become flip-flops. The data array uses one 256 x 128 macro per sub-array, 256 in all. Row r of set s lies in sub-array (s + r) mod 64 of its bank at address {s[9:6], r}, so the 16 rows of one set lie in 16 different macros of each bank. The tag array (1,024 x 544 bits) and the free map (1,024 x 64 bits) tile 128 x 64 register-file macros.
+Every RAM sits behind a wrapper, ``coo_ram_1p`` (one port, no write mask) or ``coo_ram_1r1w`` (one read and one write port, bit write mask). An array over 4,096 bits maps to the ASAP7 platform macros, and smaller arrays become flip-flops. The data array uses one 256 x 128 macro per sub-array, 256 in all. Row r of set s lies in sub-array (s + r) mod 64 of its bank at address {s[9:6], r}, so the 16 rows of one set lie in 16 different macros of each bank. The tag array (1,024 x 544 bits) and the free map (1,024 x 64 bits) tile 128 x 64 register-file macros. ``coo_ram_1r1w`` takes the 32 x 46 register-file macro instead for arrays of up to 32 rows.
+
+The line buffers of the MSHR file, the W buffer and the write-back buffer are such shallow arrays. Each macro has one write port, so a buffer with two writers that can meet in one cycle is split into one RAM per writer, and a buffer read by several consumers in one cycle has one copy per read port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - RAMs (rows x bits)
+     - Written by
+     - Read by
+   * - MSHR fill buffer
+     - write data (32 x 512), fill beats twice (32 x 512 each)
+     - allocation of a partial write miss, R beats under a beat mask
+     - INSTALL take (write data and one copy of the beats), answers (the other copy)
+   * - W buffer
+     - W data twice (16 x 512 each), compressed payload (16 x 512)
+     - W beats under their strobes, compressor results of full lines
+     - merge and compression queue (shared, the merge first), issue
+   * - Write-back buffer
+     - lines (16 x 512)
+     - dirty victims
+     - the downstream offer
+
+A read gives its data in the next cycle, and every consumer issues it one cycle early or takes the data one cycle later:
+
+- A read MSHR holds no write data, so an answer reads only its copy of the fill beats, when the answer is loaded, and the data hold while R is stalled. The INSTALL path merges the write data and the beats under the write strobes, loads its compressor request a cycle after the take and takes no entry in that next cycle.
+- The W buffer's issue copy and payload RAM are read every cycle at the line that the issue selection picks, so the data reach the issue register's output with a newly loaded entry. A register holds them while the entry waits, and the issue register's load drives no macro. The partial-write merge reads in the cycle of the old line's arrival and merges in the next cycle. The compression queue pops only in cycles without a merge read and not in two cycles in a row, and its request register is loaded with the line in the cycle after the pop.
+- The write-back buffer reads the offered line when the offer is loaded, and the output holds until the next load.
+
+The write strobes, sizes and flags of these buffers stay in flip-flops. Hits use none of these buffers, so their latency and throughput do not depend on them.
 
 Compaction
 ----------
@@ -179,7 +211,24 @@ The layout module has a ``SEGS`` parameter (64 in the product, 8 for proofs) and
 Background port
 ~~~~~~~~~~~~~~~
 
-The background port yields to the foreground port. A refused request is retried with another row of the same bank in the next cycle. A bank's last row is held back until every bank is down to its last row, and any last row that is then refused is forced in the next cycle. All forced grants of one pass therefore fall in the same cycle, and a foreground access waits at most once per pass. Each bank requests its rows in rotating order, starting after the row it requested last, so a refused row is tried again only after the others.
+The background port yields to the foreground port, but the engine steers its row requests so that the foreground never refuses one. The tag pipeline gives the engine the access that T4 will present in the next cycle (``next_valid``, ``next_sub_base``, ``next_start`` and ``next_size`` on ``coo_engine_if``). That is the current T4 access while T4 waits for a write-back entry, the next victim or the own access once a victim read completes, and the first access of T3 otherwise. It is formed as if the current cycle had no stall, which is always true when it matters, because a stall comes only from a forced row and a forced row ends its pass.
+
+A foreground access takes at most one sub-array per bank, so the engine has at most one row per bank to avoid. Each bank picks its next two candidate rows in rotating order (pending rows, and during writes only packed ones), starting after the row it requested last, and takes the second when the first is the avoided row. A bank whose only candidate is avoided requests nothing in that cycle. At the start of the read pass row 1 is requested in place of an avoided row 0.
+
+A bank's last row is held back until every bank has at most one pending row and every pending row is packed. A bank with no row to write counts as done. The last rows are then requested in the same cycle, and a last row whose sub-array the next foreground access takes is forced at once, which stalls that access for one cycle. Every forced grant of a pass therefore falls in one cycle, and a foreground access waits at most once per pass. A background request is never refused, which the checker asserts.
+
+Hand-off order
+~~~~~~~~~~~~~~
+
+An operation that reaches T3 without a run while the engine is busy is replayed with RSN_ENGINE_BUSY, and its source retries when the engine goes idle. Because T0 has fixed priority, the engine serves the waiting sources in rotation so that none of them loses every time.
+
+- A source holds a claim from the first RSN_ENGINE_BUSY replay of one of its operations. The claim records that operation's ``tag_id``.
+- The claim ends when a hand-off from that source is accepted, or when the recorded operation resolves with anything other than a replay for RSN_ENGINE_BUSY, RSN_WB_POOL or RSN_SET_LOCKED. Those three never wait for the engine's turn, while any other replay (an MSHR or a same-ID wait, for example) may wait for an operation that itself needs the engine, so the claim is given up.
+- While claims are held, the turn belongs to the first claiming source at or after the rotation start (``turn_valid``, ``turn_src``), and T3 hands off only an operation of that source. Others are replayed as engine busy. An accepted hand-off moves the rotation start past its source.
+- MSHR INSTALLs and maintenance do not retry an engine-busy replay while their source holds a claim and the turn is another's (``engine_hold_mshr``, ``engine_hold_maint`` on the status interface), so the many MSHRs cannot fill T0 with refused retries ahead of the turn's source. A source without a claim retries as before, so an operation that waits while its source's claim ended another way still reaches T3 and claims again. The commit queue (4 entries, at least 5 cycles from one T0 pass to the next) leaves at least one T0 slot in five, and the front end has the lowest priority, so both keep the plain engine-idle condition.
+- If the turn is not taken within 32 idle cycles, the rotation start moves past that source and its claim stays. This keeps the engine live when the turn's source cannot reach T3 for reasons of its own. The count stops while the turn's operation was last replayed for the eviction pool, so that such an operation cannot lose the engine turn while it waits for the pool and the pool while it waits for the engine.
+
+Four sources can hand off (the commit queue, the MSHRs, maintenance and the front end), so a claiming source waits for at most the job in progress and one job of each of the other three, provided its retry reaches T3 within 32 cycles of its turn. A turn that waits for the pool is bounded by the pool's own order, not by the engine. The order among the operations of one source is that source's own. The engine keeps its first claim on the eviction pool, and a claim survives a pool replay, so an INSTALL that needs both the pool and the engine cannot lose the turn it waits for to the pool.
 
 CCOMMIT operation
 ~~~~~~~~~~~~~~~~~
@@ -241,9 +290,29 @@ Cycles are counted from the cycle in which the LOCK is granted in T0.
      - packing, one row per cycle (row 0 written into the buffer in cycle 24)
    * - 25 to 40
      - row writes, one row per bank per cycle
-   * - 42
+   * - 41
      - ``lock_valid`` low and ``compaction_done`` pulse
 
-With no refused request the lock therefore lasts 40 cycles from the LOCK's T2 (measured on sets that are full after compaction). Each refused request delays its bank by one cycle, and the final forced grant of a pass adds at most one. The specification's limit of 48 cycles leaves room for 8 such cycles in one compaction. Foreground traffic that refuses more requests than that can stretch the lock beyond the limit, because forcing is only used for a bank's last row.
+The engine leaves COMPACT in the cycle of its last row requests, because a request is never refused, and an operation that passes T2 in the next cycle makes its data access after the last write. With no foreground traffic the lock lasts 39 cycles from the LOCK's T2 (measured on sets that are full after compaction). Foreground traffic can lengthen it in one place only. During packing one row becomes eligible per cycle, and a bank whose only packed row is the avoided one writes nothing in that cycle. Its backlog then never exceeds two rows, so it ends the pass at most one cycle late. The worst case is the sum below, measured at 40 cycles by ``compactor::test_compact_worst_traffic``, where every foreground access takes the sub-array of the row the engine needs most.
 
-A hit in another set loses at most one cycle to a compaction. The LOCK and the CCOMMIT each take one T0 slot, and each pass adds at most one forced cycle. These four events lie at least 5 cycles apart, which is longer than a hit spends between T0 and T4, so no single hit meets two of them.
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+   * - LOCK from T2 to its resolution
+     - 2
+   * - read pass, 16 rows per bank, last rows forced in the same cycle
+     - 16
+   * - last read data, packing start and first packed row
+     - 4
+   * - write pass, 16 rows per bank
+     - 16
+   * - write lag behind an avoided packed row
+     - 1
+   * - last row requests to ``lock_valid`` low
+     - 1
+   * - Total
+     - 40
+
+A hit in another set loses at most one cycle to a compaction. The LOCK and the CCOMMIT each take one T0 slot, and each pass has at most one forced cycle. These four events lie at least 5 cycles apart, which is longer than a hit spends between T0 and T4, so no single hit meets two of them.

@@ -34,6 +34,7 @@ module coo_fe_table
 
     // Issue register
            coo_op_if.source                  front_op,
+    output logic                             issue_load,
     output logic            [WBUF_IDX_W-1:0] issue_wbuf,
     input  line_t                            issue_data,
     input  line_strb_t                       issue_strb,
@@ -249,6 +250,7 @@ module coo_fe_table
       .set      ({addr_set(aw_line), addr_set(ar_line), entry_set}),
       .reason   ({RSN_NONE, RSN_NONE, reason}),
       .mshr_idx ({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
+      .read     ({2'b00, ~is_write}),
       .waiting  ({2'b00, entry_waiting}),
       .clear    (retry_clear_next),
       .lock_wait(lock_wait_next)
@@ -341,6 +343,9 @@ module coo_fe_table
       .slot_alloc_resp(slot_alloc_resp),
       .slot_alloc_data(slot_alloc_data)
   );
+
+  // The W buffer takes new issue data after every cycle in which the register may load.
+  assign issue_load       = issue_open;
 
   // R SLOT VOIDS
   assign slot_void[0]     = res_read_void;

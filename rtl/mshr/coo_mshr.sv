@@ -42,7 +42,8 @@ module coo_mshr
   logic [MSHRS-1:0] write_open_q;  // write target not yet answered
   logic [TAG_ID_W-1:0] write_tag_q[MSHRS];
   line_strb_t strb_q[MSHRS];
-  line_t fill_q[MSHRS];
+  line_t buffer_line;  // fill buffer line of the entry taken last
+  line_t beat_mask;
   logic [MSHRS-1:0] beat_q;  // first beat received
   logic [MSHRS-1:0] filled_q;
   logic [MSHRS-1:0] err_q;
@@ -201,6 +202,12 @@ module coo_mshr
   assign last_beat = dn.r_valid && beat_q[r_idx];
   assign last_err  = err_q[r_idx] || dn.r_resp[1];
 
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      beat_mask[8*b+:8] = {8{beat_q[r_idx] == (b >= AXI_STRB_W)}};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_err_valid <= 1'b0;
@@ -211,6 +218,58 @@ module coo_mshr
 
   always_ff @(posedge clk) begin
     fill_err_addr <= addr_q[r_idx];
+  end
+
+  // NO-ALLOCATE LINGER
+  // With allocation disabled a filled read entry holds back its RELEASE while reads of its line
+  // keep merging, so that a stream of reads shares one fill. The entry lets go after LINGER_QUIET
+  // cycles without a merge and after LINGER_MAX cycles in any case, which bounds the wait of a
+  // write to the line.
+  localparam int unsigned LINGER_MAX = 255;
+  localparam int unsigned LINGER_QUIET = 15;
+  localparam int unsigned LINGER_AGE_W = $clog2(LINGER_MAX + 1);
+  localparam int unsigned LINGER_QUIET_W = $clog2(LINGER_QUIET + 1);
+
+  logic [LINGER_AGE_W-1:0] linger_age_q[MSHRS];
+  logic [LINGER_QUIET_W-1:0] linger_quiet_q[MSHRS];
+  logic [MSHRS-1:0] fill_end;
+  logic [MSHRS-1:0] linger;
+
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      fill_end[i] = beat_sel[i] && beat_q[i] && state_q[i] == ST_FILL;
+      linger[i] = state_q[i] == ST_READY && !cfg.alloc_en && !write_q[i] && !err_q[i]
+          && linger_age_q[i] != '0 && linger_quiet_q[i] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < MSHRS; i++) begin
+        linger_age_q[i]   <= '0;
+        linger_quiet_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < MSHRS; i++) begin
+        if (fill_end[i]) begin
+          linger_age_q[i]   <= LINGER_AGE_W'(LINGER_MAX);
+          linger_quiet_q[i] <= LINGER_QUIET_W'(LINGER_QUIET);
+        end else begin
+          if (linger_age_q[i] != '0) linger_age_q[i] <= linger_age_q[i] - 1'b1;
+          if (merge_sel[i]) linger_quiet_q[i] <= LINGER_QUIET_W'(LINGER_QUIET);
+          else if (linger_quiet_q[i] != '0) linger_quiet_q[i] <= linger_quiet_q[i] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reads replayed on full targets of a lingering entry retry when one of its targets is free.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_out.mshr_open <= '0;
+    end else begin
+      status_out.mshr_open <= linger & ~full;
+    end
   end
 
   // INSTALL PATH
@@ -227,7 +286,7 @@ module coo_mshr
   // A merged write keeps its INSTALL with allocation disabled, or its data would be lost.
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
-      ready_wait[i]   = state_q[i] == ST_READY;
+      ready_wait[i]   = state_q[i] == ST_READY && !linger[i];
       release_kind[i] = err_q[i] || (!cfg.alloc_en && !write_q[i]);
     end
   end
@@ -271,7 +330,7 @@ module coo_mshr
       .take_idx    (take_pick_q),
       .take_release(release_kind[take_pick_q]),
       .take_addr   (addr_q[take_pick_q]),
-      .take_line   (fill_q[take_pick_q]),
+      .take_line   (buffer_line),
       .comp_addr   (addr_q[MSHR_IDX_W'(comp_res.res.dst_idx)]),
       .comp_dirty  (write_q[MSHR_IDX_W'(comp_res.res.dst_idx)]),
       .fill_req    (fill_req),
@@ -303,7 +362,7 @@ module coo_mshr
     for (int i = 0; i < MSHRS; i++) begin
       case (reason_q[i])
         RSN_WB_POOL: retry[i] = pool_ready;
-        RSN_ENGINE_BUSY: retry[i] = !status.engine_busy;
+        RSN_ENGINE_BUSY: retry[i] = !status.engine_busy && !status.engine_hold_mshr;
         RSN_SET_LOCKED:
         retry[i] = !(status.lock_valid && status.lock_set == addr_set(addr_q[i])) &&
             !(status.resv_valid && status.resv_set == addr_set(addr_q[i]));
@@ -393,8 +452,21 @@ module coo_mshr
     end
   end
 
-  // The fill buffer stays unchanged while its entry is held, so the line is read at the output.
-  assign ans.data = fill_q[ans_idx_q];
+  // A read entry holds no write data, so its answer is read from a copy of the fill beats alone.
+  // The copy is read only when an answer is loaded, so its data hold while R is stalled.
+  coo_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_W)
+  ) u_answer_ram (
+      .clk    (clk),
+      .rd_en  (ans_load),
+      .rd_addr(ans_pick_q),
+      .rd_data(ans.data),
+      .wr_en  (dn.r_valid),
+      .wr_addr(r_idx),
+      .wr_data({dn.r_data, dn.r_data}),
+      .wr_mask(beat_mask)
+  );
 
   // ENTRY UPDATE
   logic [MSHRS-1:0] release_ok;
@@ -492,17 +564,55 @@ module coo_mshr
     end
   end
 
-  // Write data go in first and the fill fills only the bytes without a strobe.
+  // FILL BUFFER
+  // Write data and fill beats are kept in two RAMs, so that an allocation and a beat can be
+  // written in the same cycle. They are merged under the write strobes when an entry is taken.
+  logic  [MSHR_IDX_W-1:0] buffer_idx_q;
+  line_t                  write_mask;
+  line_t                  buffer_mask;
+  line_t                  write_line;
+  line_t                  fill_line;
+
   always_ff @(posedge clk) begin
-    for (int i = 0; i < MSHRS; i++) begin
-      if (alloc_sel[i] && pipe.alloc_write) fill_q[i] <= pipe.alloc_data;
-      for (int b = 0; b < LINE_BYTES; b++) begin
-        if (beat_sel[i] && beat_q[i] == (b >= AXI_STRB_W) && !strb_q[i][b]) begin
-          fill_q[i][8*b+:8] <= dn.r_data[8*(b%AXI_STRB_W)+:8];
-        end
-      end
+    if (take_valid) buffer_idx_q <= take_pick_q;
+  end
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      write_mask[8*b+:8]  = {8{pipe.alloc_strb[b]}};
+      buffer_mask[8*b+:8] = {8{strb_q[buffer_idx_q][b]}};
     end
   end
+
+  coo_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_W)
+  ) u_write_ram (
+      .clk    (clk),
+      .rd_en  (take_valid),
+      .rd_addr(take_pick_q),
+      .rd_data(write_line),
+      .wr_en  (pipe.alloc_valid && pipe.alloc_new && pipe.alloc_write),
+      .wr_addr(pipe.alloc_idx),
+      .wr_data(pipe.alloc_data),
+      .wr_mask(write_mask)
+  );
+
+  coo_ram_1r1w #(
+      .DEPTH(MSHRS),
+      .WIDTH(LINE_W)
+  ) u_fill_ram (
+      .clk    (clk),
+      .rd_en  (take_valid),
+      .rd_addr(take_pick_q),
+      .rd_data(fill_line),
+      .wr_en  (dn.r_valid),
+      .wr_addr(r_idx),
+      .wr_data({dn.r_data, dn.r_data}),
+      .wr_mask(beat_mask)
+  );
+
+  assign buffer_line = (write_line & buffer_mask) | (fill_line & ~buffer_mask);
 
   logic unused;
   assign unused = ^{cfg.comp_en, cfg.compact_en, dn.r_last};
