@@ -62,7 +62,7 @@ Compression is now enabled by a register, so the encoders of ``coo_compressor`` 
 Critical paths
 --------------
 
-The table gives the worst endpoint of each unit. The rows of the front end, the decompressor and the compressor were timed unit by unit on the netlist of a later ``make synth`` run, after the changes under Timing changes, and the other rows come from the build of the results above. Depth counts the cells after the launching register.
+The table gives the worst endpoint of each unit. The rows of the front end, the decompressor and the compressor were timed unit by unit on the netlist of a later ``make synth`` run, on the RTL with the line buffers in RAMs and the changes under Timing changes. The compaction rows are described below, and the other rows come from the build of the results above. Depth counts the cells after the launching register.
 
 .. list-table::
    :header-rows: 1
@@ -74,11 +74,11 @@ The table gives the worst endpoint of each unit. The rows of the front end, the 
      - Depth
      - Cause in the RTL
    * - Front end
-     - ``u_frontend.u_table.state``
+     - ``u_frontend.u_commit.avail``
      - ``u_frontend.u_table.u_deps.id_block``
-     - −78.1
-     - 31
-     - An entry state passes the issue eligibility and the age matrix of ``coo_fe_issue``, with a buffer tree on each request and grant bit, before the ID blocks of ``coo_fe_deps``. The R slot allocation behind the same pick has +13.2 ps.
+     - −107.5
+     - 27
+     - The commit queue credit reaches the issue eligibility of every entry, and the age matrix of ``coo_fe_issue`` follows, with a buffer tree on each request and grant bit, before the ID blocks of ``coo_fe_deps``. The R slot fields behind the same pick have −13.3 ps.
    * - Tag pipeline T2 to T3
      - ``u_tag_pipe.t2_state``
      - ``u_tag_pipe.t3_plan``
@@ -88,14 +88,14 @@ The table gives the worst endpoint of each unit. The rows of the front end, the 
    * - Decompressor
      - ``u_data_ctrl.ret_info_q``
      - ``u_decompressor.gen_bdi[3].u_bdi.sum_q``
-     - +69.3
-     - 24
-     - The read return rotation of ``coo_data_ctrl`` into the stage 1 sums. Stage 2 has +380.2 ps.
+     - +110.3
+     - 23
+     - The read return rotation of ``coo_data_ctrl`` into the stage 1 sums. Stage 2 has +358.6 ps.
    * - Compressor
      - ``u_compressor.req_line``
-     - ``u_compressor.gen_bdi[5].u_bdi.fit_q``
-     - +537.3
-     - 21
+     - ``u_compressor.gen_bdi[3].u_bdi.fit_q``
+     - +357.8
+     - 23
      - The registered request into the low-part subtraction and the fit test of ``coo_comp_bdi``.
    * - Compaction engine
      - ``u_wb_buf.valid_q``
@@ -142,7 +142,7 @@ The table gives the worst endpoint of each unit. The rows of the front end, the 
 
 The compaction rows come from a later ``make synth`` run than the rest of the table, on the RTL that steers the engine's rows around the next foreground access. Because the report lists only its 20 worst endpoints, all in the front end, we timed that run's netlist again with the synthesis tool's own path report to read the compaction endpoints. The layout partition of ``coo_compact_layout`` (``entries_1`` to ``part_2``), which was at −57.6 ps with four groups of eight entries, is at +659.4 ps with eight groups of four, and the layout's worst endpoint is at +389.3 ps. In the layout estimate of that run the path from T3 (``u_tag_pipe.t3_op``) through the predicted access to ``u_compactor.u_port.row`` has +27.2 ps and is among the four latest.
 
-The layout estimate ranks the paths differently. In the build of the results above its latest path runs from ``u_frontend.u_commit.merge_req.valid`` to the compressor fit test (+13 ps), followed by the read return rotation of ``coo_data_ctrl`` into the stage 1 sums of ``coo_decomp_bdi`` (+15 ps) and the compaction port row counter (+24 ps). In the later run the estimate meets the clock by 109 ps, and its latest path is the tag pipeline's T2 plan.
+The layout estimate ranks the paths differently. In the build of the results above its latest path runs from ``u_frontend.u_commit.merge_req.valid`` to the compressor fit test (+13 ps), followed by the read return rotation of ``coo_data_ctrl`` into the stage 1 sums of ``coo_decomp_bdi`` (+15 ps) and the compaction port row counter (+24 ps). In the later run of the front end rows the estimate meets the clock by 78 ps, and its latest path is the tag pipeline's T2 plan.
 
 Timing changes
 --------------
@@ -158,7 +158,7 @@ Timing changes
 * Issue selection ORs its fields from the two picks of the age matrix, the oldest ready request and the oldest ready write, and the read credit chooses last. A write is always the oldest ready write when it issues, so the write buffer and commit fields come from that pick alone, and the R slot fields come from the oldest request, the only source of a read. Only reads hold an ID block, so the ID blocks take the oldest-request pick straight from the age matrix. The issue register loads whenever it is open.
 * The request table is split into ``coo_fe_table`` (entries, states and fields), ``coo_fe_issue``, ``coo_fe_deps`` and ``coo_fe_bret``, with no change in behaviour.
 
-The front end remains short because an entry state still passes the eligibility and the 64-entry age matrix in one cycle, and each request and grant bit reaches 64 or more loads through a buffer tree. Synthesis results also moved by up to about 100 ps between runs whose RTL differed only in other units, so a slack within that range of zero is not settled by one run.
+The front end remains short because the eligibility and the 64-entry age matrix still take one cycle, and the commit queue credit and each request and grant bit reach 64 or more loads through a buffer tree. Synthesis results also moved by up to about 100 ps between runs whose RTL differed only in other units, so a slack within that range of zero is not settled by one run.
 
 No cycle was added to the read path, and ``make test-top_perf`` still measures 9 cycles on every raw hit and 11 on every compressed hit.
 
