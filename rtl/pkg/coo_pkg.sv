@@ -180,8 +180,7 @@ package coo_pkg;
     RSN_ENGINE_BUSY = 4'd4,    // compaction engine holds another operation
     RSN_SET_LOCKED = 4'd5,     // set locked or reserved by the engine
     RSN_SAME_ID = 4'd6,        // older read with the same ID missed or replayed
-    RSN_NO_RESV = 4'd7,        // INSTALL without a fill reservation for a dirty victim
-    RSN_INIT = 4'd8            // initialization walk not finished
+    RSN_NO_RESV = 4'd7         // INSTALL without a fill reservation for a dirty victim
   } rsn_t;
 
   typedef struct packed {

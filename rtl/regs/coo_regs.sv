@@ -202,7 +202,6 @@ module coo_regs
       maint_retry = status.pool_avail >= WB_CNT_W'(WB_POOL) && !status.engine_pool_wait;
       RSN_SET_LOCKED: maint_retry = !set_blocked;
       RSN_ENGINE_BUSY: maint_retry = !status.engine_busy && !status.engine_hold_maint;
-      RSN_INIT: maint_retry = status.init_done;
       default: maint_retry = 1'b1;
     endcase
   end

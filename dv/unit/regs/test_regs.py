@@ -26,7 +26,6 @@ RSN_MSHR_FULL = 1
 RSN_WB_POOL = 3
 RSN_ENGINE_BUSY = 4
 RSN_SET_LOCKED = 5
-RSN_INIT = 8
 WB_POOL = 4
 SB_LINE_W = 2
 LINES_DELTA_W = 7
@@ -576,16 +575,11 @@ async def test_maint(dut):
     await pipe.accept(set_index, way, 1)
     assert await bench.read(status) == 1
 
-    # Engine busy and initialization, then a reason with no condition
+    # Engine busy, then a reason with no condition
     dut.engine_busy.value = 1
     await pipe.resolve(RES_REPLAY, RSN_ENGINE_BUSY)
     await pipe.quiet(6)
     dut.engine_busy.value = 0
-    await pipe.accept(set_index, way, 1)
-    dut.init_done.value = 0
-    await pipe.resolve(RES_REPLAY, RSN_INIT)
-    await pipe.quiet(6)
-    dut.init_done.value = 1
     await pipe.accept(set_index, way, 1)
     await pipe.resolve(RES_REPLAY, RSN_MSHR_FULL)
     await pipe.accept(set_index, way, 1, within=2)
