@@ -54,6 +54,10 @@ module coo_frontend_chk
     input logic      [RT_ENTRIES-1:0][RT_ENTRIES-1:0] id_dep,
     input logic      [RT_ENTRIES-1:0]                 order_stay,
     input logic      [RT_ENTRIES-1:0]                 is_write,
+    input logic      [RT_ENTRIES-1:0]                 full,
+    input logic      [RT_ENTRIES-1:0]                 waiting,
+    input logic      [RT_ENTRIES-1:0]                 entry_waiting,
+    input logic                                       cq_avail,
     input logic      [WBUF_LINES-1:0]                 wbuf_busy,
     input logic                                       slot_avail,
     input logic      [   R_SLOTS-1:0]                 slot_used,
@@ -226,6 +230,12 @@ module coo_frontend_chk
   a_withdraw_read :
   assert property (issue_withdraw |-> front_valid && front_op.kind == OP_READ);
 
+  a_cq_credit :
+  assert property (issue_open && |(issue_grant & is_write & ~full) |-> cq_avail);
+
+  a_waiting_flag :
+  assert property (waiting == entry_waiting);
+
   // REGISTERED SELECTION TERMS
   logic [RT_ENTRIES-1:0] line_block_live;
   logic [RT_ENTRIES-1:0] read_out_of_order;
@@ -310,6 +320,10 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .id_dep         (u_table.u_deps.id_dep),
     .order_stay     (u_table.u_deps.order_stay),
     .is_write       (u_table.is_write),
+    .full           (u_table.full),
+    .waiting        (u_table.waiting),
+    .entry_waiting  (u_table.entry_waiting),
+    .cq_avail       (cq_avail),
     .wbuf_busy      (u_wbuf.busy),
     .slot_avail     (slot_avail),
     .slot_used      (u_rret.used),

@@ -158,22 +158,19 @@ module coo_fe_deps
 
   // BLOCKING REGISTERS
   // Each bit holds next cycle's OR over its dependency row, so issue selection starts from
-  // registers. The row of the next AR is ORed once and only picked per entry. A new write waits
-  // at least one cycle for its W data, so its blocks start set. The issue and B grants come late,
-  // so the rows are ORed with and without them and the register picks one. Only reads hold
-  // order_stay, and a read is only issued from the oldest-request pick, so id_block takes that
-  // pick straight from the age matrix and the read credit joins the select. An error read granted
-  // this cycle still blocks for one more cycle. younger_block leaves the issue grant out, because
-  // an older read of the same ID only returns to waiting by a void, and no read issues in the
-  // cycle after a void.
+  // registers. The line and error rows of the next AR are ORed once and only picked per entry. A
+  // new write waits at least one cycle for its W data, so its blocks start set. The issue and B
+  // grants come late, so the rows are ORed with and without them and the register picks one. Only
+  // reads hold order_stay, and a read is only issued from the oldest-request pick, so id_block
+  // takes that pick straight from the issue selection and the read credit joins the select. An
+  // error read granted this cycle still blocks for one more cycle. younger_block leaves the issue
+  // grant out, because an older read of the same ID only returns to waiting by a void, and no read
+  // issues in the cycle after a void.
   logic ar_line_block;
-  logic ar_id_block;
   logic ar_err_block;
 
   assign ar_line_block = |ar_line_row;
-  assign ar_id_block = read_open ? |(ar_id_match & order_stay & ~first_grant)
-      : |(ar_id_match & order_stay);
-  assign ar_err_block = |(ar_id_match & (order_stay | read_issue_stay));
+  assign ar_err_block  = |(ar_id_match & (order_stay | read_issue_stay));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -185,25 +182,34 @@ module coo_fe_deps
     end else begin
       for (int i = 0; i < Entries; i++) begin
         logic [Entries-1:0] younger;
+        logic [Entries-1:0] id_row;
 
         for (int j = 0; j < Entries; j++) begin
           younger[j] = id_dep[j][i];
         end
         younger_block[i] <= |(younger & read_issue_stay);
+
+        // The ID row is chosen before the OR, because one ORed AR row behind the issue grant
+        // had to be buffered out to every entry's register.
+        if (low_free_oh[i]) begin
+          id_row = ar_id_match;
+        end else if (high_free_oh[i]) begin
+          id_row = '0;
+        end else begin
+          id_row = id_dep[i];
+        end
+        id_block[i] <= read_open ? |(id_row & order_stay & ~first_grant) : |(id_row & order_stay);
+
         if (low_free_oh[i]) begin
           line_block[i] <= ar_line_block;
-          id_block[i]   <= ar_id_block;
           err_block[i]  <= ar_err_block;
           b_block[i]    <= 1'b0;
         end else if (high_free_oh[i]) begin
           line_block[i] <= 1'b1;
-          id_block[i]   <= 1'b0;
           err_block[i]  <= 1'b0;
           b_block[i]    <= 1'b1;
         end else begin
           line_block[i] <= |(line_dep[i] & pending);
-          id_block[i]   <= read_open ? |(id_dep[i] & order_stay & ~first_grant)
-              : |(id_dep[i] & order_stay);
           err_block[i] <= |(id_dep[i] & (order_stay | read_issue_stay));
           b_block[i] <= b_open ? |(id_dep[i] & b_wait_stay & ~b_grant) : |(id_dep[i] & b_wait_stay);
         end

@@ -8,6 +8,7 @@ module coo_fe_issue
 
     // Entries
     input entry_state_t [RT_ENTRIES-1:0] state,
+    input logic [RT_ENTRIES-1:0] waiting,
     input logic [RT_ENTRIES-1:0] entry_valid,
     input logic [RT_ENTRIES-1:0] is_write,
     input logic [RT_ENTRIES-1:0] err,
@@ -80,6 +81,14 @@ module coo_fe_issue
   localparam int unsigned Entries = RT_ENTRIES;
 
   // ELIGIBILITY
+  localparam int unsigned PickFirst = 0;  // oldest ready request, commit queue credit given
+  localparam int unsigned PickErr = 1;
+  localparam int unsigned PickB = 2;
+  localparam int unsigned PickWrite = 3;  // oldest ready write, commit queue credit given
+  localparam int unsigned PickFirstFull = 4;  // the same two without the credit
+  localparam int unsigned PickWriteFull = 5;
+  localparam int unsigned Picks = 6;
+
   logic [S_ID_W-1:0] issue_id;
   line_addr_t issue_line;
   logic err_wait;
@@ -87,9 +96,13 @@ module coo_fe_issue
   logic err_credit;
   logic [S_ID_W-1:0] read_void_id_q;
   logic [Entries-1:0] err_waiting;
-  logic [Entries-1:0] issue_ready;
-  logic [3:0][Entries-1:0] request;
-  logic [3:0][Entries-1:0] grant;
+  logic [Entries-1:0] issue_base;
+  logic [Entries-1:0] ready_credit;
+  logic [Entries-1:0] ready_full;
+  logic [Picks-1:0][Entries-1:0] request;
+  logic [Picks-1:0][Entries-1:0] grant;
+  logic [Entries-1:0] grant_first;
+  logic [Entries-1:0] grant_write;
 
   // A read voided last cycle reaches id_block one cycle late, so no read issues in the cycle after
   // a void. Comparing its ID with every entry would cost more time than the cycle is worth.
@@ -103,19 +116,22 @@ module coo_fe_issue
     // A read sent back while younger same-ID reads are still in the pipeline waits until they
     // are resolved. Those reads are replayed behind it, and a retry that reaches T2 while their
     // replays sit in the same-ID window would be replayed in turn, round after round.
-    assign issue_ready[i] = state[i] == ST_WAIT && !err[i] && data_ready[i] && retry_clear[i]
-        && !line_block[i] && !id_block[i]
-        && (is_write[i] ? (full[i] || cq_avail) : !younger_block[i]);
-    assign request[0][i] = issue_ready[i];
-    assign request[3][i] = issue_ready[i] && is_write[i];
+    assign issue_base[i] = waiting[i] && !err[i] && data_ready[i] && retry_clear[i]
+        && !line_block[i] && !id_block[i];
+    assign ready_credit[i] = issue_base[i] && (is_write[i] || !younger_block[i]);
+    assign ready_full[i] = issue_base[i] && (is_write[i] ? full[i] : !younger_block[i]);
+    assign request[PickFirst][i] = ready_credit[i];
+    assign request[PickWrite][i] = ready_credit[i] && is_write[i];
+    assign request[PickFirstFull][i] = ready_full[i];
+    assign request[PickWriteFull][i] = ready_full[i] && is_write[i];
     assign err_waiting[i] = state[i] == ST_WAIT && err[i] && !is_write[i] && !err_block[i];
-    assign request[1][i] = err_waiting[i];
-    assign request[2][i] = state[i] == ST_DONE && !b_block[i];
+    assign request[PickErr][i] = err_waiting[i];
+    assign request[PickB][i] = state[i] == ST_DONE && !b_block[i];
   end
 
   coo_fe_age #(
       .ENTRIES(Entries),
-      .PICKS  (4),
+      .PICKS  (Picks),
       .SLOTS  (2)
   ) u_age (
       .clk     (clk),
@@ -126,14 +142,18 @@ module coo_fe_issue
       .grant   (grant)
   );
 
-  // The oldest ready write is picked beside the oldest ready request, and the read credit chooses
-  // between them. This keeps the credit, which depends on the MSHR answer, off the age matrix.
-  // The error credit gates the oldest error read after the matrix for the same reason.
-  assign issue_grant = read_credit ? grant[0] : grant[3];
-  assign first_grant = grant[0];
+  // The commit queue credit only decides whether a partial write may issue. Both picks are made
+  // with and without it, and the credit selects afterwards, so its buffer tree no longer sits in
+  // front of the request bits. The read credit then chooses between the oldest ready request and
+  // the oldest ready write, which keeps the MSHR answer off the age matrix. The error credit gates
+  // the oldest error read after the matrix for the same reason.
+  assign grant_first = cq_avail ? grant[PickFirst] : grant[PickFirstFull];
+  assign grant_write = cq_avail ? grant[PickWrite] : grant[PickWriteFull];
+  assign issue_grant = read_credit ? grant_first : grant_write;
+  assign first_grant = grant_first;
   assign read_open   = issue_open && read_credit;
-  assign err_grant   = err_credit ? grant[1] : '0;
-  assign b_grant     = grant[2];
+  assign err_grant   = err_credit ? grant[PickErr] : '0;
+  assign b_grant     = grant[PickB];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,9 +165,9 @@ module coo_fe_issue
 
   // ISSUE PICK
   // The fields are picked from both age matrix picks and the read credit chooses last, which
-  // keeps the credit off the wide ORs. A write granted from grant[0] is the oldest ready write, so
-  // grant[3] names it too and the write fields come from grant[3] alone. The R slot fields are
-  // only used for a read, which only grant[0] gives.
+  // keeps the credit off the wide ORs. A write granted as the oldest ready request is the oldest
+  // ready write, so grant_write names it too and the write fields come from grant_write alone. The
+  // R slot fields are only used for a read, which only grant_first gives.
   logic issue_any;
   logic issue_pick_read;
   logic issue_pick_pwrite;
@@ -176,14 +196,14 @@ module coo_fe_issue
     write_line  = '0;
     pick_wbuf   = '0;
     for (int i = 0; i < Entries; i++) begin
-      if (grant[0][i]) begin
+      if (grant_first[i]) begin
         first_entry = first_entry | RT_IDX_W'(i);
         first_id    = first_id | id[i];
         first_line  = first_line | line[i];
         first_len   = first_len | len[i];
         first_half  = first_half | half[i];
       end
-      if (grant[3][i]) begin
+      if (grant_write[i]) begin
         write_entry = write_entry | RT_IDX_W'(i);
         write_id    = write_id | id[i];
         write_line  = write_line | line[i];
@@ -226,12 +246,15 @@ module coo_fe_issue
   assign issue_withdraw = issue_valid && !front_op.ready && issue_kind == OP_READ
       && read_void_q && read_void_id_q == issue_id;
 
-  // A read can only come from grant[0], so the read and any flags are ORed straight from the age
-  // matrix and the read credit picks last. This keeps the credit off the wide OR that feeds the
-  // R slot allocation.
-  assign issue_pick_read = read_credit && |(grant[0] & ~is_write);
-  assign issue_pick_pwrite = read_credit ? |(grant[0] & is_write & ~full) : |(grant[3] & ~full);
-  assign issue_any = read_credit ? |grant[0] : |grant[3];
+  // A read can only come from the oldest-request picks, so the read and any flags are ORed straight
+  // from the age matrix and both credits pick last. This keeps the credits off the wide OR that
+  // feeds the R slot allocation. A partial write is only granted with the commit queue credit.
+  assign issue_pick_read = read_credit && (cq_avail ? |(grant[PickFirst] & ~is_write)
+      : |(grant[PickFirstFull] & ~is_write));
+  assign issue_pick_pwrite = cq_avail && (read_credit ? |(grant[PickFirst] & is_write & ~full)
+      : |(grant[PickWrite] & ~full));
+  assign issue_any = read_credit ? (cq_avail ? |grant[PickFirst] : |grant[PickFirstFull])
+      : (cq_avail ? |grant[PickWrite] : |grant[PickWriteFull]);
   assign issue_open = !issue_valid || front_op.ready || issue_withdraw;
 
   always_ff @(posedge clk) begin
@@ -291,7 +314,7 @@ module coo_fe_issue
     err_len  = '0;
     err_half = 1'b0;
     for (int i = 0; i < Entries; i++) begin
-      if (grant[1][i]) begin
+      if (grant[PickErr][i]) begin
         err_id   = err_id | id[i];
         err_len  = err_len | len[i];
         err_half = err_half | half[i];
@@ -300,7 +323,7 @@ module coo_fe_issue
   end
 
   // Answers come first, then error reads, then new reads, so at most one slot is taken per cycle.
-  assign err_take        = err_credit && |grant[1];
+  assign err_take        = err_credit && |grant[PickErr];
   assign issue_read_take = issue_open && issue_pick_read;
 
   always_comb begin

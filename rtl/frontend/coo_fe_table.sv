@@ -216,6 +216,7 @@ module coo_fe_table
   logic     [ Entries-1:0] err_grant;
   logic     [ Entries-1:0] b_grant;
   logic     [ Entries-1:0] retry_clear;
+  logic     [ Entries-1:0] waiting;  // state is ST_WAIT, kept apart for issue selection
   logic     [ Entries-1:0] pending;
   logic     [ Entries-1:0] line_block;
   logic     [ Entries-1:0] id_block;
@@ -285,6 +286,7 @@ module coo_fe_table
       .clk            (clk),
       .rst_n          (rst_n),
       .state          (state),
+      .waiting        (waiting),
       .entry_valid    (entry_valid),
       .is_write       (is_write),
       .err            (err),
@@ -536,11 +538,17 @@ module coo_fe_table
       full       <= '0;
       data_ready <= '0;
       reason     <= '{default: RSN_NONE};
+      waiting    <= '0;
     end else begin
       state      <= state_next;
       full       <= full_next;
       data_ready <= data_ready_next;
       reason     <= reason_next;
+      // The decoded state has many readers, so issue selection gets a flag register of its own
+      // to keep that fan-out out of the age matrix requests.
+      for (int i = 0; i < Entries; i++) begin
+        waiting[i] <= state_next[i] == ST_WAIT;
+      end
     end
   end
 
