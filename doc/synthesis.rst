@@ -62,7 +62,7 @@ Compression is now enabled by a register, so the encoders of ``coo_compressor`` 
 Critical paths
 --------------
 
-The table gives the worst endpoint of each unit. The rows of the front end, the decompressor and the compressor were timed unit by unit on the netlist of a later ``make synth`` run, on the RTL with the line buffers in RAMs and the changes under Timing changes. The compaction rows are described below, and the other rows come from the build of the results above. Depth counts the cells after the launching register.
+The table gives the worst endpoint of each unit. The two front end rows were timed with the synthesis tool's own path report on the netlist of the latest ``make synth`` run, on the RTL with every change under Timing changes. The decompressor and compressor rows were timed the same way on an earlier run with the line buffers in RAMs. The compaction rows are described below, and the other rows come from the build of the results above. Depth counts the cells after the launching register.
 
 .. list-table::
    :header-rows: 1
@@ -73,12 +73,18 @@ The table gives the worst endpoint of each unit. The rows of the front end, the 
      - Slack (ps)
      - Depth
      - Cause in the RTL
-   * - Front end
-     - ``u_frontend.u_commit.avail``
+   * - Front end, W beats
+     - ``u_frontend.u_intake.queue_head``
+     - ``u_frontend.u_wbuf.queue_count``
+     - −123.5
+     - 33
+     - The head of the AW queue names the W buffer line whose strobes the full-line check reads in the cycle of the beat, and the result passes through the compression queue's count adder. The same check reaches ``data_ready`` and ``full`` of the table at −121.4 ps. This logic was not changed, and the first of our two runs had it at −19.6 ps.
+   * - Front end, issue selection
+     - ``u_frontend.u_table.is_write``
      - ``u_frontend.u_table.u_deps.id_block``
-     - −107.5
-     - 27
-     - The commit queue credit reaches the issue eligibility of every entry, and the age matrix of ``coo_fe_issue`` follows, with a buffer tree on each request and grant bit, before the ID blocks of ``coo_fe_deps``. The R slot fields behind the same pick have −13.3 ps.
+     - +144.2
+     - 28
+     - The eligibility, the age matrix of ``coo_fe_issue`` with a buffer tree on each request and grant bit, and the ID block OR of ``coo_fe_deps``. The write pick's fields into the commit queue have +93.7 ps and the R slot fields +100.0 ps.
    * - Tag pipeline T2 to T3
      - ``u_tag_pipe.t2_state``
      - ``u_tag_pipe.t3_plan``
@@ -140,9 +146,9 @@ The table gives the worst endpoint of each unit. The rows of the front end, the 
      - 28
      -
 
-The compaction rows come from a later ``make synth`` run than the rest of the table, on the RTL that steers the engine's rows around the next foreground access. Because the report lists only its 20 worst endpoints, all in the front end, we timed that run's netlist again with the synthesis tool's own path report to read the compaction endpoints. The layout partition of ``coo_compact_layout`` (``entries_1`` to ``part_2``), which was at −57.6 ps with four groups of eight entries, is at +659.4 ps with eight groups of four, and the layout's worst endpoint is at +389.3 ps. In the layout estimate of that run the path from T3 (``u_tag_pipe.t3_op``) through the predicted access to ``u_compactor.u_port.row`` has +27.2 ps and is among the four latest.
+The compaction rows come from a later ``make synth`` run than the decompressor and compressor rows, on the RTL that steers the engine's rows around the next foreground access. Because the report lists only its 20 worst endpoints, all in the front end, we timed that run's netlist again with the synthesis tool's own path report to read the compaction endpoints. The layout partition of ``coo_compact_layout`` (``entries_1`` to ``part_2``), which was at −57.6 ps with four groups of eight entries, is at +659.4 ps with eight groups of four, and the layout's worst endpoint is at +389.3 ps. In the layout estimate of that run the path from T3 (``u_tag_pipe.t3_op``) through the predicted access to ``u_compactor.u_port.row`` has +27.2 ps and is among the four latest.
 
-The layout estimate ranks the paths differently. In the build of the results above its latest path runs from ``u_frontend.u_commit.merge_req.valid`` to the compressor fit test (+13 ps), followed by the read return rotation of ``coo_data_ctrl`` into the stage 1 sums of ``coo_decomp_bdi`` (+15 ps) and the compaction port row counter (+24 ps). In the later run of the front end rows the estimate meets the clock by 78 ps, and its latest path is the tag pipeline's T2 plan.
+The layout estimate ranks the paths differently. In the build of the results above its latest path runs from ``u_frontend.u_commit.merge_req.valid`` to the compressor fit test (+13 ps), followed by the read return rotation of ``coo_data_ctrl`` into the stage 1 sums of ``coo_decomp_bdi`` (+15 ps) and the compaction port row counter (+24 ps). In the run of the front end rows the estimate meets the clock by 112 ps, and its latest path is the row counter of ``coo_compact_port``.
 
 Timing changes
 --------------
@@ -157,8 +163,13 @@ Timing changes
 * The R return registers its free flag (``slot_avail``) and forms its next value from the used flags, so issue selection and the MSHR answer handshake read a register. The free tail slot loads its fields every cycle, and only ``used`` and ``tail`` wait for the allocation. The free commit queue entry likewise loads its fields and clears its reason every cycle.
 * Issue selection ORs its fields from the two picks of the age matrix, the oldest ready request and the oldest ready write, and the read credit chooses last. A write is always the oldest ready write when it issues, so the write buffer and commit fields come from that pick alone, and the R slot fields come from the oldest request, the only source of a read. Only reads hold an ID block, so the ID blocks take the oldest-request pick straight from the age matrix. The issue register loads whenever it is open.
 * The request table is split into ``coo_fe_table`` (entries, states and fields), ``coo_fe_issue``, ``coo_fe_deps`` and ``coo_fe_bret``, with no change in behaviour.
+* The commit queue credit only decides whether a partial write may issue. The age matrix now makes the oldest-request pick and the oldest-write pick both with and without the credit, six picks instead of four, and the credit selects between them afterwards. Its buffer tree no longer sits in front of the request bits.
+* Eligibility reads a waiting flag that is registered beside each entry's state. The decoded state has many readers, and its fan-out had taken four cells in front of the request bits.
+* The ID block registers choose the AR row per entry before the OR. Before, one ORed AR block behind the grant was buffered out to all 64 registers.
 
-The front end remains short because the eligibility and the 64-entry age matrix still take one cycle, and the commit queue credit and each request and grant bit reach 64 or more loads through a buffer tree. Synthesis results also moved by up to about 100 ps between runs whose RTL differed only in other units, so a slack within that range of zero is not settled by one run.
+We ran ``make synth`` twice on these changes. With the credit split alone, the path from ``u_commit.avail`` was gone and the ID blocks stood at −82.9 ps, while the write pick into the issue register's ``issue_wbuf`` had −113.5 ps. With all three changes the issue selection meets the clock in the report, with +144.2 ps at the ID blocks and +93.7 ps on the worst endpoint behind it that we timed, the write pick's fields into the commit queue. That run gave 490,281 cells, 64,812 registers and 445,314 um² of cell area. Its worst report slack was −123.5 ps, on the front end's W beat path in the table, and its layout estimate met the clock by 112 ps.
+
+The issue selection still takes one cycle for the eligibility, the 64-entry age matrix and the ID blocks, and each request and grant bit still reaches 64 or more loads through a buffer tree. Synthesis results also moved by up to about 100 ps between runs whose RTL differed only in other units, so a slack within that range of zero is not settled by one run. The W beat path moved by 104 ps between our two runs without any change to its logic.
 
 No cycle was added to the read path, and ``make test-top_perf`` still measures 9 cycles on every raw hit and 11 on every compressed hit.
 
