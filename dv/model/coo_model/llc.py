@@ -29,10 +29,11 @@ class LlcModel:
     and a test that evicts or flushes lines calls forget_residency for them.
     """
 
-    def __init__(self, compression=True, fill_fails=None):
+    def __init__(self, compression=True, fill_fails=None, fill_error_resp=None):
         self.memory = LineMemory()
         self.compression = compression  # COMP_EN, which resets to 1
         self.fill_fails = fill_fails or (lambda line: False)
+        self.fill_error_resp = fill_error_resp or (lambda line: SLVERR)  # SLVERR or DECERR of a failing fill
         self.full_written = set()
         self.stored_compressed = {}  # line -> COMP_EN when the line was last stored
 
@@ -76,7 +77,7 @@ class LlcModel:
         if not supported(request):
             return [(0, SLVERR)] * request.beats
         if self._fill_error(request.line):
-            return [(None, SLVERR)] * request.beats
+            return [(None, self.fill_error_resp(request.line))] * request.beats
         self.stored_compressed.setdefault(request.line, self.compression)
         return [(self.memory.half(request.addr, half), OKAY) for half in beat_halves(request)]
 
@@ -110,3 +111,43 @@ class LlcModel:
         self.full_written.clear()
         self.stored_compressed.clear()
         self.compression = True
+
+
+class FailingWritebackLine:
+    """A line whose every write-back fails, so the slice may lose its dirty data at any eviction.
+
+    Each loss brings back memory's data, and the writes after it merge on top, so whatever the
+    evictions, the line always holds memory's data merged with a suffix of its writes.
+    """
+
+    def __init__(self, addr, memory_data: bytes):
+        self.addr = addr & LINE_MASK
+        self.memory_data = bytes(memory_data)
+        self.writes = []  # (request, beats) of supported writes in handshake order
+
+    def write(self, request: Burst, beats):
+        if supported(request):
+            self.writes.append((request, list(beats)))
+
+    def contents(self, first, count):
+        """Memory's data with writes[first:count] merged."""
+        line = LineMemory()
+        line.set_line(self.addr, self.memory_data)
+        for request, beats in self.writes[first:count]:
+            for half, (data, strobe) in zip(beat_halves(request), beats):
+                line.merge(self.addr, BEAT_BYTES * half, data.to_bytes(BEAT_BYTES, "little"), strobe)
+        return line.line(self.addr)
+
+    def read_matches(self, request: Burst, data, count, lost):
+        """Suffix start that explains the read's beats, or None.
+
+        count is the number of writes ordered before the read, and lost tells whether a write-back of
+        the line has failed before the read completed. Without a loss every write must be present.
+        """
+        halves = beat_halves(request)
+        for first in range(count + 1 if lost else 1):
+            line = self.contents(first, count)
+            if all(value == int.from_bytes(line[32 * half:32 * half + 32], "little")
+                   for half, value in zip(halves, data)):
+                return first
+        return None

@@ -1,6 +1,6 @@
 import pytest
 
-from coo_model import FIXED, INCR, OKAY, RESERVED, SLVERR, WRAP, Burst, LlcModel, Scoreboard, Transaction, supported
+from coo_model import DECERR, FIXED, INCR, OKAY, RESERVED, SLVERR, WRAP, Burst, FailingWritebackLine, LlcModel, Scoreboard, Transaction, supported
 from coo_model.axi import lane_strobes
 from coo_model.llc import NotModeled, full_line_write
 
@@ -100,6 +100,36 @@ def test_fill_error_lines():
     assert model.line(far) == bytes(64)
     with pytest.raises(NotModeled):
         model.write(Burst(far, 1), [(0, FULL), (0, FULL)])
+
+
+def test_fill_error_response_per_line():
+    model = LlcModel(fill_fails=lambda line: line >= 1 << 30,
+                     fill_error_resp=lambda line: DECERR if line & 1 << 29 else SLVERR)
+    assert model.read(Burst(1 << 30 | 1 << 29, 0)) == [(None, DECERR)]
+    assert model.read(Burst(1 << 30, 1, 5, WRAP)) == [(None, SLVERR)] * 2
+    # A partial write waiting for a failing fill always gets SLVERR.
+    assert model.write(Burst(1 << 30 | 1 << 29, 0), [(5, 1)]) == SLVERR
+
+
+def test_failing_writeback_line_suffixes():
+    line = FailingWritebackLine(LINE, pattern(1))
+    line.write(Burst(LINE, 0), [(0xAA, 0x1)])
+    line.write(Burst(LINE + 0x20, 0), [(0xBB, 0x1)])
+    line.write(Burst(LINE, 3, 5, INCR), [(0, 0)] * 4)  # unsupported, discarded
+    assert len(line.writes) == 2
+    kept = pattern(1)[:32] + bytes([0xBB]) + pattern(1)[33:]
+    request = Burst(LINE, 1)
+    both = [half(bytes([0xAA]) + kept[1:], 0), half(kept, 1)]
+    assert line.read_matches(request, both, 2, lost=False) == 0
+    # Losing the first write only is possible after a failed write-back, never without one.
+    only_second = [half(kept, 0), half(kept, 1)]
+    assert line.read_matches(request, only_second, 2, lost=False) is None
+    assert line.read_matches(request, only_second, 2, lost=True) == 1
+    assert line.read_matches(request, [half(pattern(1), 0), half(pattern(1), 1)], 2, lost=True) == 2
+    # The first write without the second is never a suffix.
+    first_only = bytes([0xAA]) + pattern(1)[1:]
+    assert line.read_matches(request, [half(first_only, 0), half(first_only, 1)], 2, lost=True) is None
+    assert line.read_matches(request, [half(pattern(1), 0), half(pattern(1), 1)], 0, lost=False) == 0
 
 
 def test_hit_class_follows_compression():
