@@ -12,7 +12,7 @@ from cocotb.triggers import Event, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
 
-from coo_model import INCR, OKAY, LlcModel, Scoreboard, Transaction
+from coo_model import DECERR, INCR, OKAY, SLVERR, LlcModel, Scoreboard, Transaction
 from coo_model.axi import BEAT_BYTES, LINE_BYTES, Burst, beat_halves, lane_strobes
 from coo_model.registers import MAINT_BUSY, OFFSET, access_error, maint_command
 
@@ -22,6 +22,7 @@ CLOCK_PS = 1876
 INIT_CYCLES = 1024
 ERROR_BASE = 1 << 39  # fills and write-backs from here up get SLVERR
 WRITEBACK_ERROR_BASE = 1 << 38  # write-backs from here up get SLVERR, fills below ERROR_BASE do not
+DECERR_FLAG = 1 << 37  # a failing fill or write-back with this address bit set gets DECERR instead
 FULL_STROBES = (1 << BEAT_BYTES) - 1
 UPSTREAM_CHANNELS = ("aw", "w", "ar", "r", "b")
 DOWNSTREAM_CHANNELS = ("aw", "w", "b", "ar", "r")
@@ -58,6 +59,33 @@ def failing_above(access, limit):
         if address >= limit:
             raise ValueError(f"{address:#x} lies in the failing range")
         return await access(address, *args)
+
+    return checked
+
+
+def decode_errors(channel, field, marked):
+    """Turn the next SLVERR sent on the channel into DECERR after a failing access marked it."""
+    send = channel.send
+
+    async def send_marked(transaction):
+        if marked and getattr(transaction, field) == SLVERR:
+            setattr(transaction, field, DECERR)
+        marked.clear()
+        await send(transaction)
+
+    channel.send = send_marked
+
+
+def marking(access, marked):
+    """Wrap a failing memory access so that an address with DECERR_FLAG marks its response."""
+
+    async def checked(address, *args):
+        try:
+            return await access(address, *args)
+        except ValueError:
+            if address & DECERR_FLAG:
+                marked.append(address)
+            raise
 
     return checked
 
@@ -180,6 +208,8 @@ class UpstreamAgent:
         if ar is not None and sample(s["arready"]):
             ar.handshake_cycle = cycle
             ar.expected = env.model.read(ar.request)
+            if env.on_handshake is not None:
+                env.on_handshake(ar)
             env.trace(cycle, ar.request.line, f"AR {ar.describe()} expects {ar.expected}")
             board.expect_read(ar)
             ar.same_id_depth = len(board.reads[ar.id])
@@ -189,6 +219,8 @@ class UpstreamAgent:
         if aw is not None and sample(s["awready"]):
             aw.handshake_cycle = cycle
             aw.expected_resp = env.model.write(aw.request, aw.beats)
+            if env.on_handshake is not None:
+                env.on_handshake(aw)
             env.trace(cycle, aw.request.line, f"AW {aw.describe()} beats {aw.beats}, line now"
                       f" {env.model.line(aw.request.line).hex()}")
             board.expect_write(aw)
@@ -396,7 +428,9 @@ class LlcEnv:
         self.traced = {int(text, 0) & ~(LINE_BYTES - 1) for text in os.environ.get("COO_TRACE_LINES", "").split(",") if text}
 
         # CTRL resets to ALLOC_EN, COMP_EN and COMPACT_EN set.
-        self.model = LlcModel(compression=True, fill_fails=lambda line: line >= error_base)
+        self.model = LlcModel(compression=True, fill_fails=lambda line: line >= error_base,
+                              fill_error_resp=lambda line: DECERR if line & DECERR_FLAG else SLVERR)
+        self.on_handshake = None  # called with each request at its address handshake, after the model
         self.scoreboard = Scoreboard(self.log)
         self.scoreboard.error = self.error
 
@@ -412,6 +446,12 @@ class LlcEnv:
         self.ram.read_if.log.setLevel(logging.WARNING)
         self.ram.write_if.log.setLevel(logging.WARNING)
         self.ram.write_if._write = failing_above(self.ram.write_if._write, min(error_base, writeback_error_base))
+        # The memory model answers one burst at a time, so a mark set by a beat belongs to the next response.
+        read_marks, write_marks = [], []
+        self.ram.read_if._read = marking(self.ram.read_if._read, read_marks)
+        self.ram.write_if._write = marking(self.ram.write_if._write, write_marks)
+        decode_errors(self.ram.read_if.r_channel, "rresp", read_marks)
+        decode_errors(self.ram.write_if.b_channel, "bresp", write_marks)
         self.downstream = DownstreamMonitor(self)
         self.apb_bus = ApbBus.from_prefix(dut, "s_apb")
         self._apb_master = None

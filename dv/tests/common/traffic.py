@@ -8,6 +8,7 @@ SETS = 1024
 LINES_PER_SBLOCK = 4
 ERROR_BASE = 1 << 39  # the downstream memory answers SLVERR from here up
 WRITEBACK_ERROR_BASE = 1 << 38  # write-backs from here up get SLVERR, fills only from ERROR_BASE up
+DECERR_FLAG = 1 << 37  # with this bit a failing fill or write-back gets DECERR instead of SLVERR
 FULL_STROBES = (1 << 32) - 1
 
 
