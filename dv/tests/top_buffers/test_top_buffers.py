@@ -5,7 +5,7 @@ import random
 import cocotb
 
 import cover_points
-from coo_model.registers import MAINT_BUSY, maint_command
+from coo_model.registers import ALLOC_EN, COMP_EN, COMPACT_EN, MAINT_BUSY, maint_command
 from llc_env import LlcEnv
 from traffic import address, mixed_line, random_line, sblock_lines
 
@@ -21,11 +21,28 @@ async def finish(env):
     cover_points.export()
 
 
+async def fills_settle(env, limit=2000):
+    """Wait until the number of fills on the bus has not changed for 100 cycles. Returns it."""
+    count, since = len(env.downstream.fills), env.cycle
+    start = env.cycle
+    while env.cycle - since < 100 and env.cycle - start < limit:
+        await env.cycles(1)
+        if len(env.downstream.fills) != count:
+            count, since = len(env.downstream.fills), env.cycle
+    return count
+
+
+def one_segment_line(rng):
+    """Contents stored in one segment, so that eight super-blocks of four lines fit in a set."""
+    return rng.getrandbits(64).to_bytes(8, "little") * 8
+
+
 async def until(env, condition, limit, what):
     start = env.cycle
     while not condition():
         if env.cycle - start > limit:
-            env.error(f"{what} did not happen within {limit} cycles")
+            env.error(f"{what} did not happen within {limit} cycles ({len(env.downstream.fills)} fills and"
+                      f" {len(env.downstream.writebacks)} write-backs on the bus)")
             env.check()
         await env.cycles(1)
 
@@ -49,7 +66,7 @@ async def test_line_buffers_full(dut):
     await env.wait([env.write_line(line, random_line(rng), identifier=index % 8) for index, line in enumerate(dirty)])
     # Every super-block of the maintenance set is dirty in all four lines, so a clean needs the whole pool.
     pool_lines = [line for tag in range(0x30, 0x38) for line in sblock_lines(tag, maint_set)]
-    await env.wait([env.write_line(line, mixed_line(rng), identifier=index % 8)
+    await env.wait([env.write_line(line, one_segment_line(rng), identifier=index % 8)
                     for index, line in enumerate(pool_lines)])
 
     env.set_upstream_pauses(0.3, 6)
@@ -93,16 +110,198 @@ async def test_line_buffers_full(dut):
     if not await env.reg_read("MAINT_STATUS") & MAINT_BUSY:
         env.error("BUSY cleared while the clean's write-backs wait for B")
 
+    # No-allocate writes need entries of the full pool and must wait for B, which the monitor checks by
+    # the limit of 16 write-backs.
+    await env.set_ctrl(COMP_EN | COMPACT_EN)
+    late = []
+    for index in range(4):
+        line = address(0x60 + index, sets[index])
+        env.preload(line, random_line(rng))
+        late.append(env.write_line(line, random_line(rng), identifier=0xA0 + index))
+        late.append(env.write_partial(line + 32 * (index % 2), rng.getrandbits(256), identifier=0xA4 + index))
+    await env.cycles(400)
+    await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
+
     env.set_downstream_pauses(0.3, 6, channels=("ar", "r", "aw", "w", "b"))
     await env.wait_maint()
-    await env.wait(misses + writes + [extra])
+    await env.wait(misses + writes + [extra] + late)
     env.set_upstream_pauses(0.0)
     env.set_downstream_pauses(0.0)
     env.result("buffers_writebacks_outstanding_max", env.downstream.max_writebacks, "write-backs")
     env.result("buffers_fills_outstanding_max", env.downstream.max_fills, "fills")
-    touched = dirty + pool_lines + [t.request.line for t in misses + [extra]]
+    touched = dirty + pool_lines + [t.request.line for t in misses + [extra] + late]
     await env.read_back(touched)
     for set_index in sets + [maint_set, 430]:
         await env.maint_set(set_index, True)
     check_memory(env, touched, "after flushing every set")
+    await finish(env)
+
+
+# OPERATIONS THAT NEED NO POOL ENTRY WHILE THE POOL IS SHORT
+@cocotb.test()
+async def test_misses_while_pool_short(dut):
+    env, rng = await start(dut, watchdog=10000)
+    pool_set = 440
+    pool_lines = [line for tag in range(0x30, 0x38) for line in sblock_lines(tag, pool_set)]
+    await env.wait([env.write_line(line, one_segment_line(rng), identifier=index % 8)
+                    for index, line in enumerate(pool_lines)])
+    victim_sets = [444, 445, 446, 447]
+    victims = [address(0x10 + tag, set_index) for set_index in victim_sets for tag in range(8)]
+    await env.wait([env.write_line(line, random_line(rng), identifier=index % 8) for index, line in enumerate(victims)])
+    hits = [address(0x70, 450 + index) for index in range(4)]
+    await env.read_back(hits)
+
+    # A clean of a super-block with four dirty lines fills the pool, and a held AW keeps it full.
+    env.hold_downstream(["aw"])
+    await env.reg_write("MAINT_CMD", maint_command(pool_set, 0, False))
+    await until(env, lambda: any(line in env.downstream.aw_offered for line in pool_lines), 2000,
+                "a write-back of the clean")
+    await env.cycles(100)
+    env.set_upstream_pauses(0.2, 4, channels=("r",))
+
+    # A no-allocate miss evicts nothing, so neither its fill nor its release needs the pool. More misses
+    # than fill reservations, a second read of each line and a hit stream must finish while AW is held.
+    await env.set_ctrl(COMP_EN | COMPACT_EN)
+    requests = []
+    for index in range(40):
+        line = address(0x80 + index, 460 + index % 20, index % 4)
+        env.preload(line, random_line(rng))
+        requests.append(env.read(line, identifier=index % 16))
+        requests.append(env.read(line + 32, identifier=0x40 + index % 8, length=0))
+        requests.append(env.read(hits[index % 4], identifier=0x60 + index % 4))
+    start_cycle = env.cycle
+    await env.wait(requests, limit=3000)
+    env.result("no_allocate_misses_with_pool_short", env.cycle - start_cycle, "cycles")
+
+    # Misses that evict one dirty line each use their own fill reservation and no pool entry.
+    await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
+    evicting = []
+    for index in range(8):
+        line = address(0x90 + index // 4, victim_sets[index % 4], index % 4)
+        env.preload(line, random_line(rng))
+        evicting.append(env.read(line, identifier=index))
+        evicting.append(env.read(hits[index % 4], identifier=0x60 + index % 4))
+    start_cycle = env.cycle
+    await env.wait(evicting, limit=3000)
+    env.result("evicting_misses_with_pool_short", env.cycle - start_cycle, "cycles")
+    if not await env.reg_read("MAINT_STATUS") & MAINT_BUSY:
+        env.error("BUSY cleared while the clean's write-backs wait for AW")
+
+    env.set_upstream_pauses(0.0)
+    env.hold_downstream(["aw"], held=False)
+    await env.wait_maint()
+    cleaned = [tag for tag in range(0x30, 0x38) if all(env.memory_line(line) == env.model.line(line)
+                                                        for line in sblock_lines(tag, pool_set))]
+    if not cleaned:
+        env.error("after the clean of way 0, memory holds no super-block of the set")
+    await env.read_back(pool_lines + victims + [t.request.line for t in requests + evicting])
+    await finish(env)
+
+
+async def fill_pool(env, rng, pool_set):
+    """Dirty every line of a set, hold AW and clean one super-block, so that its four write-backs hold the pool."""
+    lines = [line for tag in range(0x30, 0x38) for line in sblock_lines(tag, pool_set)]
+    await env.wait([env.write_line(line, one_segment_line(rng), identifier=index % 8)
+                    for index, line in enumerate(lines)])
+    env.hold_downstream(["aw"])
+    await env.reg_write("MAINT_CMD", maint_command(pool_set, 0, False))
+    await until(env, lambda: any(line in env.downstream.aw_offered for line in lines), 2000,
+                "a write-back of the clean")
+    await env.cycles(100)
+    return lines
+
+
+async def release_pool(env, pool_set, lines):
+    env.hold_downstream(["aw"], held=False)
+    await env.wait_maint()
+    cleaned = [tag for tag in range(0x30, 0x38)
+               if all(env.memory_line(line) == env.model.line(line) for line in sblock_lines(tag, pool_set))]
+    if not cleaned:
+        env.error("after the clean of way 0, memory holds no super-block of the set")
+
+
+# FILLS DROPPED WITH ALLOCATION DISABLED WHILE THE POOL IS SHORT
+@cocotb.test()
+async def test_dropped_fills_while_pool_short(dut):
+    env, rng = await start(dut, watchdog=10000)
+    pool_set = 470
+    pool_lines = [line for tag in range(0x30, 0x38) for line in sblock_lines(tag, pool_set)]
+    await env.wait([env.write_line(line, one_segment_line(rng), identifier=index % 8)
+                    for index, line in enumerate(pool_lines)])
+
+    # No-allocate misses take every fill reservation while their data are held.
+    env.hold_downstream(["aw", "r"])
+    await env.set_ctrl(COMP_EN | COMPACT_EN)
+    first = []
+    for index in range(16):
+        line = address(0xB0 + index, 480 + index % 12, index % 4)
+        env.preload(line, random_line(rng))
+        first.append(env.read(line, identifier=index))
+    env.result("dropped_fills_outstanding", await fills_settle(env), "fills")
+
+    # A clean of a super-block with four dirty lines then takes the whole pool, and AW keeps it.
+    await env.reg_write("MAINT_CMD", maint_command(pool_set, 0, False))
+    await until(env, lambda: any(line in env.downstream.aw_offered for line in pool_lines), 2000,
+                "a write-back of the clean")
+    await env.cycles(100)
+
+    # The fills return and their lines are dropped. A dropped read fill needs no pool entry, so it must
+    # free its MSHR and reservation while the pool is short, and the misses behind it get their fills.
+    env.hold_downstream(["r"], held=False)
+    behind = []
+    for index in range(24):
+        line = address(0xC0 + index, 480 + index % 12, index % 4)
+        env.preload(line, random_line(rng))
+        behind.append(env.read(line, identifier=index % 12))
+    start_cycle = env.cycle
+    await env.wait(first + behind, limit=3000)
+    env.result("misses_behind_dropped_fills_with_pool_short", env.cycle - start_cycle, "cycles")
+    if not await env.reg_read("MAINT_STATUS") & MAINT_BUSY:
+        env.error("BUSY cleared while the clean's write-backs wait for AW")
+
+    await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
+    await release_pool(env, pool_set, pool_lines)
+    await env.read_back(pool_lines + [t.request.line for t in first + behind])
+    await finish(env)
+
+
+# INSTALLS THAT NEED THE POOL WHILE IT IS SHORT
+@cocotb.test()
+async def test_pool_installs_wait_while_pool_short(dut):
+    env, rng = await start(dut, watchdog=10000)
+    sets = list(range(490, 502))
+    victims = [line for set_index in sets for tag in range(0x10, 0x18) for line in sblock_lines(tag, set_index)]
+    await env.wait([env.write_line(line, one_segment_line(rng), identifier=index % 8)
+                    for index, line in enumerate(victims)])
+    hits = [address(0x70, 510 + index) for index in range(8)]
+    await env.read_back(hits)
+    pool_set = 505
+    pool_lines = await fill_pool(env, rng, pool_set)
+
+    # Twelve installs each evict a super-block of four dirty lines, so each needs three pool entries while
+    # the pool is full. They must wait, and reads of the same lines, hits and misses to other sets pass.
+    env.hold_downstream(["r"])
+    misses = []
+    for index, set_index in enumerate(sets):
+        line = address(0x40, set_index, index % 4)
+        env.preload(line, random_line(rng))
+        misses.append(env.read(line, identifier=index))
+    env.result("pool_installs_fills_outstanding_with_pool_held", await fills_settle(env), "fills")
+    filled = [t for t in misses if t.request.line in env.downstream.fills.values()]
+    env.hold_downstream(["r"], held=False)
+    # Reads are answered from the fill buffer while their installs wait for the pool.
+    await env.wait(filled, limit=2000)
+    # A victim evicted under the pool waits for its write-back, so the hits go to other sets.
+    others = [env.read(line, identifier=0x20 + index % 8) for index, line in enumerate(hits * 4)]
+    await env.wait(others, limit=3000)
+    await env.cycles(300)
+    env.result("pool_installs_writebacks_offered", len(env.downstream.aw_offered), "lines")
+
+    await release_pool(env, pool_set, pool_lines)
+    await env.wait(misses)
+    await env.drain()
+    await env.read_back(victims + pool_lines + hits + [t.request.line for t in misses])
+    for set_index in sets:
+        await env.maint_set(set_index, True)
+    check_memory(env, victims + [t.request.line for t in misses], "after flushing every set")
     await finish(env)
