@@ -324,6 +324,11 @@ class RandomRun:
         for set_index in footprint.sets:
             await env.maint_set(set_index, True, limit=30000)
         env.model.forget_residency()
+        # Only the footprint's sets were used since the last reset, so the slice is now empty.
+        lines_left = await env.reg_read("CNT_LINES")
+        segments_left = await env.reg_read("CNT_SEGS")
+        if lines_left or segments_left:
+            env.error(f"CNT_LINES {lines_left} and CNT_SEGS {segments_left} after flushing every set in use")
         stale = [line for line in footprint.normal if env.memory_line(line) != env.model.line(line)]
         for line in stale[:8]:
             env.error(f"after flushing every set, memory holds {env.memory_line(line).hex()} at {line:#x},"
