@@ -9,7 +9,7 @@ Environment
 The testbench runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_llc``, with the bound checker modules compiled in. The clock period is 1.876 ns and every measurement counts clock cycles.
 
 - The upstream agent is our own cycle-exact AXI4 master on ``s_axi_*``. It drives every channel from one clock loop, so an AR and an AW accepted in the same cycle reach the model read first. Requests can be held back to a given cycle, which lets a test offer one request per cycle or place two requests in consecutive cycles.
-- Main memory is a cocotbext-axi ``AxiRam`` on ``m_axi_*``. Addresses with bit 39 set answer SLVERR to reads and writes, and addresses with bit 38 set answer SLVERR to writes only. This is how we inject fill errors and write-back errors of lines that were filled normally. Every test preloads the model and the memory with the same contents.
+- Main memory is a cocotbext-axi ``AxiRam`` on ``m_axi_*``. Addresses with bit 39 set answer SLVERR to reads and writes, and addresses with bit 38 set answer SLVERR to writes only. This is how we inject fill errors and write-back errors of lines that were filled normally. A failing address that also has bit 37 set answers DECERR instead of SLVERR. Every test preloads the model and the memory with the same contents.
 - A downstream monitor checks the fill and write-back forms, the uniqueness of ARID and AWID among outstanding transfers, that no fill of a line is issued while its write-back awaits B, that no line has two write-backs open, the outstanding limits (12 fills, 16 write-backs) and that RREADY and BREADY stay high. It also counts fills and write-backs per line, and records when each write-back is offered, when its W beats and its B complete, and the cycles of error responses.
 - The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses. The master expects PSLVERR exactly where the register model predicts it.
 - Back-pressure comes from pause generators on all five upstream channels (VALID gaps on AW, W and AR, READY gaps on R and B) and on all five channels of the memory model. A test can also hold a downstream channel completely and release it later.
@@ -30,9 +30,11 @@ After a reset the slice has dropped its dirty lines, so the model reloads its tr
 
 A line's stored size is the size of its current data under the COMP_EN that was in force when the line was last stored, which is its first read or its latest write. Its latency class follows from that size. Tests that change CTRL write it through ``set_ctrl``, so the model follows COMP_EN from the same point. A failed write-back makes memory's older data the truth of the line again, which a test applies once the monitor has seen the error.
 
+A line whose write-backs always fail can lose its dirty data at any eviction, which the port does not show. For such lines ``FailingWritebackLine`` keeps memory's data and the writes in handshake order. A read is accepted when its data equal memory's data merged with a suffix of the writes ordered before it, and that suffix must be all of them unless a write-back of the line has failed before the read completed. The random suite checks its reads of these lines this way.
+
 The model does not follow cache residency. Hits and misses are told apart only by latency, and the tests that need a hit make the line resident first and keep the working set small. A test that evicts or flushes lines tells the model, so their next fill stores them again. A full-line write to a failing address is not modeled, because its outcome depends on when the line is evicted, and the model refuses it.
 
-Model self-checks run with ``python -m pytest dv/model/tests``. They check the encodings against payloads worked out by hand from the field tables, a random round trip over every encoding, the burst rules, merging, the stored size under changing COMP_EN and the scoreboard.
+Model self-checks run with ``python -m pytest dv/model/tests``. They check the encodings against payloads worked out by hand from the field tables, a random round trip over every encoding, the burst rules, merging, the stored size under changing COMP_EN, the response of a failing fill, the suffixes of a line whose write-backs fail and the scoreboard.
 
 Test plan
 ---------
@@ -203,6 +205,40 @@ Every test in top_compaction ends with a read-back, a flush of every way of the 
 
 We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
 
+.. list-table:: top_random
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_random_small
+     - Each seed of ``RANDOM_SEEDS`` sends ``RANDOM_REQUESTS`` requests to three sets that share sub-arrays, with ten super-blocks per set for eight ways and one to three IDs. The requests are reads, full and partial writes of every shape, exclusive accesses and unsupported bursts, and a tenth of them go to lines whose fills fail or whose write-backs fail, with SLVERR and DECERR. Pauses on all ten channels change at random, whole downstream channels are held for up to 900 cycles, CTRL takes random values, and single ways are cleaned or flushed, all under traffic. The second of three phases ends in a reset with requests open, after which a read, a write and an APB read wait for the first cycle they can be accepted. Every read is checked against the model. The run ends with a read-back of every line, a flush of every set in use with memory compared to the model, CNT_LINES and CNT_SEGS at zero, and IRQ_STATUS, ERR_INFO, the error address and ``irq`` compared with the errors seen on the bus
+   * - test_random_wide
+     - As test_random_small on twelve sets (two pairs of them sharing sub-arrays) with twenty super-blocks each and 48 IDs. The working set of 160 lines moves every 500 requests, so that super-blocks and single lines are evicted and sets are compacted
+
+CI runs three seeds of each test with 3,000 requests each. A make run of the suite answers and checks about 15,700 requests, read-backs included, in about 100 seconds on one core (``make test-top_random``). ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` on the make command line run other seeds and lengths, for example ``make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=10000``.
+
+.. list-table:: top_replace
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_rrip_victim_order
+     - In three sets, eight new super-blocks with one dirty line each are cleaned way by way to learn which way holds which tag, and then made dirty again by write hits. Sixty random steps follow in each set: read and write hits, line fills into resident super-blocks, new super-blocks by full-line writes and by partial writes that miss, and flushes of single ways. Every line takes one segment, so only tags cause evictions. An RRIP model of the set, written from the specification, predicts every victim, and the lines written back must be exactly the victim's dirty lines. Hits and line fills must write nothing back, and each request must cause exactly the fills the model expects
+
+.. list-table:: top_buffers
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_line_buffers_full
+     - Sixteen sets hold super-blocks with one dirty line each, and a further set is dirty in every line. With fill data and B held and pauses on the other channels of both ports, 32 misses to new super-blocks are accepted and exactly 12 fills go out. Full-line writes to 16 of the missing lines must all have their W data accepted while they wait for the MSHRs, and a 17th write is offered beside them. Fill data are released, so each install evicts one dirty line into its reservation, and a clean of a super-block with four dirty lines takes the pool, so 16 write-backs wait for B. No-allocate writes offered then must wait as well. Everything drains under pauses, every line reads back, and memory holds every line after a flush
+   * - test_misses_while_pool_short
+     - A clean holds the whole pool while AW is held. 40 no-allocate misses, a second read of each line and hits, and then 8 misses that each evict one dirty line, must finish within 3,000 cycles while AW stays held
+   * - test_dropped_fills_while_pool_short
+     - No-allocate misses take all 12 fill reservations while fill data are held, then a clean takes the whole pool and AW keeps it. The fill data return and the lines are dropped, and 24 more misses must finish within 3,000 cycles while AW stays held
+   * - test_pool_installs_wait_while_pool_short
+     - With the pool held by a clean, twelve misses evict super-blocks of four dirty lines each, so their installs need pool entries and wait. The reads are answered from the fill buffers, and hits to other sets finish meanwhile. Once AW is released every line reads back, and memory holds every line after a flush
+
 Cover points
 ------------
 
@@ -235,7 +271,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction`` and ``top_capacity``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_random``, ``top_replace`` and ``top_buffers``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
@@ -247,6 +283,8 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``occupancy_lines``, ``flush_under_miss_stream`` and ``review_grow_compactions`` from the register and review suites
 - ``compaction_own_set_wait`` (the longest wait beyond the unloaded latency of a hit to a compacting set), ``compaction_first_hit_wait`` and ``compaction_grow_write_response`` from test_grow_one_to_four_fragmented, ``compaction_fill_outstanding_wait`` from test_compaction_with_fill_outstanding
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
+- ``random_small_requests`` and ``random_wide_requests`` (requests answered and checked over all seeds) from the random suite, and ``rrip_checked_evictions`` from test_rrip_victim_order
+- ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding`` and the cycles the misses took with the pool short, from the buffer suite
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 
 Limits
@@ -260,6 +298,8 @@ Limits
 - The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
 - Write-back data are not compared when they leave the slice. Lost or stale write-backs show up in the read-back at the end of each test, and in the memory checks after a clean or flush.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.
+- The specification does not say which way a new super-block takes while several are free, or whether a clean changes a re-reference value. The replacement test learns the ways by cleaning each one once, and assumes that a clean leaves the values alone.
+- A write's W data are held from the acceptance of its last W beat until its B, as far as the port shows. The buffer test counts 16 such writes, but the specification does not say that a 17th must wait, so it is only reported.
 
 Formal proofs
 -------------
