@@ -224,44 +224,51 @@ async def release_pool(env, pool_set, lines):
 @cocotb.test()
 async def test_dropped_fills_while_pool_short(dut):
     env, rng = await start(dut, watchdog=10000)
-    pool_set = 470
-    pool_lines = [line for tag in range(0x30, 0x38) for line in sblock_lines(tag, pool_set)]
-    await env.wait([env.write_line(line, one_segment_line(rng), identifier=index % 8)
-                    for index, line in enumerate(pool_lines)])
+    touched = []
+    for round_, disable_first in enumerate((True, False)):
+        pool_set = 470 + round_
+        pool_lines = [line for tag in range(0x30, 0x38) for line in sblock_lines(tag, pool_set)]
+        await env.wait([env.write_line(line, one_segment_line(rng), identifier=index % 8)
+                        for index, line in enumerate(pool_lines)])
 
-    # No-allocate misses take every fill reservation while their data are held.
-    env.hold_downstream(["aw", "r"])
-    await env.set_ctrl(COMP_EN | COMPACT_EN)
-    first = []
-    for index in range(16):
-        line = address(0xB0 + index, 480 + index % 12, index % 4)
-        env.preload(line, random_line(rng))
-        first.append(env.read(line, identifier=index))
-    env.result("dropped_fills_outstanding", await fills_settle(env), "fills")
+        # Misses take every fill reservation while their data are held. Allocation is disabled before
+        # them in the first round and after their fills are requested in the second.
+        env.hold_downstream(["aw", "r"])
+        if disable_first:
+            await env.set_ctrl(COMP_EN | COMPACT_EN)
+        first = []
+        for index in range(16):
+            line = address(0xB0 + 0x40 * round_ + index, 480 + index % 12, index % 4)
+            env.preload(line, random_line(rng))
+            first.append(env.read(line, identifier=index))
+        env.result("dropped_fills_outstanding", await fills_settle(env), "fills")
 
-    # A clean of a super-block with four dirty lines then takes the whole pool, and AW keeps it.
-    await env.reg_write("MAINT_CMD", maint_command(pool_set, 0, False))
-    await until(env, lambda: any(line in env.downstream.aw_offered for line in pool_lines), 2000,
-                "a write-back of the clean")
-    await env.cycles(100)
+        # A clean of a super-block with four dirty lines then takes the whole pool, and AW keeps it.
+        await env.reg_write("MAINT_CMD", maint_command(pool_set, 0, False))
+        await until(env, lambda: any(line in env.downstream.aw_offered for line in pool_lines), 2000,
+                    "a write-back of the clean")
+        await env.cycles(100)
+        if not disable_first:
+            await env.set_ctrl(COMP_EN | COMPACT_EN)
 
-    # The fills return and their lines are dropped. A dropped read fill needs no pool entry, so it must
-    # free its MSHR and reservation while the pool is short, and the misses behind it get their fills.
-    env.hold_downstream(["r"], held=False)
-    behind = []
-    for index in range(24):
-        line = address(0xC0 + index, 480 + index % 12, index % 4)
-        env.preload(line, random_line(rng))
-        behind.append(env.read(line, identifier=index % 12))
-    start_cycle = env.cycle
-    await env.wait(first + behind, limit=3000)
-    env.result("misses_behind_dropped_fills_with_pool_short", env.cycle - start_cycle, "cycles")
-    if not await env.reg_read("MAINT_STATUS") & MAINT_BUSY:
-        env.error("BUSY cleared while the clean's write-backs wait for AW")
+        # The fills return and their lines are dropped. A dropped read fill needs no pool entry, so it
+        # must free its MSHR and reservation while the pool is short, and the misses behind it get fills.
+        env.hold_downstream(["r"], held=False)
+        behind = []
+        for index in range(24):
+            line = address(0xC0 + 0x40 * round_ + index, 480 + index % 12, index % 4)
+            env.preload(line, random_line(rng))
+            behind.append(env.read(line, identifier=index % 12))
+        start_cycle = env.cycle
+        await env.wait(first + behind, limit=3000)
+        env.result("misses_behind_dropped_fills_with_pool_short", env.cycle - start_cycle, "cycles")
+        if not await env.reg_read("MAINT_STATUS") & MAINT_BUSY:
+            env.error("BUSY cleared while the clean's write-backs wait for AW")
 
-    await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
-    await release_pool(env, pool_set, pool_lines)
-    await env.read_back(pool_lines + [t.request.line for t in first + behind])
+        await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
+        await release_pool(env, pool_set, pool_lines)
+        touched += pool_lines + [t.request.line for t in first + behind]
+    await env.read_back(touched)
     await finish(env)
 
 
@@ -304,4 +311,64 @@ async def test_pool_installs_wait_while_pool_short(dut):
     for set_index in sets:
         await env.maint_set(set_index, True)
     check_memory(env, victims + [t.request.line for t in misses], "after flushing every set")
+    await finish(env)
+
+
+# FAIRNESS OF THE EVICTION POOL
+@cocotb.test()
+async def test_pool_install_against_eviction_stream(dut):
+    env, rng = await start(dut, watchdog=12000)
+    # Every super-block of the set is dirty in all four lines, so an install there needs pool entries.
+    big_set = 520
+    big_lines = [line for tag in range(0x10, 0x18) for line in sblock_lines(tag, big_set)]
+    await env.wait([env.write_line(line, one_segment_line(rng), identifier=index % 8)
+                    for index, line in enumerate(big_lines)])
+    # Sets full of dirty raw lines, where every new line needs an eviction for space.
+    evict_sets = [530, 531, 532, 533]
+    raw_lines = [line for set_index in evict_sets for tag in range(0x20, 0x24) for line in sblock_lines(tag, set_index)]
+    await env.wait([env.write_line(line, random_line(rng), identifier=index % 8) for index, line in enumerate(raw_lines)])
+    # Sets whose super-blocks have one dirty line each, where every miss to a new super-block evicts one.
+    single_sets = [540, 541, 542, 543]
+    single_lines = [address(0x20 + tag, set_index) for set_index in single_sets for tag in range(8)]
+    await env.wait([env.write_line(line, random_line(rng), identifier=index % 8)
+                    for index, line in enumerate(single_lines)])
+
+    env.set_downstream_pauses(0.85, 8, channels=("aw",))
+    env.set_downstream_pauses(0.5, 12, channels=("b",))
+    stopped = False
+    stream = []
+
+    async def competitors():
+        index = 0
+        while not stopped:
+            set_index = evict_sets[index % 4]
+            line = address(0x100 + index // 4, set_index, index % 4)
+            stream.append(env.write_line(line, random_line(rng), identifier=0x40 + index % 8))
+            line = address(0x200 + index // 4, single_sets[index % 4], rng.randrange(4))
+            env.preload(line, random_line(rng))
+            stream.append(env.read(line, identifier=0x50 + index % 8))
+            index += 1
+            await env.cycles(rng.randrange(4, 12))
+
+    task = cocotb.start_soon(competitors())
+    await env.cycles(400)
+    line = address(0x40, big_set, 0)
+    env.preload(line, one_segment_line(rng))
+    wait_start = env.cycle
+    big = env.read(line, identifier=0x60)
+    behind = env.write_line(line, one_segment_line(rng), identifier=0x61)
+    await until(env, lambda: line in env.downstream.fill_done, 4000, "the fill of the install that needs the pool")
+    fill_end = env.downstream.fill_done[line]
+    await until(env, lambda: any(victim in env.downstream.aw_offered for victim in big_lines), 8000,
+                "the write-backs of the install that needs the pool")
+    waited = env.cycle - fill_end
+    await env.wait([big, behind], limit=8000)
+    stopped = True
+    await task
+    env.result("pool_install_wait_under_eviction_stream", waited, "cycles")
+    env.log.info("the install waited %d cycles after its fill, %d competing requests were offered", waited,
+                 len(stream))
+    env.set_downstream_pauses(0.0)
+    await env.wait(stream)
+    await env.read_back(big_lines + raw_lines + single_lines + [line] + [t.request.line for t in stream])
     await finish(env)
