@@ -317,6 +317,7 @@ class DownstreamMonitor:
         self.fill_errors = []  # (first beat cycle, last beat cycle, line) of fills answered with an error
         self.writeback_errors = []  # (cycle, line) of write-backs answered with an error
         self.fill_error_first = {}  # arid -> first error beat cycle
+        self.fill_overlaps = []  # (cycle, line) of fills issued while another fill of the line was open
 
     def _check_form(self, cycle, kind, addr, length, size, burst, extra):
         if addr is None or addr % LINE_BYTES or length != 1 or size != 5 or burst != INCR or any(extra):
@@ -340,6 +341,8 @@ class DownstreamMonitor:
                 env.error(f"cycle {cycle}: fill ARID {arid} reused while outstanding")
             if addr in self.writebacks.values():
                 env.error(f"cycle {cycle}: fill of {addr:#x} while its write-back awaits B")
+            if addr in self.fills.values():
+                self.fill_overlaps.append((cycle, addr))
             self.fills[arid] = addr
             env.trace(cycle, addr, f"fill ARID {arid}")
             self.fill_count[addr] = self.fill_count.get(addr, 0) + 1
