@@ -7,7 +7,7 @@ import cocotb
 import cover_points
 from coo_model.registers import ALLOC_EN, COMP_EN, COMPACT_EN, MAINT_BUSY, maint_command
 from llc_env import LlcEnv
-from traffic import address, mixed_line, random_line, sblock_lines
+from traffic import address, mixed_line, random_line, random_read_shape, sblock_lines
 
 
 async def start(dut, **options):
@@ -371,4 +371,45 @@ async def test_pool_install_against_eviction_stream(dut):
     env.set_downstream_pauses(0.0)
     await env.wait(stream)
     await env.read_back(big_lines + raw_lines + single_lines + [line] + [t.request.line for t in stream])
+    await finish(env)
+
+
+# NO-ALLOCATE READS MERGE INTO THE LIVE MSHR OF THEIR LINE
+@cocotb.test()
+async def test_no_allocate_reads_merge(dut):
+    env, rng = await start(dut, watchdog=10000)
+    await env.set_ctrl(COMP_EN | COMPACT_EN)
+    for round_, held in enumerate((True, False)):
+        lines = [address(0xD0 + 8 * round_ + index, 560 + index % 2, index % 4) for index in range(4)]
+        for line in lines:
+            env.preload(line, random_line(rng))
+        before = {line: env.downstream.fill_count.get(line, 0) for line in lines}
+        if held:
+            env.hold_downstream(["r"])
+        else:
+            env.set_downstream_pauses(0.8, 16, channels=("r",))
+        # 32 IDs read the four lines in turn, one read offered per cycle.
+        reads = []
+        for index in range(128):
+            addr, length, size, burst = random_read_shape(rng, lines[index % 4])
+            reads.append(env.read(addr, identifier=index % 32, length=length, size=size, burst=burst, delay=index))
+        if held:
+            await env.cycles(400)
+            during = {line: env.downstream.fill_count.get(line, 0) - before[line] for line in lines}
+            accepted = sum(t.handshake_cycle is not None for t in reads)
+            env.log.info("%d of 128 reads accepted with fill data held, fills per line %s", accepted,
+                         list(during.values()))
+            for line, count in during.items():
+                if count != 1:
+                    env.error(f"{count} fills of {line:#x} while its fill data were held, expected 1")
+            env.hold_downstream(["r"], held=False)
+        await env.wait(reads)
+        env.set_downstream_pauses(0.0)
+        fills = [env.downstream.fill_count.get(line, 0) - before[line] for line in lines]
+        env.result(f"no_allocate_merge_fills_{'held' if held else 'slow'}", sum(fills), "fills")
+        env.log.info("128 no-allocate reads of four lines with fill data %s made %s fills", 
+                     "held" if held else "slow", fills)
+    for cycle, line in env.downstream.fill_overlaps:
+        env.error(f"cycle {cycle}: a second fill of {line:#x} was issued while the first was open")
+    await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
     await finish(env)

@@ -334,6 +334,8 @@ class RandomRun:
             env.error(f"after flushing every set, memory holds {env.memory_line(line).hex()} at {line:#x},"
                       f" expected {env.model.line(line).hex()}")
         self.check_lossy()
+        for cycle, line in env.downstream.fill_overlaps:
+            env.error(f"cycle {cycle}: a second fill of {line:#x} was issued while the first was open")
         fill_errors, writeback_errors = await self.check_error_log()
         env.check()
 
