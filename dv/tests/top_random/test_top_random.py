@@ -147,6 +147,10 @@ class RandomRun:
                                f" which is not memory's data with a suffix of the {count} writes before it"
                                f" ({'a write-back had failed' if lost else 'no write-back had failed'})")
 
+    def check_fills(self):
+        for cycle, line in self.env.downstream.fill_overlaps:
+            self.env.error(f"cycle {cycle}: a second fill of {line:#x} was issued while the first was open")
+
     # REQUESTS
     def request(self):
         env, rng, footprint = self.env, self.rng, self.footprint
@@ -258,6 +262,7 @@ class RandomRun:
         env.log.info("seed %d: reset with %d requests and %d write-backs open", self.seed,
                      len(env.upstream.pending), len(env.downstream.writebacks))
         self.check_lossy()
+        self.check_fills()
         env.set_upstream_pauses(0.0)
         await env.reset(wait_ready=False)
         self.resets += 1
@@ -334,8 +339,7 @@ class RandomRun:
             env.error(f"after flushing every set, memory holds {env.memory_line(line).hex()} at {line:#x},"
                       f" expected {env.model.line(line).hex()}")
         self.check_lossy()
-        for cycle, line in env.downstream.fill_overlaps:
-            env.error(f"cycle {cycle}: a second fill of {line:#x} was issued while the first was open")
+        self.check_fills()
         fill_errors, writeback_errors = await self.check_error_log()
         env.check()
 
