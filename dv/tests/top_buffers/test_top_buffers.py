@@ -6,7 +6,9 @@ import cocotb
 
 import cover_points
 from coo_model.registers import ALLOC_EN, COMP_EN, COMPACT_EN, MAINT_BUSY, maint_command
+from coo_model.compression import RAW_SIZE
 from llc_env import LlcEnv
+from set_layout import FragmentedSet, fragmented_plan, sized_line
 from traffic import address, mixed_line, random_line, random_read_shape, sblock_lines
 
 
@@ -412,4 +414,53 @@ async def test_no_allocate_reads_merge(dut):
     for cycle, line in env.downstream.fill_overlaps:
         env.error(f"cycle {cycle}: a second fill of {line:#x} was issued while the first was open")
     await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
+    await finish(env)
+
+
+# FAIRNESS OF THE COMPACTION ENGINE
+@cocotb.test()
+async def test_engine_two_sets_against_handoff_stream(dut):
+    env, rng = await start(dut, watchdog=12000)
+    # Two fragmented sets, each with a line whose growth needs a compaction.
+    waiting = []
+    touched = []
+    for index, set_index in enumerate((610, 650)):
+        plan, holes, grow = fragmented_plan(set_index, 0x40 + 8 * index)
+        fragmented = FragmentedSet(set_index, plan, holes)
+        await fragmented.build(env, rng)
+        if fragmented.layout.store(grow, RAW_SIZE) != "compact":
+            raise AssertionError("the layout does not force a compaction")
+        waiting.append(grow)
+        touched += fragmented.lines
+    # A set full of two-segment lines, where every line that grows is handed to the engine for evictions.
+    busy_set = 690
+    busy_lines = [address(0x80 + tag, busy_set, line) for tag in range(8) for line in range(4)]
+    await env.wait([env.write_line(line, sized_line(rng, 2), identifier=index % 4)
+                    for index, line in enumerate(busy_lines)])
+    touched += busy_lines
+
+    stopped = False
+    stream = []
+
+    async def handoffs():
+        index = 0
+        while not stopped:
+            line = busy_lines[index % len(busy_lines)]
+            stream.append(env.write_partial(line + 32 * (index % 2), rng.getrandbits(256),
+                                            identifier=0x20 + index % 4))
+            index += 1
+            await env.cycles(rng.randrange(3, 8))
+
+    task = cocotb.start_soon(handoffs())
+    await env.cycles(200)
+    grows = [env.write_line(line, random_line(rng), identifier=0x30 + index) for index, line in enumerate(waiting)]
+    await env.wait(grows, limit=8000)
+    stopped = True
+    await task
+    answered = [grow.done_cycle - grow.handshake_cycle for grow in grows]
+    env.result("engine_wait_against_handoff_stream", max(answered), "cycles")
+    env.log.info("growing writes answered %s cycles after their AW, %d handoffs offered meanwhile", answered,
+                 len(stream))
+    await env.wait(stream)
+    await env.read_back(touched)
     await finish(env)
