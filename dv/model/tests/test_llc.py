@@ -1,6 +1,7 @@
 import pytest
 
-from coo_model import DECERR, FIXED, INCR, OKAY, RESERVED, SLVERR, WRAP, Burst, FailingWritebackLine, LlcModel, Scoreboard, Transaction, supported
+from coo_model import (DECERR, FIXED, INCR, OKAY, RESERVED, SLVERR, WRAP, Burst, FailingWritebackLine, LlcModel,
+                       Scoreboard, Transaction, supported)
 from coo_model.axi import lane_strobes
 from coo_model.llc import NotModeled, full_line_write
 

@@ -327,8 +327,10 @@ async def test_pool_install_against_eviction_stream(dut):
                     for index, line in enumerate(big_lines)])
     # Sets full of dirty raw lines, where every new line needs an eviction for space.
     evict_sets = [530, 531, 532, 533]
-    raw_lines = [line for set_index in evict_sets for tag in range(0x20, 0x24) for line in sblock_lines(tag, set_index)]
-    await env.wait([env.write_line(line, random_line(rng), identifier=index % 8) for index, line in enumerate(raw_lines)])
+    raw_lines = [line for set_index in evict_sets for tag in range(0x20, 0x24)
+                 for line in sblock_lines(tag, set_index)]
+    await env.wait([env.write_line(line, random_line(rng), identifier=index % 8)
+                    for index, line in enumerate(raw_lines)])
     # Sets whose super-blocks have one dirty line each, where every miss to a new super-block evicts one.
     single_sets = [540, 541, 542, 543]
     single_lines = [address(0x20 + tag, set_index) for set_index in single_sets for tag in range(8)]
