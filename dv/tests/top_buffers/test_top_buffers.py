@@ -9,7 +9,7 @@ from coo_model.registers import ALLOC_EN, COMP_EN, COMPACT_EN, MAINT_BUSY, maint
 from coo_model.compression import RAW_SIZE
 from llc_env import LlcEnv
 from set_layout import FragmentedSet, fragmented_plan, sized_line
-from traffic import address, mixed_line, random_line, random_read_shape, sblock_lines
+from traffic import address, random_line, random_read_shape, sblock_lines
 
 
 async def start(dut, **options):

@@ -234,8 +234,6 @@ class ReplacementCase:
                     await self.fill(rng.choice(candidates))
             elif choice < 0.92:
                 await self.flush(rng.randrange(WAYS))
-            env_values = list(self.rrip.values)
-            self.env.log.debug("step %d values %s", self.steps, env_values)
         lines = [self.line(tag, index) for tag in self.valid for index in self.valid[tag]]
         await self.env.read_back(lines)
 
