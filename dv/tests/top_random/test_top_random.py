@@ -326,14 +326,22 @@ class RandomRun:
         await env.wait(transactions)
 
         # Flushing every way writes every dirty line back, so memory must then hold the model's data.
+        await env.cycles(300)
         for set_index in footprint.sets:
             await env.maint_set(set_index, True, limit=30000)
         env.model.forget_residency()
-        # Only the footprint's sets were used since the last reset, so the slice is now empty.
+        # Only the footprint's sets were used since the last reset, so the slice is then empty. A read is
+        # answered from its fill before the line is stored, so a line of the read-back can still be stored
+        # after its way was flushed, and a second pass removes it.
         lines_left = await env.reg_read("CNT_LINES")
+        if lines_left:
+            env.log.info("seed %d: %d lines stored after the first flush of every set", self.seed, lines_left)
+            for set_index in footprint.sets:
+                await env.maint_set(set_index, True, limit=30000)
+            lines_left = await env.reg_read("CNT_LINES")
         segments_left = await env.reg_read("CNT_SEGS")
         if lines_left or segments_left:
-            env.error(f"CNT_LINES {lines_left} and CNT_SEGS {segments_left} after flushing every set in use")
+            env.error(f"CNT_LINES {lines_left} and CNT_SEGS {segments_left} after flushing every set in use twice")
         stale = [line for line in footprint.normal if env.memory_line(line) != env.model.line(line)]
         for line in stale[:8]:
             env.error(f"after flushing every set, memory holds {env.memory_line(line).hex()} at {line:#x},"
