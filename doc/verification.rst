@@ -235,9 +235,15 @@ CI runs three seeds of each test with 3,000 requests each. A make run of the sui
    * - test_misses_while_pool_short
      - A clean holds the whole pool while AW is held. 40 no-allocate misses, a second read of each line and hits, and then 8 misses that each evict one dirty line, must finish within 3,000 cycles while AW stays held
    * - test_dropped_fills_while_pool_short
-     - No-allocate misses take all 12 fill reservations while fill data are held, then a clean takes the whole pool and AW keeps it. The fill data return and the lines are dropped, and 24 more misses must finish within 3,000 cycles while AW stays held
+     - Misses take all 12 fill reservations while fill data are held, then a clean takes the whole pool and AW keeps it. Allocation is disabled before the misses in one round and after their fills are requested in the other. The fill data return and the lines are dropped, and 24 more misses must finish within 3,000 cycles while AW stays held
    * - test_pool_installs_wait_while_pool_short
      - With the pool held by a clean, twelve misses evict super-blocks of four dirty lines each, so their installs need pool entries and wait. The reads are answered from the fill buffers, and hits to other sets finish meanwhile. Once AW is released every line reads back, and memory holds every line after a flush
+   * - test_pool_install_against_eviction_stream
+     - A miss evicts a super-block of four dirty lines, so its install needs pool entries, while a stream of writes that each need an eviction for space and of misses that each evict one dirty line competes for the pool, with AW and B slowed. The install's write-backs must be offered and its read and a write behind it answered while the stream runs. The wait from the end of its fill to its first write-back is reported
+   * - test_no_allocate_reads_merge
+     - With allocation disabled, 32 IDs read four absent lines in turn, one read per cycle, once with fill data held and once with them slow. While the data are held each line has exactly one fill, no fill of a line is ever issued while another fill of it is open, and every read returns the model's data. The fills per line are reported
+   * - test_engine_two_sets_against_handoff_stream
+     - Growing writes to two fragmented sets need compactions while a third set, full of two-segment lines, hands a growing partial write to the engine every 3 to 7 cycles. Both writes must be answered while the stream runs, and the longer wait is reported
 
 Cover points
 ------------
@@ -284,7 +290,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compaction_own_set_wait`` (the longest wait beyond the unloaded latency of a hit to a compacting set), ``compaction_first_hit_wait`` and ``compaction_grow_write_response`` from test_grow_one_to_four_fragmented, ``compaction_fill_outstanding_wait`` from test_compaction_with_fill_outstanding
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
 - ``random_small_requests`` and ``random_wide_requests`` (requests answered and checked over all seeds) from the random suite, and ``rrip_checked_evictions`` from test_rrip_victim_order
-- ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding`` and the cycles the misses took with the pool short, from the buffer suite
+- ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding``, the cycles the misses took with the pool short, ``pool_install_wait_under_eviction_stream``, ``no_allocate_merge_fills_held`` and ``no_allocate_merge_fills_slow`` (fills for 128 reads of four lines) and ``engine_wait_against_handoff_stream``, from the buffer suite
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 
 Limits
