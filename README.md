@@ -71,7 +71,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-94.8 ps), decompressor stage 2 (-71.8 ps), the compressor's arbiter into its fit test (-64.0 ps) and the compaction layout (-57.6 ps) also short. Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
 | Layout, equivalence and gate-level simulation not run | `make pnr`, the equivalence check of a routed netlist and the netlist test from unknown state are not built yet |
 | Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
-| Open mutant survivors | m008, m027, m028, m031 and m033 are listed in `dv/known_issues.txt`, and each needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
+| Open mutant survivors | m008, m027 and m031 are listed in `dv/known_issues.txt`, and each needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
 | Compaction lock bound | The engine forces a bank only on its last row, so traffic that refuses it more than 8 times in one compaction could stretch the lock past 48 cycles |
 | Eviction pool and engine fairness | The pool is not granted by age, and the engine takes whichever hand-off reaches it first, so a waiter could in principle lose repeatedly. No test has shown it |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
