@@ -317,27 +317,32 @@ async def test_pool_installs_wait_while_pool_short(dut):
 
 
 # FAIRNESS OF THE EVICTION POOL
+POOL_PLACES = 98  # the engine, the maintenance port, 32 MSHRs and 64 request table entries
+
+
 @cocotb.test()
 async def test_pool_install_against_eviction_stream(dut):
     env, rng = await start(dut, watchdog=12000)
-    # Every super-block of the set is dirty in all four lines, so an install there needs pool entries.
+    # Every super-block of the set is dirty in all four lines, so an install there needs three pool entries.
     big_set = 520
     big_lines = [line for tag in range(0x10, 0x18) for line in sblock_lines(tag, big_set)]
     await env.wait([env.write_line(line, one_segment_line(rng), identifier=index % 8)
                     for index, line in enumerate(big_lines)])
-    # Sets full of dirty raw lines, where every new line needs an eviction for space.
+    # Sets full of dirty raw lines, where every new line needs an engine eviction with one pool entry.
     evict_sets = [530, 531, 532, 533]
     raw_lines = [line for set_index in evict_sets for tag in range(0x20, 0x24)
                  for line in sblock_lines(tag, set_index)]
     await env.wait([env.write_line(line, random_line(rng), identifier=index % 8)
                     for index, line in enumerate(raw_lines)])
-    # Sets whose super-blocks have one dirty line each, where every miss to a new super-block evicts one.
-    single_sets = [540, 541, 542, 543]
-    single_lines = [address(0x20 + tag, set_index) for set_index in single_sets for tag in range(8)]
-    await env.wait([env.write_line(line, random_line(rng), identifier=index % 8)
-                    for index, line in enumerate(single_lines)])
+    # Sets whose super-blocks have two dirty lines each, so every install of a new super-block needs one.
+    pair_sets = list(range(540, 548))
+    pair_lines = [address(0x20 + tag, set_index, line) for set_index in pair_sets for tag in range(8)
+                  for line in (0, 1)]
+    await env.wait([env.write_line(line, one_segment_line(rng), identifier=index % 8)
+                    for index, line in enumerate(pair_lines)])
 
-    env.set_downstream_pauses(0.85, 8, channels=("aw",))
+    # Write-backs leave slowly, so the pool stays short while the competitors keep asking for one entry.
+    env.set_downstream_pauses(0.9, 16, channels=("aw",))
     env.set_downstream_pauses(0.5, 12, channels=("b",))
     stopped = False
     stream = []
@@ -345,36 +350,48 @@ async def test_pool_install_against_eviction_stream(dut):
     async def competitors():
         index = 0
         while not stopped:
-            set_index = evict_sets[index % 4]
-            line = address(0x100 + index // 4, set_index, index % 4)
+            line = address(0x100 + index // 4, evict_sets[index % 4], index % 4)
             stream.append(env.write_line(line, random_line(rng), identifier=0x40 + index % 8))
-            line = address(0x200 + index // 4, single_sets[index % 4], rng.randrange(4))
-            env.preload(line, random_line(rng))
+            line = address(0x200 + index // 8, pair_sets[index % 8], 2 + index % 2)
+            env.preload(line, one_segment_line(rng))
             stream.append(env.read(line, identifier=0x50 + index % 8))
             index += 1
-            await env.cycles(rng.randrange(4, 12))
+            await env.cycles(rng.randrange(2, 7))
 
-    task = cocotb.start_soon(competitors())
-    await env.cycles(400)
+    # The install's fill goes out first and its data are held until the competitors keep the pool busy,
+    # because a busy pool also holds back new fill reservations.
+    env.hold_downstream(["r"])
     line = address(0x40, big_set, 0)
     env.preload(line, one_segment_line(rng))
-    wait_start = env.cycle
     big = env.read(line, identifier=0x60)
     behind = env.write_line(line, one_segment_line(rng), identifier=0x61)
-    await until(env, lambda: line in env.downstream.fill_done, 4000, "the fill of the install that needs the pool")
+    await until(env, lambda: line in env.downstream.fills.values(), 500, "the fill of the install that needs the pool")
+    task = cocotb.start_soon(competitors())
+    await env.cycles(400)
+    env.hold_downstream(["r"], held=False)
+    await until(env, lambda: line in env.downstream.fill_done, 4000, "the fill data of the install that needs the pool")
     fill_end = env.downstream.fill_done[line]
-    await until(env, lambda: any(victim in env.downstream.aw_offered for victim in big_lines), 8000,
-                "the write-backs of the install that needs the pool")
-    waited = env.cycle - fill_end
+    # The write behind the read waits for the line's MSHR, which the install frees once it has the pool.
     await env.wait([big, behind], limit=8000)
     stopped = True
     await task
+    waited = behind.done_cycle - fill_end
+    # Each raw write needs at least one pool grant for its eviction, so the raw writes answered meanwhile
+    # are a lower bound on the grants to others. One may have been granted just before the install asked.
+    raw_writes = [t for t in stream
+                  if t.kind == "write" and t.done and fill_end < t.done_cycle < behind.done_cycle]
     env.result("pool_install_wait_under_eviction_stream", waited, "cycles")
-    env.log.info("the install waited %d cycles after its fill, %d competing requests were offered", waited,
-                 len(stream))
+    env.result("pool_grants_to_others_while_install_waits", len(raw_writes), "grants at least")
+    env.log.info("the install finished %d cycles after its fill, others took the pool at least %d times, %d"
+                 " competing requests were offered", waited, len(raw_writes), len(stream))
+    if len(raw_writes) > POOL_PLACES:
+        env.error(f"{len(raw_writes)} writes that each need the pool were answered while the install waited, more"
+                  f" than the {POOL_PLACES - 1} grants to others of the specification")
+    await until(env, lambda: any(env.downstream.writeback_count.get(victim) for victim in big_lines), 8000,
+                "the write-backs of the install that needs the pool")
     env.set_downstream_pauses(0.0)
     await env.wait(stream)
-    await env.read_back(big_lines + raw_lines + single_lines + [line] + [t.request.line for t in stream])
+    await env.read_back(big_lines + raw_lines + pair_lines + [line] + [t.request.line for t in stream])
     await finish(env)
 
 
@@ -411,8 +428,13 @@ async def test_no_allocate_reads_merge(dut):
         env.set_downstream_pauses(0.0)
         fills = [env.downstream.fill_count.get(line, 0) - before[line] for line in lines]
         env.result(f"no_allocate_merge_fills_{'held' if held else 'slow'}", sum(fills), "fills")
-        env.log.info("128 no-allocate reads of four lines with fill data %s made %s fills", 
+        env.log.info("128 no-allocate reads of four lines with fill data %s made %s fills",
                      "held" if held else "slow", fills)
+        # Each line is read at least every 8 cycles until the stream ends, well inside the 255 cycles for
+        # which the slice keeps a no-allocate line after its fill, so one fill serves every read of it.
+        for line, count in zip(lines, fills):
+            if count != 1:
+                env.error(f"{count} fills of {line:#x} for 32 reads offered one every 4 cycles, expected 1")
     for cycle, line in env.downstream.fill_overlaps:
         env.error(f"cycle {cycle}: a second fill of {line:#x} was issued while the first was open")
     await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
@@ -420,6 +442,10 @@ async def test_no_allocate_reads_merge(dut):
 
 
 # FAIRNESS OF THE COMPACTION ENGINE
+# A request waits for the set in progress and one set of each of the three other kinds, and a turn that
+# passes unused can cost one more round. The second growing write of the same kind also waits for the
+# first and its round.
+ENGINE_ROUNDS_BOUND = 2 * (1 + 3) + 1
 @cocotb.test()
 async def test_engine_two_sets_against_handoff_stream(dut):
     env, rng = await start(dut, watchdog=12000)
@@ -461,8 +487,16 @@ async def test_engine_two_sets_against_handoff_stream(dut):
     await task
     answered = [grow.done_cycle - grow.handshake_cycle for grow in grows]
     env.result("engine_wait_against_handoff_stream", max(answered), "cycles")
-    env.log.info("growing writes answered %s cycles after their AW, %d handoffs offered meanwhile", answered,
-                 len(stream))
+    # Each write of the stream needs the engine at most once, so the writes answered while a growing
+    # write waits bound the sets the engine handled before it from above.
+    served = [sum(grow.handshake_cycle < t.done_cycle < grow.done_cycle for t in stream if t.done) for grow in grows]
+    env.result("engine_handoffs_served_while_waiting", max(served), "writes at most")
+    env.log.info("growing writes answered %s cycles after their AW, with %s writes of the stream answered"
+                 " meanwhile, %d handoffs offered", answered, served, len(stream))
+    for grow, count in zip(grows, served):
+        if count > ENGINE_ROUNDS_BOUND:
+            env.error(f"{count} writes of the busy set were answered while {grow.describe()} waited for the"
+                      f" engine, more than the {ENGINE_ROUNDS_BOUND} that the rotation of kinds allows")
     await env.wait(stream)
     await env.read_back(touched)
     await finish(env)
