@@ -318,6 +318,8 @@ class DownstreamMonitor:
         self.writeback_errors = []  # (cycle, line) of write-backs answered with an error
         self.fill_error_first = {}  # arid -> first error beat cycle
         self.fill_overlaps = []  # (cycle, line) of fills issued while another fill of the line was open
+        self.fill_history = {}  # line -> [AR cycle, cycle of the last R beat or None] of every fill
+        self.fill_open = {}  # arid -> that fill's history entry
 
     def _check_form(self, cycle, kind, addr, length, size, burst, extra):
         if addr is None or addr % LINE_BYTES or length != 1 or size != 5 or burst != INCR or any(extra):
@@ -344,6 +346,8 @@ class DownstreamMonitor:
             if addr in self.fills.values():
                 self.fill_overlaps.append((cycle, addr))
             self.fills[arid] = addr
+            self.fill_open[arid] = [cycle, None]
+            self.fill_history.setdefault(addr, []).append(self.fill_open[arid])
             env.trace(cycle, addr, f"fill ARID {arid}")
             self.fill_count[addr] = self.fill_count.get(addr, 0) + 1
             self.max_fills = max(self.max_fills, len(self.fills))
@@ -359,6 +363,7 @@ class DownstreamMonitor:
                     env.error(f"cycle {cycle}: downstream R with ID {rid} and no fill outstanding")
                 else:
                     self.fill_done[line] = cycle
+                    self.fill_open.pop(rid)[1] = cycle
                 first_error = self.fill_error_first.pop(rid, None)
                 if first_error is not None and line is not None:
                     self.fill_errors.append((first_error, cycle, line))
