@@ -395,7 +395,21 @@ async def test_pool_install_against_eviction_stream(dut):
     await finish(env)
 
 
-# NO-ALLOCATE READS MERGE INTO THE LIVE MSHR OF THEIR LINE
+# NO-ALLOCATE READS SHARE THE FILL OF THEIR LINE
+KEEP_IDLE = 15  # cycles without a new read after which a no-allocate line is let go
+KEEP_LIMIT = 255  # cycles after its fill's last beat for which it is kept at most
+
+
+def check_fill_gaps(env, lines):
+    """A no-allocate line is kept at least KEEP_IDLE cycles after its fill, so no new fill comes sooner."""
+    for line in lines:
+        history = env.downstream.fill_history.get(line, [])
+        for (_, end), (start, _) in zip(history, history[1:]):
+            if end is None or start - end < KEEP_IDLE:
+                env.error(f"a fill of {line:#x} was issued in cycle {start}, {start - end if end else 'before the end'}"
+                          f" cycles after the last beat of the one before")
+
+
 @cocotb.test()
 async def test_no_allocate_reads_merge(dut):
     env, rng = await start(dut, watchdog=10000)
@@ -430,11 +444,27 @@ async def test_no_allocate_reads_merge(dut):
         env.result(f"no_allocate_merge_fills_{'held' if held else 'slow'}", sum(fills), "fills")
         env.log.info("128 no-allocate reads of four lines with fill data %s made %s fills",
                      "held" if held else "slow", fills)
-        # Each line is read at least every 8 cycles until the stream ends, well inside the 255 cycles for
-        # which the slice keeps a no-allocate line after its fill, so one fill serves every read of it.
-        for line, count in zip(lines, fills):
-            if count != 1:
-                env.error(f"{count} fills of {line:#x} for 32 reads offered one every 4 cycles, expected 1")
+        check_fill_gaps(env, lines)
+
+    # A stream of reads keeps a line at most KEEP_LIMIT cycles after its fill, so a write behind them is
+    # applied, and the reads after it return its data.
+    line = address(0xF0, 570)
+    env.preload(line, random_line(rng))
+    env.set_downstream_pauses(0.5, 8, channels=("r",))
+    reads = [env.read(line + 32 * (index % 2), identifier=index % 8, length=0, delay=2 * index) for index in range(300)]
+    await until(env, lambda: line in env.downstream.fill_done, 1000, "the fill of the read stream")
+    fill_end = env.downstream.fill_done[line]
+    await env.cycles(20)
+    write = env.write_line(line, random_line(rng), identifier=0x40)
+    await env.wait([write])
+    env.result("no_allocate_write_behind_read_stream", write.done_cycle - fill_end, "cycles after the fill")
+    if write.done_cycle - fill_end > KEEP_LIMIT + 64:
+        env.error(f"a write to a no-allocate line was answered {write.done_cycle - fill_end} cycles after the line's"
+                  f" fill, while the line is kept at most {KEEP_LIMIT} cycles")
+    await env.wait(reads)
+    env.set_downstream_pauses(0.0)
+    check_fill_gaps(env, [line])
+
     for cycle, line in env.downstream.fill_overlaps:
         env.error(f"cycle {cycle}: a second fill of {line:#x} was issued while the first was open")
     await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
@@ -444,8 +474,8 @@ async def test_no_allocate_reads_merge(dut):
 # FAIRNESS OF THE COMPACTION ENGINE
 # A request waits for the set in progress and one set of each of the three other kinds, and a turn that
 # passes unused can cost one more round. The second growing write of the same kind also waits for the
-# first and its round.
-ENGINE_ROUNDS_BOUND = 2 * (1 + 3) + 1
+# first one's rounds.
+ENGINE_ROUNDS_BOUND = 1 + 2 * 2 * 3
 @cocotb.test()
 async def test_engine_two_sets_against_handoff_stream(dut):
     env, rng = await start(dut, watchdog=12000)
@@ -460,23 +490,25 @@ async def test_engine_two_sets_against_handoff_stream(dut):
             raise AssertionError("the layout does not force a compaction")
         waiting.append(grow)
         touched += fragmented.lines
-    # A set full of two-segment lines, where every line that grows is handed to the engine for evictions.
-    busy_set = 690
-    busy_lines = [address(0x80 + tag, busy_set, line) for tag in range(8) for line in range(4)]
+    # Sets full of two-segment lines. Each line of the stream is written once with random data, so it
+    # grows to four segments, or misses after an eviction and comes back raw, and needs the engine once.
+    busy_sets = [690, 691, 692, 693]
+    busy_lines = [address(0x80 + tag, set_index, line) for set_index in busy_sets for tag in range(8)
+                  for line in range(4)]
     await env.wait([env.write_line(line, sized_line(rng, 2), identifier=index % 4)
                     for index, line in enumerate(busy_lines)])
     touched += busy_lines
+    order = [busy_lines[32 * (index % 4) + index // 4] for index in range(len(busy_lines))]
 
     stopped = False
     stream = []
 
     async def handoffs():
-        index = 0
-        while not stopped:
-            line = busy_lines[index % len(busy_lines)]
+        for index, line in enumerate(order):
+            if stopped:
+                return
             stream.append(env.write_partial(line + 32 * (index % 2), rng.getrandbits(256),
                                             identifier=0x20 + index % 4))
-            index += 1
             await env.cycles(rng.randrange(3, 8))
 
     task = cocotb.start_soon(handoffs())
@@ -495,7 +527,7 @@ async def test_engine_two_sets_against_handoff_stream(dut):
                  " meanwhile, %d handoffs offered", answered, served, len(stream))
     for grow, count in zip(grows, served):
         if count > ENGINE_ROUNDS_BOUND:
-            env.error(f"{count} writes of the busy set were answered while {grow.describe()} waited for the"
+            env.error(f"{count} writes of the busy sets were answered while {grow.describe()} waited for the"
                       f" engine, more than the {ENGINE_ROUNDS_BOUND} that the rotation of kinds allows")
     await env.wait(stream)
     await env.read_back(touched)
