@@ -239,11 +239,11 @@ CI runs three seeds of each test with 3,000 requests each. A make run of the sui
    * - test_pool_installs_wait_while_pool_short
      - With the pool held by a clean, twelve misses evict super-blocks of four dirty lines each, so their installs need pool entries and wait. The reads are answered from the fill buffers, and hits to other sets finish meanwhile. Once AW is released every line reads back, and memory holds every line after a flush
    * - test_pool_install_against_eviction_stream
-     - A miss evicts a super-block of four dirty lines, so its install needs pool entries, while a stream of writes that each need an eviction for space and of misses that each evict one dirty line competes for the pool, with AW and B slowed. The install's write-backs must be offered and its read and a write behind it answered while the stream runs. The wait from the end of its fill to its first write-back is reported
+     - A miss evicts a super-block of four dirty lines, so its install needs three pool entries. Its fill data are held until a stream of writes that each need an engine eviction and of misses whose installs each need one pool entry keeps the pool busy, with AW and B slowed. The install must finish while the stream runs, and at most 98 writes of the stream may be answered meanwhile, since each of them needs at least one pool grant and the specification allows 97 grants to others after the install is refused, one more being allowed for a grant just before
    * - test_no_allocate_reads_merge
-     - With allocation disabled, 32 IDs read four absent lines in turn, one read per cycle, once with fill data held and once with them slow. While the data are held each line has exactly one fill, no fill of a line is ever issued while another fill of it is open, and every read returns the model's data. The fills per line are reported
+     - With allocation disabled, 32 IDs read four absent lines in turn, one read per cycle, once with fill data held and once with them slow. While the data are held each line has exactly one fill, and no fill of a line is ever issued while another fill of it is open or within 15 cycles of the last beat of the one before. A write behind a read of a line every 2 cycles must be answered within 255 + 64 cycles of the line's fill. Every read returns the model's data, and the fills per line are reported
    * - test_engine_two_sets_against_handoff_stream
-     - Growing writes to two fragmented sets need compactions while a third set, full of two-segment lines, hands a growing partial write to the engine every 3 to 7 cycles. Both writes must be answered while the stream runs, and the longer wait is reported
+     - Growing writes to two fragmented sets need compactions while four other sets full of two-segment lines hand the engine a growing partial write every 3 to 7 cycles, each line written once. Both writes must be answered while the stream runs, and at most 13 writes of the stream may be answered while either waits, which is the set in progress and two rounds of the three other kinds for each of the two writes of one kind
 
 Cover points
 ------------
