@@ -33,6 +33,7 @@ module coo_fe_table
 
     // Issue register
            coo_op_if.source                  front_op,
+    output logic                             issue_load,
     output logic            [WBUF_IDX_W-1:0] issue_wbuf,
     input  line_t                            issue_data,
     input  line_strb_t                       issue_strb,
@@ -295,6 +296,7 @@ module coo_fe_table
       .set      ({addr_set(aw_line), addr_set(ar_line), entry_set}),
       .reason   ({RSN_NONE, RSN_NONE, reason}),
       .mshr_idx ({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
+      .read     ({2'b00, ~is_write}),
       .waiting  ({2'b00, entry_waiting}),
       .clear    (retry_clear_next),
       .lock_wait(lock_wait_next)
@@ -435,6 +437,8 @@ module coo_fe_table
     end
   end
 
+  // The W buffer takes new issue data after every cycle in which the register may load.
+  assign issue_load = issue_open;
   assign cq_reserve = issue_open && issue_pick_pwrite;
   assign cq_entry   = pick_entry;
   assign cq_line    = pick_line;
