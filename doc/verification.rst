@@ -10,7 +10,7 @@ The testbench runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_llc`
 
 - The upstream agent is our own cycle-exact AXI4 master on ``s_axi_*``. It drives every channel from one clock loop, so an AR and an AW accepted in the same cycle reach the model read first. Requests can be held back to a given cycle, which lets a test offer one request per cycle or place two requests in consecutive cycles.
 - Main memory is a cocotbext-axi ``AxiRam`` on ``m_axi_*``. Addresses with bit 39 set answer SLVERR to reads and writes, and addresses with bit 38 set answer SLVERR to writes only. This is how we inject fill errors and write-back errors of lines that were filled normally. A failing address that also has bit 37 set answers DECERR instead of SLVERR. Every test preloads the model and the memory with the same contents.
-- A downstream monitor checks the fill and write-back forms, the uniqueness of ARID and AWID among outstanding transfers, that no fill of a line is issued while its write-back awaits B, that no line has two write-backs open, the outstanding limits (12 fills, 16 write-backs) and that RREADY and BREADY stay high. It also counts fills and write-backs per line, and records when each write-back is offered, when its W beats and its B complete, and the cycles of error responses.
+- A downstream monitor checks the fill and write-back forms, the uniqueness of ARID and AWID among outstanding transfers, that no fill of a line is issued while its write-back awaits B, that no line has two write-backs open, the outstanding limits (12 fills, 16 write-backs) and that RREADY and BREADY stay high. It also counts fills and write-backs per line, and records when each fill is issued and ends, any fill of a line issued while another fill of it is open, when each write-back is offered, when its W beats and its B complete, and the cycles of error responses. The random and pool suites fail on an overlapping fill.
 - The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses. The master expects PSLVERR exactly where the register model predicts it.
 - Back-pressure comes from pause generators on all five upstream channels (VALID gaps on AW, W and AR, READY gaps on R and B) and on all five channels of the memory model. A test can also hold a downstream channel completely and release it later.
 - A watchdog fails the test when any request has been presented for longer than its bound (4,000 cycles unless the test sets another) without its last response. It is checked every 16 cycles and stops the test at the next cycle the test waits, so a hang fails within the bound plus 16 cycles.
