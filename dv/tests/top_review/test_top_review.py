@@ -3,6 +3,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import cover_points
 from coo_model.compression import compress
@@ -182,68 +183,289 @@ async def test_review_no_allocate_double_read(dut):
     await finish(env)
 
 
-# CASE 5 UNDER LOAD: READ STREAM ACROSS THE RELEASE OF A NO-ALLOCATE FILL
+# CASE 5 UNDER LOAD: READS OF A NO-ALLOCATE LINE AROUND THE MOMENT IT IS LET GO
+KEEP_IDLE = 15  # cycles without a merged read after which a no-allocate line is let go
+KEEP_LIMIT = 255  # cycles after the fill's last beat
+# The specification gives no time for letting go to take effect. A merge reaches the MSHR two
+# stages after it is decided in T2, and the RELEASE is issued a cycle after the bound and needs two
+# more to reach T2, so we allow 5 cycles either side of the idle bound. The 255-cycle bound gets 10,
+# because the fill's last beat also has a way to go before the MSHR counts from it.
+IDLE_MARGIN = 5
+LIMIT_MARGIN = 10
+
+
+class FillLog:
+    """Fill ARs and last fill beats of one line, as the downstream port shows them."""
+
+    def __init__(self, env, line):
+        self.env = env
+        self.line = line
+        self.issued = []  # cycle each fill AR of the line was seen, at most one late
+        self.ended = []  # cycle of the last R beat of each fill
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        env = self.env
+        downstream = env.downstream
+        count = downstream.fill_count.get(self.line, 0)
+        end = downstream.fill_done.get(self.line)
+        reported = False
+        while True:
+            await RisingEdge(env.dut.clk)
+            now = downstream.fill_count.get(self.line, 0)
+            self.issued += [env.cycle] * (now - count)
+            count = now
+            if downstream.fill_done.get(self.line) != end:
+                end = downstream.fill_done[self.line]
+                self.ended.append(end)
+            if not reported and list(downstream.fills.values()).count(self.line) > 1:
+                env.error(f"cycle {env.cycle}: two fills of {self.line:#x} are outstanding at once")
+                reported = True
+
+    def issued_between(self, first, last):
+        return [cycle for cycle in self.issued if first < cycle <= last]
+
+
+def answered(read, cycle):
+    return read.done and read.done_cycle <= cycle
+
+
+async def held_fill_stream(env, rng, line, others, held_for, log):
+    """Reads of the line every cycle while its fill data are held, then the release. Returns the
+    reads of the line and the cycle of the fill's last beat, after which fill data are held again."""
+    ended = len(log.ended)
+    issued = len(log.issued)
+    env.hold_downstream(["r"])
+    first = env.cycle + 2
+    reads = []
+    for index in range(held_for):
+        delay = first - env.cycle + index
+        if index % 7 == 3:
+            env.read(rng.choice(others), identifier=0x40 + index % 3, delay=delay)
+        elif index % 3:
+            reads.append(env.read(line + 32 * rng.randrange(2), identifier=index % 16, length=0, delay=delay))
+        else:
+            reads.append(env.read(line, identifier=index % 16, delay=delay))
+    await env.cycles(held_for + 8)
+    if len(log.issued) - issued != 1:
+        env.error(f"{len(log.issued) - issued} fills of {line:#x} while its fill data were held, expected 1")
+    env.hold_downstream(["r"], held=False)
+    await until(env, lambda: len(log.ended) > ended, 400, f"the last beat of the fill of {line:#x}")
+    env.hold_downstream(["r"])
+    return reads, log.ended[ended]
+
+
+def load_read(env, rng, others, cycle, index):
+    return env.read(rng.choice(others), identifier=0x40 + index % 3, delay=cycle - env.cycle)
+
+
+async def settle(env, reads, quiet=24, limit=600):
+    """Wait until no read of the list has finished for quiet cycles. Returns that cycle."""
+    start = env.cycle
+    while True:
+        done = sum(read.done for read in reads)
+        await env.cycles(quiet)
+        if sum(read.done for read in reads) == done or env.cycle - start > limit:
+            return env.cycle
+
+
+class Probe:
+    """A read of a no-allocate line after a gap, and the read of the line ahead of it."""
+
+    def __init__(self, line, previous, probe, flags, merged):
+        self.line = line
+        self.previous = previous
+        self.probe = probe
+        self.kept = flags[0]
+        self.followers_kept = all(flags)
+        self.merged = merged  # reads ahead of the probe answered from the kept fill, after the backlog
+
+    def idle(self, quickest):
+        """Least and most cycles from the read ahead being taken on to the probe's AR handshake.
+
+        The read ahead is taken on after its own handshake, and at the latest its quickest latency
+        before its first R beat. The probe counts from its handshake, where a request takes effect.
+        """
+        latest = max(self.previous.handshake_cycle, self.previous.first_beat_cycle - quickest)
+        return self.probe.handshake_cycle - latest, self.probe.handshake_cycle - self.previous.handshake_cycle
+
+
+async def probe_episode(env, rng, line, others, held_for, gap, log, failing):
+    """After the fill, reads of the line every 8 cycles until the held reads are answered, then one
+    read gap cycles after the last of them and two more 3 and 6 cycles later, with fill data held.
+    Returns a Probe for a line whose fill succeeds."""
+    held, fill_end = await held_fill_stream(env, rng, line, others, held_for, log)
+    before = []
+    index = 0
+    # Reads held on a failed fill may wait for a new one, so that case only counts four reads.
+    while len(before) < 4 or not failing and (not all(read.done for read in held)
+                                              or env.cycle < max(read.done_cycle for read in held) + 32):
+        before.append(env.read(line + 32 * (index % 2), identifier=0x20 + index % 16, length=0))
+        await env.cycles(4)
+        load_read(env, rng, others, env.cycle + 1, index)
+        await env.cycles(4)
+        index += 1
+        if env.cycle - fill_end > KEEP_LIMIT - 90:
+            env.error(f"the reads of {line:#x} held on its fill were not answered {KEEP_LIMIT - 90} cycles after it")
+            env.check()
+    previous = before[-1]
+    await until(env, lambda: previous.handshake_cycle is not None, 64, "the AR of the last read before the probe")
+    probe_at = previous.handshake_cycle + gap
+    for cycle in range(previous.handshake_cycle + 8, probe_at - 1, 4):
+        load_read(env, rng, others, cycle, cycle)
+    probe = env.read(line, identifier=0x30, delay=probe_at - env.cycle)
+    after = [env.read(line + 32, identifier=0x31, length=0, delay=probe_at + 3 - env.cycle),
+             env.read(line, identifier=0x32, delay=probe_at + 6 - env.cycle)]
+    await env.cycles(probe_at + 8 - env.cycle)
+    seen = await settle(env, held + before + [probe] + after)
+    gap = probe.handshake_cycle - previous.handshake_cycle
+    kept = answered(probe, seen)
+    opened = log.issued_between(fill_end, seen)
+    opened_before = log.issued_between(fill_end, probe.handshake_cycle)
+    env.hold_downstream(["r"], held=False)
+    await env.wait(held + before + [probe] + after)
+    await env.drain()
+    await env.cycles(60)
+
+    if probe.handshake_cycle - fill_end > KEEP_LIMIT - 2 * LIMIT_MARGIN:
+        env.error(f"the probe of {line:#x} came {probe.handshake_cycle - fill_end} cycles after the fill")
+    if failing:
+        # The specification does not say whether a failed fill is kept, so only the responses count.
+        env.log.info("line %#x: probe %d cycles after the previous read, %s", line, gap, "kept" if kept else "let go")
+        return None
+    if opened_before or any(not answered(read, seen) for read in held + before):
+        env.error(f"reads of {line:#x} at most 8 cycles apart after its fill did not all share it")
+    # Once a read starts a new fill, the reads behind it share that fill.
+    flags = [answered(read, seen) for read in [probe] + after]
+    if flags != sorted(flags, reverse=True) or len(opened) != (0 if all(flags) else 1):
+        env.error(f"{len(opened)} fills of {line:#x} after the probe, and the probe and the two reads behind it"
+                  f" were answered from the kept fill as {flags}")
+    settled = max(read.done_cycle for read in held)
+    return Probe(line, previous, probe, flags, [read for read in before if read.handshake_cycle > settled])
+
+
+def judge_probes(env, probes):
+    """The idle bound, judged on every probe with the latencies of the merged reads of its line."""
+    near = []
+    for line in {probe.line for probe in probes}:
+        own = [probe for probe in probes if probe.line == line]
+        quickest = min(read.latency for probe in own for read in probe.merged)
+        for probe in own:
+            least, most = probe.idle(quickest)
+            env.log.info("line %#x: probe %d to %d cycles after the previous read was taken on, %s%s", line,
+                         least, most,
+                         "kept" if probe.kept else "let go",
+                         ", the reads behind it not" if probe.kept and not probe.followers_kept else "")
+            if probe.kept and least >= KEEP_IDLE + 1 + IDLE_MARGIN:
+                env.error(f"a read of {line:#x} was answered from a fill kept for {least} cycles without a read")
+            if not probe.kept and most <= KEEP_IDLE - IDLE_MARGIN:
+                env.error(f"a read of {line:#x} started a new fill {most} cycles after the last read was taken on")
+            if probe.kept and most <= KEEP_IDLE - IDLE_MARGIN and not probe.followers_kept:
+                env.error(f"a read of {line:#x} 3 or 6 cycles behind a merged read started a new fill")
+            if least <= KEEP_IDLE + 2 and most >= KEEP_IDLE - 2:
+                near.append(probe)
+    return near
+
+
+async def limit_episode(env, rng, line, others, held_for, log):
+    """After the fill, reads of the line every 5 to 9 cycles until 300 cycles after its last beat,
+    one of them offered 255 cycles after it, with fill data held. Returns how long the fill was kept."""
+    held, fill_end = await held_fill_stream(env, rng, line, others, held_for, log)
+    offsets = []
+    offset = env.cycle - fill_end + 2
+    while offset < 300:
+        offsets.append(offset)
+        step = rng.randint(5, 9)
+        if offset < KEEP_LIMIT < offset + step:
+            step = KEEP_LIMIT - offset
+        offset += step
+    reads = []
+    for index, offset in enumerate(offsets):
+        reads.append(env.read(line + 32 * (index % 2), identifier=0x20 + index % 16, length=0,
+                              delay=fill_end + offset - env.cycle))
+        if index + 1 == len(offsets) or offsets[index + 1] > offset + 2:
+            load_read(env, rng, others, fill_end + offset + 2, index)
+    await env.cycles(fill_end + 300 - env.cycle)
+    seen = await settle(env, held + reads)
+    opened = log.issued_between(fill_end, seen)
+    kept = [read for read in reads if answered(read, seen)]
+    env.hold_downstream(["r"], held=False)
+    await env.wait(held + reads)
+    await env.drain()
+    await env.cycles(60)
+
+    at_limit = [read for read in reads if abs(read.start_cycle - fill_end - KEEP_LIMIT) <= 2]
+    if not at_limit or not opened:
+        env.error(f"the stream of {line:#x} offered {len(at_limit)} reads within 2 cycles of the 255-cycle bound"
+                  f" and saw {len(opened)} fills after it")
+    if any(not answered(read, seen) for read in held):
+        env.error(f"reads of {line:#x} taken while its fill was held were not all answered from it")
+    flags = [answered(read, seen) for read in reads]
+    if flags != sorted(flags, reverse=True) or len(opened) != 1:
+        env.error(f"{len(opened)} fills of {line:#x} after the kept one, and the reads answered from it are not"
+                  " the earliest ones")
+
+    # Reads count from their handshake, as the probes do.
+    for read in reads:
+        since = read.handshake_cycle - fill_end
+        if read in kept and since >= KEEP_LIMIT + LIMIT_MARGIN:
+            env.error(f"a read of {line:#x} {since} cycles after its fill was answered from it")
+        if read not in kept and since <= KEEP_LIMIT - LIMIT_MARGIN:
+            env.error(f"a read of {line:#x} {since} cycles after its fill, in a stream with gaps of at most 9"
+                      " cycles, started a new fill")
+    kept_for = max((read.handshake_cycle - fill_end for read in kept), default=0)
+    env.log.info("line %#x: kept for reads up to %d cycles after its fill", line, kept_for)
+    return kept_for
+
+
 @cocotb.test()
 async def test_review_release_under_read_stream(dut):
+    """With ALLOC_EN 0 a stream of reads of one absent line meets the moment the slice lets the line go.
+
+    Every episode offers reads of the line every cycle while its fill data are held, releases them
+    and holds fill data again from the fill's last beat, so a read that starts a new fill stays
+    unanswered until nothing else finishes. Probe episodes then read the line every 8 cycles, leave a
+    gap of 6 to 28 cycles and read it again. Limit episodes keep reading it every 5 to 9 cycles until
+    300 cycles after the fill, one read landing on the 255th. Hits to other lines run between them.
+    """
     env, rng = await start(dut)
-    await env.set_ctrl(COMP_EN | COMPACT_EN)
-    rounds = []
-    for index, release_at in enumerate((40, 60, 85)):
-        rounds.append((address(0x90 + index, 280 + index), release_at))
-        rounds.append((ERROR_BASE | address(0x98 + index, 290 + index), release_at))
+    good = [address(0x90 + index, 280 + index) for index in range(3)]
+    failing = [ERROR_BASE | address(0x98 + index, 290 + index) for index in range(2)]
     others = [address(0xA0 + index, 300 + index, index % 4) for index in range(12)]
-    for line, _ in rounds:
-        if line < ERROR_BASE:
-            env.preload(line, random_line(rng))
-    for line in others:
+    for line in good + others:
         env.preload(line, random_line(rng))
+    await env.read_back(others)
+    await env.set_ctrl(COMP_EN | COMPACT_EN)
+    logs = {line: FillLog(env, line) for line in good + failing}
 
-    for line, release_at in rounds:
-        env.hold_downstream(["r"])
-        first = env.cycle + 2
-        reads = []
-        for index in range(120):
-            delay = first - env.cycle + index
-            if index % 15 == 7:
-                reads.append(env.read(rng.choice(others), identifier=0x40 + index % 3, delay=delay))
-            elif index % 3:
-                half = 32 * rng.randrange(2)
-                reads.append(env.read(line + half, identifier=index % 16, length=0, delay=delay))
-            else:
-                reads.append(env.read(line, identifier=index % 16, delay=delay))
+    held_for = [8, 12, 16]
+    probes = []
+    for index, gap in enumerate((6, 12, 14, 15, 16, 17, 18, 19, 20, 22, 24, 28)):
+        line = good[index % len(good)]
+        probes.append(await probe_episode(env, rng, line, others, held_for[index % 3], gap, logs[line], False))
+    kept_for = [await limit_episode(env, rng, good[index], others, held_for[index + 1], logs[good[index]])
+                for index in range(2)]
+    for index, gap in enumerate((8, 20)):
+        for line in failing:
+            await probe_episode(env, rng, line, others, held_for[index], gap, logs[line], True)
 
-        fill_ends = set()
-
-        async def watch_fills():
-            while True:
-                await env.cycles(1)
-                if line in env.downstream.fill_done:
-                    fill_ends.add(env.downstream.fill_done[line])
-
-        watcher = cocotb.start_soon(watch_fills())
-
-        # Release relative to the first AR offered, so a stall on ARREADY moves the stream, not the release.
-        await until(env, lambda: reads[0].start_cycle is not None, 64, "the first read of the stream")
-        await env.cycles(reads[0].start_cycle + release_at - env.cycle)
-        accepted = sum(read.handshake_cycle is not None for read in reads)
-        env.hold_downstream(["r"], held=False)
-        await env.wait(reads)
-        watcher.cancel()
-
-        # The stream must offer reads of the line next to the last beat of one of its fills.
-        offered = [read for read in reads if read.request.line == line
-                   and any(abs(read.start_cycle - end) <= 2 for end in fill_ends)]
-        if not offered:
-            env.error(f"no read of {line:#x} was offered within 2 cycles of the end of one of its fills")
-        around = [read for read in offered if any(abs(read.handshake_cycle - end) <= 2 for end in fill_ends)]
-        errors = sum(any(read.resp) for read in reads if read.request.line == line)
-        env.log.info("line %#x released %d cycles in: %d reads accepted before, %d fills, %d reads offered"
-                     " and %d accepted within 2 cycles of the end of a fill, %d answered with an error", line,
-                     release_at, accepted, env.downstream.fill_count.get(line, 0), len(offered), len(around), errors)
-        await env.cycles(50)
+    # Stimulus: probes within 2 cycles of the idle bound, and probes on both sides of it.
+    near = judge_probes(env, probes)
+    if not near or {probe.kept for probe in probes} != {True, False}:
+        env.error(f"{len(near)} probes came within 2 cycles of the idle bound, and the probes were"
+                  f" {sorted({probe.kept for probe in probes})} kept")
+    gaps = [probe.probe.handshake_cycle - probe.previous.handshake_cycle for probe in probes]
+    env.result("review_release_near_bound_probes", len(near), "reads")
+    env.result("review_release_longest_kept_gap",
+               max((gap for gap, probe in zip(gaps, probes) if probe.kept), default=0), "cycles")
+    env.result("review_release_shortest_released_gap",
+               min((gap for gap, probe in zip(gaps, probes) if not probe.kept), default=0), "cycles")
+    env.result("review_release_kept_after_fill", min(kept_for), "cycles")
+    for log in logs.values():
+        log.task.cancel()
 
     await env.set_ctrl(ALLOC_EN | COMP_EN | COMPACT_EN)
-    await env.read_back([line for line, _ in rounds if line < ERROR_BASE] + others)
+    await env.read_back(good + others)
     await finish(env)
 
 
@@ -295,3 +517,4 @@ async def test_review_engine_turn_under_install_stream(dut):
                   " progress and one set of the fills")
     await env.read_back(lines)
     await finish(env)
+
