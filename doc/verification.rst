@@ -170,6 +170,8 @@ Most tests end by reading back the lines they touched and comparing them with th
      - With ALLOC_EN 0, two reads of one absent line with different IDs one and two cycles apart are both answered, with data and with a failing fill
    * - test_review_release_under_read_stream
      - With ALLOC_EN 0, reads of one absent line aim at the moment the slice lets the line go, 15 cycles after the last read it took on or 255 cycles after the fill's last beat. Each episode offers reads of the line every cycle for 8 to 16 cycles while its fill data are held, releases them, and holds fill data again from the fill's last beat, so a read that starts a new fill stays unanswered. Probe episodes then read the line every 8 cycles, leave a gap of 6 to 28 cycles and read it twice more, 3 and 6 cycles after the probe. Limit episodes read it every 5 to 9 cycles until 300 cycles after the fill, with one read offered 255 cycles after it. Hits to other lines run in between. Reads taken while a fill is open share it, reads inside the bounds share the kept fill, reads past them start exactly one new fill that the later reads share, and no two fills of the line are open at once. At least one probe must land within 2 cycles of the 15-cycle bound and one probe must be followed by a new fill. Lines whose fill fails are run as well, with responses checked only. Every read is answered with the model's data and response
+   * - test_review_lock_wait_with_commits_behind
+     - A partial write grows a line from 1 segment to 4 in a set with 21 free segments in runs of 3, so the set compacts. Four partial writes that grow other lines of the set to 4 segments follow it 1 to 8 cycles later, and their second passes wait for the lock. A read of another line of the set follows 8 to 32 cycles after the first write. Its first R beat less its AR handshake and less its unloaded latency must be at most 48 cycles, and the set must compact exactly once. Four more trials leave out the four writes, so the two waits can be compared
 
 .. list-table:: top_compaction
    :header-rows: 1
@@ -259,7 +261,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``init_cycles`` after every reset, and the largest numbers of outstanding fills and write-backs from the stress tests
 - ``capacity_lines_compressed``, ``capacity_lines_raw`` and ``capacity_ratio`` from test_capacity_mix
 - ``occupancy_lines``, ``flush_under_miss_stream`` and ``review_grow_compactions`` from the register and review suites
-- ``review_release_near_bound_probes``, ``review_release_longest_kept_gap``, ``review_release_shortest_released_gap`` and ``review_release_kept_after_fill`` from test_review_release_under_read_stream
+- ``review_release_near_bound_probes``, ``review_release_longest_kept_gap``, ``review_release_shortest_released_gap`` and ``review_release_kept_after_fill`` from test_review_release_under_read_stream, and ``review_lock_wait`` and ``review_lock_wait_without_commits`` (the longest wait of the read beyond its unloaded latency, with and without the four writes) from test_review_lock_wait_with_commits_behind
 - ``buffers_writebacks_open_max`` and ``buffers_no_allocate_fills`` from the buffer suite
 - ``compaction_own_set_wait`` (the longest wait beyond the unloaded latency of a hit to a compacting set), ``compaction_first_hit_wait`` and ``compaction_grow_write_response`` from test_grow_one_to_four_fragmented, ``compaction_fill_outstanding_wait`` from test_compaction_with_fill_outstanding
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
@@ -277,6 +279,7 @@ Limits
 - Write-back data are not compared when they leave the slice. Lost or stale write-backs show up in the read-back at the end of each test, and in the memory checks after a clean or flush.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.
 - When a no-allocate line is let go cannot be seen at the ports, and the specification gives no time for the release to take effect. test_review_release_under_read_stream takes a read as taken on between its AR handshake and its first R beat less the quickest latency of a merged read, counts the next read from its handshake, and allows 5 cycles either side of the 15-cycle bound and 10 either side of the 255-cycle bound. Inside those margins either outcome passes.
+- The case of test_review_lock_wait_with_commits_behind cannot place its read on the lock directly, because the lock is not visible at the ports. The test varies the read's offset from the first growing write instead.
 
 Formal proofs
 -------------

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import cover_points
-from coo_model.compression import compress
+from coo_model.compression import RAW_SIZE, compress
 from coo_model.registers import ALLOC_EN, COMP_EN, COMPACT_EN, MAINT_BUSY, maint_command
 from llc_env import LlcEnv
 from traffic import ERROR_BASE, address, random_line, sblock_lines
@@ -518,3 +518,163 @@ async def test_review_engine_turn_under_install_stream(dut):
     await env.read_back(lines)
     await finish(env)
 
+
+# CASE 8: A READ REPLAYED ON A COMPACTION LOCK BEHIND THE COMMITS THE UNLOCK WAKES
+OWN_SET_WAIT_LIMIT = 48
+SEGMENTS = 64
+
+
+class SegmentMap:
+    """Runs of one set placed lowest first, and compacted by sliding the live runs down."""
+
+    def __init__(self):
+        self.runs = {}  # line -> (start, size)
+
+    def free_runs(self, ignore=None):
+        used = [False] * SEGMENTS
+        for line, (first, size) in self.runs.items():
+            if line != ignore:
+                for segment in range(first, first + size):
+                    used[segment] = True
+        runs = []
+        first = None
+        for segment, busy in enumerate(used + [True]):
+            if not busy and first is None:
+                first = segment
+            elif busy and first is not None:
+                runs.append((first, segment - first))
+                first = None
+        return runs
+
+    def _choice(self, line, size, own_free):
+        runs = self.free_runs(line if own_free else None)
+        first = next((first for first, length in runs if length >= size), None)
+        if first is not None:
+            return "fit", first
+        own = 0 if own_free else self.runs.get(line, (0, 0))[1]
+        if sum(length for _, length in self.free_runs(line)) - own >= size:
+            return "compact", None
+        return "evict", None
+
+    def store(self, line, size):
+        """Place the line with its new size. The outcome must not depend on whether its own old run
+        counts as free, so the prediction holds for either reading."""
+        if size == 0:
+            self.runs[line] = (0, 0)
+            return "fit"
+        choice = self._choice(line, size, own_free=True)
+        if choice != self._choice(line, size, own_free=False):
+            raise AssertionError(f"storing {line:#x} with {size} segments depends on its own old run")
+        result, first = choice
+        if result == "fit":
+            self.runs[line] = (first, size)
+        elif result == "compact":
+            top = 0
+            for other, (_, other_size) in sorted(self.runs.items(), key=lambda item: item[1][0]):
+                if other != line and other_size:
+                    self.runs[other] = (top, other_size)
+                    top += other_size
+            self.runs[line] = (top, size)
+        return result
+
+
+def raw_grow_write(env, rng, line, identifier, delay):
+    """Strobed single-beat write of bytes 8 to 31 that leaves the line raw."""
+    current = env.model.line(line)
+    while True:
+        chunk = random_line(rng)[:24]
+        if compress(current[:8] + chunk + current[32:])[0] == RAW_SIZE:
+            data = int.from_bytes(bytes(8) + chunk, "little")
+            return env.write_partial(line, data, identifier, strobes=((1 << 24) - 1) << 8, delay=delay)
+
+
+async def build_spread_set(env, rng, set_index, first_tag):
+    """Eight super-blocks of lines of 1, 2, 3 and 2 segments, the last one 1, 2, 4 and 1, then the
+    3-segment line of the first seven zeroed. That leaves 21 free segments in runs of 3."""
+    layout = SegmentMap()
+    lines = {}
+    for sblock in range(8):
+        for index, size in enumerate((1, 2, 4, 1) if sblock == 7 else (1, 2, 3, 2)):
+            line = address(first_tag + sblock, set_index, index)
+            lines[sblock, index] = line
+            await env.wait([env.write_line(line, sized_line(rng, size), identifier=1)])
+            if layout.store(line, size) != "fit":
+                raise AssertionError(f"{line:#x} does not fit while set {set_index} is built")
+    for sblock in range(7):
+        await env.wait([env.write_line(lines[sblock, 2], bytes(64), identifier=1)])
+        layout.store(lines[sblock, 2], 0)
+    await env.cycles(20)
+    return layout, lines
+
+
+@cocotb.test()
+async def test_review_lock_wait_with_commits_behind(dut):
+    """A read replayed on a compaction lock waits behind the four COMMITs that the unlock wakes too.
+
+    A partial write grows a line from 1 segment to 4 in a set with 21 free segments and no run of 4,
+    so the set compacts, and four more partial writes that each grow a line of the set to 4 segments
+    follow it. Their second passes find no run until the compaction has gathered the free segments
+    above the packed lines, so they wait behind the lock. A read of another line of the set lands on
+    the lock. Its wait is its first R beat less its AR handshake and less the same read's unloaded
+    latency, and the specification allows 48 cycles. The writes and the read are placed at several
+    offsets from the first write, and four trials leave out the four writes for comparison.
+    """
+    env, rng = await start(dut, watchdog=6000)
+    # (write offsets, read offset, line of the read) from the AW of the first growing write
+    trials = [((1, 2, 3, 4), 8, (7, 2)), ((1, 2, 3, 4), 14, (4, 1)), ((1, 2, 3, 4), 18, (7, 2)),
+              ((1, 2, 3, 4), 20, (7, 2)), ((1, 2, 3, 4), 22, (4, 1)), ((1, 2, 3, 4), 26, (7, 2)),
+              ((1, 2, 3, 4), 32, (4, 1)), ((2, 4, 6, 8), 20, (7, 2)), ((2, 4, 6, 8), 24, (4, 1)),
+              ((), 18, (7, 2)), ((), 20, (7, 2)), ((), 22, (4, 1)), ((), 24, (7, 2))]
+    touched = []
+    waits = {True: [], False: []}  # by whether the growing writes ran behind the first
+    # Limit misses are raised at the end, so every trial runs.
+    problems = []
+    for trial, (write_offsets, read_offset, read_key) in enumerate(trials):
+        set_index = 560 + 37 * trial
+        layout, lines = await build_spread_set(env, rng, set_index, 0x40 + 8 * trial)
+        touched += lines.values()
+        grow = lines[3, 0]
+        growing = [lines[1, 0], lines[5, 0], lines[6, 3], lines[7, 0]][:len(write_offsets)]
+        if layout.store(grow, RAW_SIZE) != "compact":
+            raise AssertionError("the layout does not force a compaction")
+        for line in growing:
+            if layout.store(line, RAW_SIZE) != "fit":
+                raise AssertionError(f"{line:#x} finds no run after the compaction")
+        target = lines[read_key]
+        probe = env.read(target, identifier=9)
+        await env.wait([probe])
+        await env.cycles(20)
+        unloaded = probe.latency
+        compactions = await env.reg_read("CNT_COMPACTIONS")
+        stall = await env.reg_read("CNT_COMPACT_STALL")
+
+        first = env.cycle + 4
+        writes = [raw_grow_write(env, rng, grow, 1, first - env.cycle)]
+        writes += [raw_grow_write(env, rng, line, 2 + index, first + offset - env.cycle)
+                   for index, (line, offset) in enumerate(zip(growing, write_offsets))]
+        read = env.read(target, identifier=9, delay=first + read_offset - env.cycle)
+        await env.wait(writes + [read])
+        await env.cycles(60)
+        wait = read.latency - unloaded
+        waits[bool(write_offsets)].append(wait)
+        compacted = await env.reg_read("CNT_COMPACTIONS") - compactions
+        stalled = await env.reg_read("CNT_COMPACT_STALL") - stall
+        env.log.info("set %d: writes at +%s, read of %s at +%d (AR %d cycles after the first AW) waited %d cycles"
+                     " beyond its unloaded %d, B of the writes %s cycles after the first AW, %d compactions,"
+                     " %d stall cycles", set_index, list(write_offsets), read_key, read_offset,
+                     read.handshake_cycle - writes[0].handshake_cycle, wait, unloaded,
+                     [write.done_cycle - writes[0].handshake_cycle for write in writes], compacted, stalled)
+        if compacted != 1:
+            problems.append(f"set {set_index} compacted {compacted} times, but the case needs exactly one compaction")
+        if wait > OWN_SET_WAIT_LIMIT:
+            problems.append(f"a read of {target:#x} {read_offset} cycles after the growing write, with growing"
+                            f" writes behind it at +{list(write_offsets)}, waited {wait} cycles beyond its unloaded"
+                            f" {unloaded}")
+        await env.read_back(lines.values())
+
+    env.result("review_lock_wait", max(waits[True]), "cycles")
+    env.result("review_lock_wait_without_commits", max(waits[False]), "cycles")
+    await env.read_back(touched)
+    for problem in problems:
+        env.error(problem)
+    await finish(env)
