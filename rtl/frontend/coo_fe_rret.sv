@@ -18,8 +18,6 @@ module coo_fe_rret
     input  line_t                                            alloc_data,
     input  logic                [         1:0]               void_valid,
     input  logic                [         1:0][R_SLOT_W-1:0] void_idx,
-    input  logic                                             fail,
-    input  logic                [R_SLOT_W-1:0]               fail_idx,
            coo_line_out_if.sink                              byp_line,
            coo_line_out_if.sink                              full_line,
 
@@ -43,7 +41,7 @@ module coo_fe_rret
   logic  [ R_SLOTS-1:0][       1:0] resp;
   line_t [ R_SLOTS-1:0]             data;
 
-  logic  [  R_SLOT_W:0]             count;
+  logic                             last_free;  // one slot left
   logic  [R_SLOT_W-1:0]             head;
   logic                             head_filled;
   logic  [         7:0]             beat;
@@ -53,7 +51,9 @@ module coo_fe_rret
   logic  [ R_SLOTS-1:0]             byp_hit;
   logic  [ R_SLOTS-1:0]             full_hit;
 
-  assign avail = count != (R_SLOT_W + 1)'(R_SLOTS);
+  // The free flag is formed from the used flags, which keeps a slot count and its adder off the
+  // late alloc.
+  assign last_free = $countones(~used) == 1;
 
   // DRAIN
   assign head_filled = used[head] && filled[head] && !voided[head];
@@ -72,7 +72,7 @@ module coo_fe_rret
     if (!rst_n) begin
       head  <= '0;
       tail  <= '0;
-      count <= '0;
+      avail <= 1'b1;
       beat  <= '0;
     end else begin
       if (alloc) begin
@@ -84,11 +84,12 @@ module coo_fe_rret
       end else if (beat_take) begin
         beat <= beat + 1'b1;
       end
-      // The sums are formed ahead, so the late alloc only picks one.
+      // The free flag is registered because issue selection and the answer handshake read it
+      // first thing. Its next values are formed ahead, so the late alloc only picks one.
       if (alloc && !pop) begin
-        count <= count + 1'b1;
+        avail <= !last_free;
       end else if (!alloc && pop) begin
-        count <= count - 1'b1;
+        avail <= 1'b1;
       end
     end
   end
@@ -101,6 +102,9 @@ module coo_fe_rret
         && R_SLOT_W'(full_line.line.dst_idx) == R_SLOT_W'(s);
   end
 
+  // The free slot at the tail is loaded every cycle, whether or not it is allocated, and only
+  // used waits for alloc. This keeps the issue selection behind alloc off the wide slot fields.
+  // A free slot is never read, and no return, void or pop can name it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used   <= '0;
@@ -109,8 +113,8 @@ module coo_fe_rret
       zero   <= '0;
     end else begin
       for (int s = 0; s < R_SLOTS; s++) begin
-        if (alloc && tail == R_SLOT_W'(s)) begin
-          used[s]   <= 1'b1;
+        if (avail && tail == R_SLOT_W'(s)) begin
+          used[s]   <= alloc;
           filled[s] <= alloc_fill;
           voided[s] <= 1'b0;
           zero[s]   <= alloc_zero;
@@ -120,10 +124,6 @@ module coo_fe_rret
           end
           if (byp_hit[s] || full_hit[s]) begin
             filled[s] <= 1'b1;
-          end
-          if (fail && fail_idx == R_SLOT_W'(s)) begin
-            filled[s] <= 1'b1;
-            zero[s]   <= 1'b1;
           end
           if ((void_valid[0] && void_idx[0] == R_SLOT_W'(s))
               || (void_valid[1] && void_idx[1] == R_SLOT_W'(s))) begin
@@ -136,13 +136,11 @@ module coo_fe_rret
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < R_SLOTS; s++) begin
-      if (alloc && tail == R_SLOT_W'(s)) begin
+      if (avail && tail == R_SLOT_W'(s)) begin
         id[s]   <= alloc_id;
         len[s]  <= alloc_len;
         half[s] <= alloc_half;
         resp[s] <= alloc_resp;
-      end else if (fail && fail_idx == R_SLOT_W'(s)) begin
-        resp[s] <= AXI_RESP_SLVERR;
       end
     end
   end
