@@ -55,13 +55,12 @@ module coo_frontend_chk
     input logic      [RT_ENTRIES-1:0]                 order_stay,
     input logic      [RT_ENTRIES-1:0]                 is_write,
     input logic      [WBUF_LINES-1:0]                 wbuf_busy,
-    input logic      [    R_SLOT_W:0]                 slot_count,
+    input logic                                       slot_avail,
+    input logic      [   R_SLOTS-1:0]                 slot_used,
     input logic      [  R_SLOT_W-1:0]                 slot_head,
     input logic                                       slot_alloc,
     input logic                                       slot_alloc_fill,
     input logic      [  R_SLOT_W-1:0]                 slot_tail,
-    input logic                                       slot_fail,
-    input logic      [  R_SLOT_W-1:0]                 slot_fail_idx,
     input logic                                       byp_valid,
     input data_dst_t                                  byp_dst,
     input logic      [  TAG_ID_W-1:0]                 byp_idx,
@@ -170,8 +169,7 @@ module coo_frontend_chk
         if (slot_alloc && slot_tail == R_SLOT_W'(s)) begin
           slot_written[s] <= slot_alloc_fill;
         end else if ((byp_valid && byp_dst == DST_R && R_SLOT_W'(byp_idx) == R_SLOT_W'(s))
-            || (full_valid && full_dst == DST_R && R_SLOT_W'(full_idx) == R_SLOT_W'(s))
-            || (slot_fail && slot_fail_idx == R_SLOT_W'(s))) begin
+            || (full_valid && full_dst == DST_R && R_SLOT_W'(full_idx) == R_SLOT_W'(s))) begin
           slot_written[s] <= 1'b1;
         end
       end
@@ -186,8 +184,20 @@ module coo_frontend_chk
       |-> byp_idx != full_idx);
 
   // OCCUPANCY
-  a_slot_count :
-  assert property (slot_count <= (R_SLOT_W + 1)'(R_SLOTS));
+  logic [R_SLOT_W:0] slot_count;
+
+  assign slot_count = (R_SLOT_W + 1)'($countones(slot_used));
+
+  // Used slots run from the head to the tail.
+  a_slot_ring :
+  assert property (slot_count[R_SLOT_W-1:0] == slot_tail - slot_head);
+
+  a_slot_avail :
+  assert property (slot_avail == (slot_count != (R_SLOT_W + 1)'(R_SLOTS)));
+
+  // The free tail slot is loaded every cycle, so it must really be free.
+  a_tail_free :
+  assert property (slot_avail |-> !slot_used[slot_tail]);
 
   a_slot_overflow :
   assert property (slot_alloc |-> slot_count < (R_SLOT_W + 1)'(R_SLOTS));
@@ -295,19 +305,18 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .one_free       (table_one_free),
     .two_free       (table_two_free),
     .pending        (u_table.pending),
-    .line_dep       (u_table.line_dep),
+    .line_dep       (u_table.u_deps.line_dep),
     .line_block     (u_table.line_block),
-    .id_dep         (u_table.id_dep),
-    .order_stay     (u_table.order_stay),
+    .id_dep         (u_table.u_deps.id_dep),
+    .order_stay     (u_table.u_deps.order_stay),
     .is_write       (u_table.is_write),
     .wbuf_busy      (u_wbuf.busy),
-    .slot_count     (u_rret.count),
+    .slot_avail     (slot_avail),
+    .slot_used      (u_rret.used),
     .slot_head      (u_rret.head),
     .slot_alloc     (slot_alloc),
     .slot_alloc_fill(slot_alloc_fill),
     .slot_tail      (slot_tail),
-    .slot_fail      (slot_fail),
-    .slot_fail_idx  (slot_fail_idx),
     .byp_valid      (byp_line.valid),
     .byp_dst        (byp_line.line.dst),
     .byp_idx        (byp_line.line.dst_idx),

@@ -237,8 +237,7 @@ module coo_fe_commit
   // ENTRY STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state  <= '{default: CQ_IDLE};
-      reason <= '{default: RSN_NONE};
+      state <= '{default: CQ_IDLE};
     end else begin
       for (int c = 0; c < CQ_ENTRIES; c++) begin
         logic res_here;
@@ -246,8 +245,7 @@ module coo_fe_commit
         res_here = res.res.tag_id == entry[c];
 
         if (alloc[c]) begin
-          state[c]  <= CQ_PEND;
-          reason[c] <= RSN_NONE;
+          state[c] <= CQ_PEND;
         end else begin
           case (state[c])
             CQ_PEND: begin
@@ -267,8 +265,7 @@ module coo_fe_commit
             CQ_ISSUE: begin
               if (res_commit && res_here) begin
                 if (res.res.res == RES_REPLAY) begin
-                  state[c]  <= CQ_READY;
-                  reason[c] <= res.res.reason;
+                  state[c] <= CQ_READY;
                 end else begin
                   state[c] <= CQ_IDLE;
                 end
@@ -282,9 +279,28 @@ module coo_fe_commit
     end
   end
 
+  // The free entry's reason is cleared every cycle, like its fields, so that no reason waits for
+  // the late reserve.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reason <= '{default: RSN_NONE};
+    end else begin
+      for (int c = 0; c < CQ_ENTRIES; c++) begin
+        if (slot[c]) begin
+          reason[c] <= RSN_NONE;
+        end else if (state[c] == CQ_ISSUE && res_commit && res.res.res == RES_REPLAY
+            && res.res.tag_id == entry[c]) begin
+          reason[c] <= res.res.reason;
+        end
+      end
+    end
+  end
+
+  // The free entry's fields are loaded every cycle, whether or not it is reserved, to keep the
+  // issue selection behind reserve off this load. A free entry's fields are never read.
   always_ff @(posedge clk) begin
     for (int c = 0; c < CQ_ENTRIES; c++) begin
-      if (alloc[c]) begin
+      if (slot[c]) begin
         entry[c] <= reserve_entry;
         line[c]  <= reserve_line;
         wbuf[c]  <= reserve_wbuf;
