@@ -73,6 +73,6 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
 | Open mutant survivors | m008 and m027 are listed in `dv/known_issues.txt`, and each needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
 | Compaction wait behind woken COMMITs | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind COMMITs of the same set woken with it, which take T0 first. By reasoning, four such COMMITs bring the read's wait to about 50 cycles. No test builds the case |
-| Eviction pool fairness | The pool is not granted by age, so a waiter could in principle lose repeatedly. No test has shown it. The compaction engine serves its waiting sources in rotation |
+| Eviction pool fairness | The pool is not granted by age, so a waiter can lose repeatedly. In `make test-top_pool` an install that needs three pool entries waited 1,854 cycles after its fill while others took the pool at least 17 times. The compaction engine serves its waiting sources in rotation |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
 | No-allocate reads | With allocation disabled, reads of one absent line are not merged onto one fill (26 fills for 112 reads in one test). Data are correct |
