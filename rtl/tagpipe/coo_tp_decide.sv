@@ -64,15 +64,22 @@ module coo_tp_decide
   logic                       evict_whole;
   logic      [     WAY_W-1:0] evict_way;
   logic      [     WAY_W-1:0] line_way;
+  // A single line is evicted without ageing the set, so its age is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [    RRPV_W-1:0] line_age;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [ SB_LINE_W-1:0] line_idx;
+  logic      [      WAYS-1:0] line_cand;
+  logic      [      WAYS-1:0] sized_ways;
+  logic      [      WAYS-1:0][SB_LINES-1:0] sized;
+  logic      [      WAYS-1:0][2:0] dirty_count;
 
-  logic      [   VICTIMS-1:0] victims;
   logic      [           2:0] victim_count;
-  logic      [    WB_CNT_W:0] pool_total;
+  logic                       pool_over;  // claims in T3 and T4 exceed the pool already
+  logic      [    WB_CNT_W:0] pool_room;
   logic                       pool_short;
   free_map_t [      WAYS-1:0] way_runs;
   free_map_t                  hit_run;
-  free_map_t                  line_run;
   logic                       is_install;
   logic                       no_evict;
   logic                       miss_pass;  // allocation disabled, written back instead
@@ -140,36 +147,40 @@ module coo_tp_decide
 
   // Lines of size 1 or more in other super-blocks: highest RRPV, then lowest way, then lowest line.
   always_comb begin
-    logic [RRPV_W-1:0] level;
-    logic              level_found;
-    level       = '0;
-    level_found = 1'b0;
-    for (int rrpv = 0; rrpv <= int'(RRPV_MAX); rrpv++) begin
-      for (int way = 0; way < WAYS; way++) begin
-        for (int sub = 0; sub < SB_LINES; sub++) begin
-          if (evict_cand[way] && state.tags[way].rrpv == RRPV_W'(rrpv)
-              && state.tags[way].lines[sub].valid && state.tags[way].lines[sub].size != '0) begin
-            level       = RRPV_W'(rrpv);
-            level_found = 1'b1;
-          end
-        end
+    for (int way = 0; way < WAYS; way++) begin
+      for (int sub = 0; sub < SB_LINES; sub++) begin
+        sized[way][sub] = state.tags[way].lines[sub].valid && state.tags[way].lines[sub].size != '0;
+      end
+      sized_ways[way] = |sized[way];
+    end
+  end
+
+  assign line_cand = evict_cand & sized_ways;
+  assign line_found = |line_cand;
+  assign {line_way, line_age} = rrip_victim(state.tags, line_cand);
+
+  always_comb begin
+    line_idx = '0;
+    for (int sub = SB_LINES - 1; sub >= 0; sub--) begin
+      if (sized[line_way][sub]) begin
+        line_idx = SB_LINE_W'(sub);
       end
     end
-    line_found = level_found;
-    line_way   = '0;
-    line_idx   = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      for (int sub = SB_LINES - 1; sub >= 0; sub--) begin
-        if (evict_cand[way] && state.tags[way].rrpv == level
-            && state.tags[way].lines[sub].valid && state.tags[way].lines[sub].size != '0) begin
-          line_way = WAY_W'(way);
-          line_idx = SB_LINE_W'(sub);
-        end
+  end
+
+  // DIRTY LINES BY WAY
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      dirty_count[way] = '0;
+      for (int sub = 0; sub < SB_LINES; sub++) begin
+        dirty_count[way] += 3'(state.tags[way].lines[sub].valid && state.tags[way].lines[sub].dirty);
       end
     end
   end
 
   // RUNS COUNTED FREE
+  // Only a placement needs these before its first fit. The runs that an eviction or a flush
+  // frees are found in T3 from the way and line chosen here.
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       way_runs[way] = sblock_runs(state.tags[way].lines);
@@ -177,9 +188,6 @@ module coo_tp_decide
   end
 
   assign hit_run = run_mask(hit_start, hit_size);
-  assign line_run = run_mask(
-      state.tags[line_way].lines[line_idx].start, state.tags[line_way].lines[line_idx].size
-  );
 
   // PLACEMENT TARGET
   assign no_evict = op.kind == OP_PLACE;
@@ -245,34 +253,19 @@ module coo_tp_decide
   assign maint_resident = resident[maint_way];
 
   // DIRTY VICTIMS
-  always_comb begin
-    victims = '0;
-    if (op.kind == OP_MAINT) begin
-      for (int sub = 0; sub < SB_LINES; sub++) begin
-        victims[sub] = state.tags[maint_way].lines[sub].valid
-            && state.tags[maint_way].lines[sub].dirty;
-      end
-    end else if (op.kind == OP_EVICT) begin
-      if (evict_whole) begin
-        for (int sub = 0; sub < SB_LINES; sub++) begin
-          victims[sub] = state.tags[evict_victim].lines[sub].valid
-              && state.tags[evict_victim].lines[sub].dirty;
-        end
-      end else if (line_found) begin
-        victims[line_idx] = state.tags[line_way].lines[line_idx].dirty;
-      end
-    end else if (target_victim) begin
-      for (int sub = 0; sub < SB_LINES; sub++) begin
-        victims[sub] = state.tags[place_victim].lines[sub].valid
-            && state.tags[place_victim].lines[sub].dirty;
-      end
-    end
-  end
-
+  // Only their number is needed here, for the pool check. T3 finds the lines themselves.
   always_comb begin
     victim_count = '0;
-    for (int sub = 0; sub < VICTIMS; sub++) begin
-      victim_count += 3'(victims[sub]);
+    if (op.kind == OP_MAINT) begin
+      victim_count = dirty_count[maint_way];
+    end else if (op.kind == OP_EVICT) begin
+      if (evict_whole) begin
+        victim_count = dirty_count[evict_victim];
+      end else if (line_found) begin
+        victim_count = 3'(state.tags[line_way].lines[line_idx].dirty);
+      end
+    end else if (target_victim) begin
+      victim_count = dirty_count[place_victim];
     end
   end
 
@@ -289,9 +282,11 @@ module coo_tp_decide
     end
   end
 
-  assign pool_total = {1'b0, plan.pool_need} + pool_claims;
+  // The room left by older claims is formed from the inputs alone, off the victim search.
+  assign pool_over = pool_claims > {1'b0, pool_avail};
+  assign pool_room = {1'b0, pool_avail} - pool_claims;
   assign pool_short = plan.pool_need != '0
-      && (pool_total > {1'b0, pool_avail} || (engine_pool_wait && !from_engine));
+      && (pool_over || {1'b0, plan.pool_need} > pool_room || (engine_pool_wait && !from_engine));
 
   // OUTCOME
   always_comb begin
@@ -312,9 +307,7 @@ module coo_tp_decide
     plan.evict_idx    = '0;
     plan.age          = '0;
     plan.resident     = resident;
-    plan.free_extra   = '0;
     plan.line_dirty   = 1'b1;
-    plan.victims      = '0;
     plan.use_resv     = 1'b0;
     plan.resv_return  = 1'b0;
     plan.mshr_alloc   = 1'b0;
@@ -416,10 +409,8 @@ module coo_tp_decide
           plan.keep_start = line_hit && !grows;
           plan.new_sblock = target_new;
           plan.evict_sblock = target_victim;
-          plan.free_extra   = (line_hit ? hit_run : '0) | (target_victim ? way_runs[place_victim] : '0);
           plan.age = target_victim ? place_age : '0;
           plan.line_dirty = is_install ? op.dirty : 1'b1;
-          plan.victims = victims;
           plan.use_resv = is_install && victim_count != '0;
           plan.resv_return = is_install && victim_count == '0;
         end
@@ -446,11 +437,9 @@ module coo_tp_decide
           plan.way          = evict_way;
           plan.evict_sblock = evict_whole;
           plan.evict_line   = !evict_whole;
-          plan.free_extra   = evict_whole ? way_runs[evict_victim] : line_run;
           plan.evict_idx    = line_idx;
           plan.age          = evict_whole ? evict_age : '0;
           plan.resident     = evict_cand;
-          plan.victims      = victims;
         end
       end
 
@@ -470,12 +459,10 @@ module coo_tp_decide
           plan.res    = RES_REPLAY;
           plan.reason = RSN_WB_POOL;
         end else if (maint_resident) begin
-          plan.changes      = op.flush || victims != '0;
+          plan.changes      = op.flush || victim_count != '0;
           plan.way          = maint_way;
           plan.evict_sblock = op.flush;
           plan.clean        = !op.flush;
-          plan.free_extra   = op.flush ? way_runs[maint_way] : '0;
-          plan.victims      = victims;
         end
         plan.alloc = 1'b1;
       end
@@ -484,6 +471,9 @@ module coo_tp_decide
       end
     endcase
   end
+
+  // The first fit in T3 uses these only for a placement, so they need no outcome here.
+  assign plan.place_runs = (line_hit ? hit_run : '0) | (target_victim ? way_runs[place_victim] : '0);
 
   // IN-PLACE UPDATE
   // Hits change only the hit way's RRPV, so their state is forwarded from T3 without a stall.

@@ -46,9 +46,8 @@ package coo_tp_pkg;
     logic [SB_LINE_W-1:0]  evict_idx;
     logic [RRPV_W-1:0]     age;
     logic [WAYS-1:0]       resident;
-    free_map_t             free_extra;    // old run and evicted runs, counted free
+    free_map_t             place_runs;    // old run and victim runs, free for a placement
     logic                  line_dirty;
-    logic [VICTIMS-1:0]    victims;       // dirty lines leaving through the write-back buffer
     logic [WB_CNT_W-1:0]   pool_need;
     logic                  use_resv;
     logic                  resv_return;

@@ -26,6 +26,7 @@ module coo_tp_place
   tag_t                        target_tag;
   line_state_t [ SB_LINES-1:0] target_lines;
   free_map_t                   fit_free;
+  logic        [  VICTIMS-1:0] victims;
   logic                        no_run;
 
   assign set = addr_set(op.addr);
@@ -51,8 +52,37 @@ module coo_tp_place
   assign commit_way = op.data[CommitWayLsb+:WAY_W];
   assign commit_new = op.data[CommitWayLsb+WAY_W];
 
+  // RUNS COUNTED FREE
+  // The runs that an eviction or a flush frees are not needed by the first fit, so they join the
+  // free map behind it. A placement brings its own from T2.
+  free_map_t line_run;
+  free_map_t evicted_runs;
+
+  assign line_run = run_mask(target_lines[plan.evict_idx].start, target_lines[plan.evict_idx].size);
+
+  always_comb begin
+    evicted_runs = '0;
+    if (plan.evict_sblock) begin
+      evicted_runs = sblock_runs(target_lines);
+    end else if (plan.evict_line) begin
+      evicted_runs = line_run;
+    end
+  end
+
+  // DIRTY VICTIMS
+  always_comb begin
+    victims = '0;
+    if (plan.evict_sblock || plan.clean) begin
+      for (int sub = 0; sub < SB_LINES; sub++) begin
+        victims[sub] = target_lines[sub].valid && target_lines[sub].dirty;
+      end
+    end else if (plan.evict_line) begin
+      victims[plan.evict_idx] = target_lines[plan.evict_idx].dirty;
+    end
+  end
+
   // FIRST FIT
-  assign fit_free = state.free | plan.free_extra;
+  assign fit_free = state.free | (plan.place ? plan.place_runs : '0);
 
   coo_seg_alloc #(
       .SEGS(SEGS)
@@ -105,7 +135,7 @@ module coo_tp_place
             valid: 1'b1, dirty: plan.line_dirty, start: start, size: op.size};
       end
 
-      state_out.free = fit_free;
+      state_out.free = fit_free | evicted_runs;
     end
 
     // A CCOMMIT brings the whole layout of a compacted set: every start, the free map and the
@@ -151,7 +181,7 @@ module coo_tp_place
     retire.changes     = plan.changes;
     retire.line_busy   = plan.line_busy;
     retire.read_hold   = plan.read_hold;
-    retire.victims     = plan.victims;
+    retire.victims     = victims;
     retire.victim_tag  = target_tag;
     retire.pool_need   = plan.pool_need;
     retire.use_resv    = plan.use_resv;

@@ -21,6 +21,7 @@ RES = dict(DONE=0, HIT=1, MISS=2, MERGE_READ=3, ENGINE=4, REPLAY=5, ERROR=6)
 RSN = dict(NONE=0, MSHR_FULL=1, MSHR_BUSY=2, WB_POOL=3, ENGINE_BUSY=4, SET_LOCKED=5,
            SAME_ID=6, NO_RESV=7, INIT=8)
 DST = dict(NONE=0, R=1, MERGE=2, WB=3)
+EVICT_MODE = dict(LINE=0, SBLOCK=1)
 
 
 def addr_set(addr):
@@ -131,6 +132,10 @@ class TagModel:
             return self.write(op, dirty=True, check_mshr=True)
         if kind == OP["INSTALL"]:
             return self.write(op, dirty=op.get("dirty", 0) == 1, check_mshr=False, install=True)
+        if kind == OP["EVICT"]:
+            return self.evict(op)
+        if kind == OP["MAINT"]:
+            return self.maint(op)
         raise ValueError(f"kind {kind} not modelled")
 
     def match(self, state, addr):
@@ -227,6 +232,58 @@ class TagModel:
             access = dict(write=1, start=start, size=size, dst=DST["NONE"], data=op["data"])
         return Outcome(RES["DONE"], access=access, victims=victims,
                        resv_return=install and not victims)
+
+    @staticmethod
+    def dirty_lines(way, set_index):
+        return [(make_addr(way.tag, set_index, sub), line.start, line.size, False)
+                for sub, line in enumerate(way.lines) if line.valid and line.dirty]
+
+    def evict(self, op):
+        """Free space in the set of op's address without touching op's own super-block."""
+        addr = op["addr"]
+        set_index = addr_set(addr)
+        state = self.state(set_index)
+        own = self.match(state, addr)
+        candidates = [index for index, way in enumerate(state.ways)
+                      if way.resident() and index != own]
+        if not candidates:
+            return Outcome(RES["DONE"])
+        sized = [index for index in candidates
+                 if any(line.valid and line.size for line in state.ways[index].lines)]
+        if op.get("evict_mode", EVICT_MODE["LINE"]) == EVICT_MODE["LINE"] and sized:
+            way_index, _ = self.rrip_victim(state, sized)
+            way = state.ways[way_index]
+            sub = min(index for index, line in enumerate(way.lines) if line.valid and line.size)
+            line = way.lines[sub]
+            victims = []
+            if line.dirty:
+                victims.append((make_addr(way.tag, set_index, sub), line.start, line.size, False))
+            state.free |= run_mask(line.start, line.size)
+            way.lines[sub] = Line()
+            return Outcome(RES["DONE"], victims=victims)
+        way_index, age = self.rrip_victim(state, candidates)
+        way = state.ways[way_index]
+        victims = self.dirty_lines(way, set_index)
+        state.free |= way.runs()
+        for index in candidates:
+            state.ways[index].rrpv += age
+        way.lines = [Line() for _ in range(SB_LINES)]
+        return Outcome(RES["DONE"], victims=victims)
+
+    def maint(self, op):
+        """Clean or flush one way of the set, writing back its dirty lines."""
+        set_index = addr_set(op["addr"])
+        way = self.state(set_index).ways[op["way"]]
+        if not way.resident():
+            return Outcome(RES["DONE"])
+        victims = self.dirty_lines(way, set_index)
+        if op.get("flush", 0):
+            self.state(set_index).free |= way.runs()
+            way.lines = [Line() for _ in range(SB_LINES)]
+        else:
+            for line in way.lines:
+                line.dirty = False
+        return Outcome(RES["DONE"], victims=victims)
 
     # SET STATE IN THE RESOLUTION FORMAT
     def packed_state(self, set_index):

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from tag_model import DST, OP, RES, RSN, SRC, TagModel, addr_set, make_addr
+from tag_model import DST, EVICT_MODE, OP, RES, RSN, SRC, TagModel, addr_set, make_addr
 
 SETS = 1024
 SOURCES = 5
@@ -291,3 +291,56 @@ async def test_install_victims(dut):
         check(model, record)
     installs = [record for record in bench.resolutions if record["op"]["kind"] == OP["INSTALL"]]
     assert any(record["wb_allocs"] for record in installs), "no INSTALL evicted a dirty line"
+
+
+@cocotb.test()
+async def test_evict_and_maint(dut):
+    """Line and super-block EVICTs, cleans and flushes free the runs and write back the dirty lines."""
+    bench = Bench(dut, 4)
+    await bench.start()
+    await bench.wait_init()
+    bench.stall_rate = 0.1
+    model = TagModel()
+    rng = bench.rng
+    sets = [300, 301]
+    seen = dict(evict_wb=0, maint_wb=0, evict_done=0)
+    for block in range(4):
+        for set_index in sets:
+            for tag in range(10):
+                line = rng.randrange(4)
+                size = rng.choice([0, 1, 2, 3, 4])
+                addr = make_addr(tag, set_index, line)
+                if rng.random() < 0.5:
+                    bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", addr, size=size, tag_id=tag))
+                else:
+                    bench.queues[MSHR_PORT].append(dict(
+                        kind=OP["INSTALL"], src=SRC["MSHR"], tag_id=tag, addr=addr, size=size,
+                        data=random_payload(rng, size), dirty=rng.randrange(2)))
+        await bench.drain(1000)
+        for number in range(24):
+            set_index = rng.choice(sets)
+            addr = make_addr(rng.randrange(12), set_index, rng.randrange(4))
+            choice = rng.random()
+            if choice < 0.4:
+                bench.queues[ENGINE_PORT].append(dict(
+                    kind=OP["EVICT"], src=SRC["ENGINE"], tag_id=0, addr=addr,
+                    evict_mode=rng.choice(list(EVICT_MODE.values()))))
+            elif choice < 0.7:
+                bench.queues[MAINT_PORT].append(dict(
+                    kind=OP["MAINT"], src=SRC["MAINT"], tag_id=0, addr=addr, way=rng.randrange(8),
+                    flush=rng.randrange(2)))
+            else:
+                bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", addr, size=rng.randrange(5),
+                                                         tag_id=number))
+        await bench.drain(1000)
+        for record in bench.resolutions:
+            check(model, record)
+            kind = record["op"]["kind"]
+            if kind == OP["EVICT"]:
+                seen["evict_done"] += 1
+                seen["evict_wb"] += len(record["wb_allocs"])
+            elif kind == OP["MAINT"]:
+                seen["maint_wb"] += len(record["wb_allocs"])
+        bench.resolutions.clear()
+    assert all(seen.values()), f"stimulus too weak: {seen}"
+    dut._log.info("evictions and maintenance matched the model: %s", seen)
