@@ -1,6 +1,7 @@
 // Set invariant, handshakes, resolutions and allocations of the tag pipeline.
 module coo_tag_pipe_chk
   import coo_pkg::*;
+  import coo_tp_pkg::*;
 (
     input logic                       clk,
     input logic                       rst_n,
@@ -28,7 +29,12 @@ module coo_tag_pipe_chk
     input logic                       maint_write,
     input logic      [     WAY_W-1:0] maint_way,
     input logic                       maint_flush,
-    input logic                       wb_alloc_valid
+    input logic                       wb_alloc_valid,
+    input logic                       pool_grant,
+    input logic      [ POOL_ID_W-1:0] pool_grant_id,
+    input logic      [  POOL_IDS-1:0] pool_waiters,
+    input logic                       pool_turn_valid,
+    input logic      [ POOL_ID_W-1:0] pool_turn_id
 );
 
   localparam int unsigned CountW = 8;
@@ -178,6 +184,47 @@ module coo_tag_pipe_chk
   assert property (fg_valid && fg_req.pass && !fg_stall |-> wb_alloc_valid)
   else $error("pass-through access without a write-back allocation");
 
+  // EVICTION POOL ORDER
+  // While an op waits for the pool, only the holder of the turn takes pool entries, and an
+  // op waits through at most one grant to each other identity.
+  localparam int unsigned PoolBound = POOL_IDS - 1;
+
+  logic [POOL_IDS-1:0][POOL_ID_W-1:0] others_granted;
+  logic [POOL_IDS-1:0]                pool_over_bound;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      others_granted <= '0;
+    end else begin
+      for (int id = 0; id < POOL_IDS; id++) begin
+        if (!pool_waiters[id]) begin
+          others_granted[id] <= '0;
+        end else if (pool_grant && pool_grant_id != POOL_ID_W'(id)) begin
+          others_granted[id] <= others_granted[id] + POOL_ID_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int id = 0; id < POOL_IDS; id++) begin
+      pool_over_bound[id] = others_granted[id] > POOL_ID_W'(PoolBound);
+    end
+  end
+
+  a_pool_turn :
+  assert property (pool_grant && pool_waiters != '0 |-> pool_turn_valid
+      && pool_turn_id == pool_grant_id)
+  else $error("pool granted out of turn");
+
+  a_pool_turn_waits :
+  assert property (pool_turn_valid |-> pool_waiters[pool_turn_id])
+  else $error("pool turn held by an op that does not wait");
+
+  a_pool_bound :
+  assert property (pool_over_bound == '0)
+  else $error("pool waiter passed over more than %0d times", PoolBound);
+
 endmodule
 
 bind coo_tag_pipe coo_tag_pipe_chk u_tag_pipe_chk (
@@ -207,5 +254,10 @@ bind coo_tag_pipe coo_tag_pipe_chk u_tag_pipe_chk (
     .maint_write     (t4_done && t4_ret.changes && t4_op.kind == OP_MAINT),
     .maint_way       (t4_op.way),
     .maint_flush     (t4_op.flush),
-    .wb_alloc_valid  (wb.alloc_valid)
+    .wb_alloc_valid  (wb.alloc_valid),
+    .pool_grant      (advance && t3_valid && t3_retire.pool_need != '0),
+    .pool_grant_id   (coo_tp_pkg::pool_id(t3_op.src, t3_op.tag_id)),
+    .pool_waiters    (pool_waiters),
+    .pool_turn_valid (status_out.pool_turn_valid),
+    .pool_turn_id    (coo_tp_pkg::pool_id(status_out.pool_turn_src, status_out.pool_turn_tag))
 );

@@ -156,6 +156,7 @@ module coo_fe_commit
       .reason   (reason),
       .mshr_idx (mshr_idx),
       .waiting  (entry_waiting),
+      .entry    (entry),
       .clear    (retry_clear),
       .lock_wait(lock_wait_next)
   );

@@ -9,16 +9,20 @@ module coo_fe_retry
     input rsn_t [ENTRIES-1:0] reason,
     input logic [ENTRIES-1:0][MSHR_IDX_W-1:0] mshr_idx,
     input logic [ENTRIES-1:0] waiting,
+    input logic [ENTRIES-1:0][RT_IDX_W-1:0] entry,  // request table entry, the pool identity
     output logic [ENTRIES-1:0] clear,
     output logic lock_wait  // a waiting entry's set is locked
 );
 
   logic               mshr_free;
   logic               pool_full;
+  logic               pool_front;
   logic [ENTRIES-1:0] lock_hit;
 
-  assign mshr_free = ~(&status.mshr_busy);
-  assign pool_full = status.pool_avail >= WB_CNT_W'(WB_POOL);
+  assign mshr_free  = ~(&status.mshr_busy);
+  // A write refused for the pool retries only in its own turn of the pool.
+  assign pool_full  = status.pool_avail >= WB_CNT_W'(WB_POOL);
+  assign pool_front = pool_full && status.pool_turn_valid && status.pool_turn_src == SRC_FRONT;
 
   for (genvar i = 0; i < ENTRIES; i++) begin : gen_entry
     logic set_locked;
@@ -32,7 +36,7 @@ module coo_fe_retry
       case (reason[i])
         RSN_MSHR_FULL:   condition = mshr_free;
         RSN_MSHR_BUSY:   condition = ~status.mshr_busy[mshr_idx[i]];
-        RSN_WB_POOL:     condition = pool_full;
+        RSN_WB_POOL:     condition = pool_front && status.pool_turn_tag == entry[i];
         RSN_ENGINE_BUSY: condition = ~status.engine_busy;
         RSN_INIT:        condition = status.init_done;
         default:         condition = 1'b1;

@@ -251,6 +251,7 @@ module coo_fe_table
   logic [Entries-1:0] err_grant;
   logic [Entries-1:0] b_grant;
   set_idx_t [Entries-1:0] entry_set;
+  logic [Entries-1:0][RT_IDX_W-1:0] entry_index;
 
   // A read voided last cycle reaches id_block one cycle late, so no read issues in the cycle after
   // a void. Comparing its ID with every entry would cost more time than the cycle is worth.
@@ -259,6 +260,7 @@ module coo_fe_table
 
   for (genvar i = 0; i < Entries; i++) begin : gen_elig
     assign entry_set[i] = addr_set(line[i]);
+    assign entry_index[i] = RT_IDX_W'(i);
 
     // A read waits for older same-ID reads without an R slot. Writes issue in any order, because B
     // order is kept at the B register and same-line writes are ordered by line_dep. Error reads
@@ -296,6 +298,7 @@ module coo_fe_table
       .reason   ({RSN_NONE, RSN_NONE, reason}),
       .mshr_idx ({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
       .waiting  ({2'b00, entry_waiting}),
+      .entry    ({RT_IDX_W'(0), RT_IDX_W'(0), entry_index}),
       .clear    (retry_clear_next),
       .lock_wait(lock_wait_next)
   );

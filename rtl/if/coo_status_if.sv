@@ -6,13 +6,16 @@ interface coo_status_if;
   logic [MSHRS-1:0]    mshr_busy;
   logic [WB_CNT_W-1:0] pool_avail;
   logic                engine_busy;
-  logic                engine_pool_wait;  // engine claims the eviction pool first
+  logic                engine_pool_wait;  // engine waits for the eviction pool
+  logic                pool_turn_valid;   // the eviction pool is kept for one waiter
+  op_src_t             pool_turn_src;
+  logic [TAG_ID_W-1:0] pool_turn_tag;
   logic                lock_valid;
   set_idx_t            lock_set;
   logic                resv_valid;
   set_idx_t            resv_set;
 
-  modport pipe(output init_done);
+  modport pipe(output init_done, output pool_turn_valid, output pool_turn_src, output pool_turn_tag);
   modport mshr(output mshr_busy);
   modport wb(output pool_avail);
   modport engine(output engine_busy, output engine_pool_wait, output lock_valid, output lock_set, output resv_valid, output resv_set);
@@ -22,6 +25,9 @@ interface coo_status_if;
       input pool_avail,
       input engine_busy,
       input engine_pool_wait,
+      input pool_turn_valid,
+      input pool_turn_src,
+      input pool_turn_tag,
       input lock_valid,
       input lock_set,
       input resv_valid,

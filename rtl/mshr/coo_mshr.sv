@@ -296,13 +296,15 @@ module coo_mshr
   logic pool_ready;
 
   // The pool count exceeds the pool size while fewer reservations are held, so a replayed
-  // INSTALL waits for at least a whole pool and not for exactly one.
-  assign pool_ready = status.pool_avail >= WB_CNT_W'(WB_POOL) && !status.engine_pool_wait;
+  // INSTALL waits for at least a whole pool and not for exactly one. It retries only in its
+  // own turn of the pool.
+  assign pool_ready = status.pool_avail >= WB_CNT_W'(WB_POOL) && status.pool_turn_valid
+      && status.pool_turn_src == SRC_MSHR;
 
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
       case (reason_q[i])
-        RSN_WB_POOL: retry[i] = pool_ready;
+        RSN_WB_POOL: retry[i] = pool_ready && status.pool_turn_tag == TAG_ID_W'(i);
         RSN_ENGINE_BUSY: retry[i] = !status.engine_busy;
         RSN_SET_LOCKED:
         retry[i] = !(status.lock_valid && status.lock_set == addr_set(addr_q[i])) &&

@@ -199,7 +199,8 @@ module coo_regs
   always_comb begin
     case (maint_reason_q)
       RSN_WB_POOL:
-      maint_retry = status.pool_avail >= WB_CNT_W'(WB_POOL) && !status.engine_pool_wait;
+      maint_retry = status.pool_avail >= WB_CNT_W'(WB_POOL) && status.pool_turn_valid
+          && status.pool_turn_src == SRC_MAINT;
       RSN_SET_LOCKED: maint_retry = !set_blocked;
       RSN_ENGINE_BUSY: maint_retry = !status.engine_busy;
       RSN_INIT: maint_retry = status.init_done;

@@ -77,6 +77,8 @@ module coo_tag_pipe
   plan_t                        t3_plan;
   set_state_t                   t3_state;
   logic                         engine_ok;
+  logic                         pool_refuse;
+  logic       [   POOL_IDS-1:0] pool_waiters;
   retire_t                      t3_retire;
   set_state_t                   t3_state_out;
 
@@ -258,40 +260,60 @@ module coo_tag_pipe
   end
 
   coo_tp_decide u_decide (
-      .op              (t2.op),
-      .from_engine     (t2.from_engine),
-      .alloc_en        (cfg.alloc_en),
-      .state           (t2_state),
-      .match           (t2_match),
-      .line_hit        (t2_line_hit),
-      .in_place        (t2_in_place),
-      .mshr_hit        (t2_mshr_hit),
-      .mshr_hit_idx    (t2_mshr_idx),
-      .mshr_full       (t2_mshr_full),
-      .mshr_free       (mshr.free_vec & ~mshr_claims),
-      .pool_avail      (status.pool_avail),
-      .pool_claims     (pool_claims),
-      .engine_pool_wait(status.engine_pool_wait),
-      .lock_valid      (status.lock_valid),
-      .lock_set        (status.lock_set),
-      .resv_valid      (status.resv_valid),
-      .resv_set        (status.resv_set),
-      .hist            (hist),
-      .same_id_held    (t2_same_id_q),
-      .plan            (t2_plan),
-      .state_out       (t2_state_out)
+      .op          (t2.op),
+      .from_engine (t2.from_engine),
+      .alloc_en    (cfg.alloc_en),
+      .state       (t2_state),
+      .match       (t2_match),
+      .line_hit    (t2_line_hit),
+      .in_place    (t2_in_place),
+      .mshr_hit    (t2_mshr_hit),
+      .mshr_hit_idx(t2_mshr_idx),
+      .mshr_full   (t2_mshr_full),
+      .mshr_free   (mshr.free_vec & ~mshr_claims),
+      .lock_valid  (status.lock_valid),
+      .lock_set    (status.lock_set),
+      .resv_valid  (status.resv_valid),
+      .resv_set    (status.resv_set),
+      .hist        (hist),
+      .same_id_held(t2_same_id_q),
+      .plan        (t2_plan),
+      .state_out   (t2_state_out)
+  );
+
+  // T3 POOL CHECK
+  coo_tp_pool u_pool (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .check_valid (t3_valid && uses_pool(t3_plan)),
+      .check_src   (t3_op.src),
+      .check_tag   (t3_op.tag_id),
+      .check_need  (t3_plan.pool_need),
+      .pool_avail  (status.pool_avail),
+      .later_claims(t4_valid ? t4_ret.pool_need : '0),
+      .refuse      (pool_refuse),
+      .res_valid   (t4_done && t4_op.kind != OP_INIT),
+      .res_src     (t4_op.src),
+      .res_tag     (t4_op.tag_id),
+      .res_pool    (t4_ret.res == RES_REPLAY && t4_ret.reason == RSN_WB_POOL),
+      .res_lock    (t4_ret.res == RES_REPLAY && t4_ret.by_lock),
+      .turn_valid  (status_out.pool_turn_valid),
+      .turn_src    (status_out.pool_turn_src),
+      .turn_tag    (status_out.pool_turn_tag),
+      .waiters     (pool_waiters)
   );
 
   // T3 PLACEMENT
   assign engine_ok = engine.idle && !(t4_valid && t4_ret.handoff);
 
   coo_tp_place u_place (
-      .op       (t3_op),
-      .plan     (t3_plan),
-      .state    (t3_state),
-      .engine_ok(engine_ok),
-      .retire   (t3_retire),
-      .state_out(t3_state_out)
+      .op         (t3_op),
+      .plan       (t3_plan),
+      .state      (t3_state),
+      .engine_ok  (engine_ok),
+      .pool_refuse(pool_refuse),
+      .retire     (t3_retire),
+      .state_out  (t3_state_out)
   );
 
   // T4 SEQUENCE

@@ -12,80 +12,74 @@ module coo_tp_decide
     input  set_state_t                   state,
     input  logic       [       WAYS-1:0] match,
     input  logic                         line_hit,
-    input  logic                         in_place,          // T1 judged it a write in place
+    input  logic                         in_place,      // T1 judged it a write in place
     input  logic                         mshr_hit,
     input  logic       [ MSHR_IDX_W-1:0] mshr_hit_idx,
     input  logic                         mshr_full,
-    input  logic       [      MSHRS-1:0] mshr_free,         // free_vec less T3 and T4 claims
-    input  logic       [   WB_CNT_W-1:0] pool_avail,
-    input  logic       [     WB_CNT_W:0] pool_claims,       // T3 and T4
-    input  logic                         engine_pool_wait,
+    input  logic       [      MSHRS-1:0] mshr_free,     // free_vec less T3 and T4 claims
     input  logic                         lock_valid,
     input  set_idx_t                     lock_set,
     input  logic                         resv_valid,
     input  set_idx_t                     resv_set,
     input  hist_t      [HIST_STAGES-1:0] hist,
-    input  logic                         same_id_held,      // window matched while held in T1
+    input  logic                         same_id_held,  // window matched while held in T1
     output plan_t                        plan,
     output set_state_t                   state_out
 );
 
-  set_idx_t                   set;
-  logic      [ SB_LINE_W-1:0] line;
-  logic      [     WAY_W-1:0] hit_way;
-  logic      [ SEG_IDX_W-1:0] hit_start;
-  logic      [    SIZE_W-1:0] hit_size;
-  logic      [      WAYS-1:0] resident;
-  logic      [      WAYS-1:0] free_ways;
-  logic      [     WAY_W-1:0] free_way;
-  logic                       locked;
-  logic                       reserved;
-  logic                       same_id;
-  logic                       grows;
-  logic                       mshr_found;
-  logic      [MSHR_IDX_W-1:0] mshr_free_idx;
+  set_idx_t                                 set;
+  logic      [ SB_LINE_W-1:0]               line;
+  logic      [     WAY_W-1:0]               hit_way;
+  logic      [ SEG_IDX_W-1:0]               hit_start;
+  logic      [    SIZE_W-1:0]               hit_size;
+  logic      [      WAYS-1:0]               resident;
+  logic      [      WAYS-1:0]               free_ways;
+  logic      [     WAY_W-1:0]               free_way;
+  logic                                     locked;
+  logic                                     reserved;
+  logic                                     same_id;
+  logic                                     grows;
+  logic                                     mshr_found;
+  logic      [MSHR_IDX_W-1:0]               mshr_free_idx;
 
   // Placement target
-  logic                       target_found;
-  logic      [     WAY_W-1:0] target_way;
-  logic                       target_new;
-  logic                       target_victim;
-  logic                       place_alloc;
-  logic                       in_place_ok;
+  logic                                     target_found;
+  logic      [     WAY_W-1:0]               target_way;
+  logic                                     target_new;
+  logic                                     target_victim;
+  logic                                     place_alloc;
+  logic                                     in_place_ok;
 
   // RRIP victims
-  logic      [      WAYS-1:0] place_cand;
-  logic      [      WAYS-1:0] evict_cand;
-  logic      [     WAY_W-1:0] place_victim;
-  logic      [    RRPV_W-1:0] place_age;
-  logic      [     WAY_W-1:0] evict_victim;
-  logic      [    RRPV_W-1:0] evict_age;
-  logic                       line_found;
-  logic                       evict_whole;
-  logic      [     WAY_W-1:0] evict_way;
-  logic      [     WAY_W-1:0] line_way;
+  logic      [      WAYS-1:0]               place_cand;
+  logic      [      WAYS-1:0]               evict_cand;
+  logic      [     WAY_W-1:0]               place_victim;
+  logic      [    RRPV_W-1:0]               place_age;
+  logic      [     WAY_W-1:0]               evict_victim;
+  logic      [    RRPV_W-1:0]               evict_age;
+  logic                                     line_found;
+  logic                                     evict_whole;
+  logic      [     WAY_W-1:0]               evict_way;
+  logic      [     WAY_W-1:0]               line_way;
   // A single line is evicted without ageing the set, so its age is not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [    RRPV_W-1:0] line_age;
+  logic      [    RRPV_W-1:0]               line_age;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [ SB_LINE_W-1:0] line_idx;
-  logic      [      WAYS-1:0] line_cand;
-  logic      [      WAYS-1:0] sized_ways;
+  logic      [ SB_LINE_W-1:0]               line_idx;
+  logic      [      WAYS-1:0]               line_cand;
+  logic      [      WAYS-1:0]               sized_ways;
   logic      [      WAYS-1:0][SB_LINES-1:0] sized;
-  logic      [      WAYS-1:0][2:0] dirty_count;
+  logic      [      WAYS-1:0][         2:0] dirty_count;
 
-  logic      [           2:0] victim_count;
-  logic                       pool_over;  // claims in T3 and T4 exceed the pool already
-  logic      [    WB_CNT_W:0] pool_room;
-  logic                       pool_short;
-  free_map_t [      WAYS-1:0] way_runs;
-  free_map_t                  hit_run;
-  logic                       is_install;
-  logic                       no_evict;
-  logic                       miss_pass;  // allocation disabled, written back instead
-  logic                       miss_drop;  // allocation disabled, clean fill dropped
-  logic      [     WAY_W-1:0] maint_way;
-  logic                       maint_resident;
+  logic      [           2:0]               victim_count;
+  free_map_t [      WAYS-1:0]               way_runs;
+  free_map_t                                hit_run;
+  logic                                     is_install;
+  logic                                     no_evict;
+  logic                                     miss_pass;  // allocation disabled, written back instead
+  logic                                     miss_drop;  // allocation disabled, clean fill dropped
+  logic      [     WAY_W-1:0]               maint_way;
+  logic                                     maint_resident;
 
   assign set  = addr_set(op.addr);
   assign line = addr_sb_line(op.addr);
@@ -282,11 +276,9 @@ module coo_tp_decide
     end
   end
 
-  // The room left by older claims is formed from the inputs alone, off the victim search.
-  assign pool_over = pool_claims > {1'b0, pool_avail};
-  assign pool_room = {1'b0, pool_avail} - pool_claims;
-  assign pool_short = plan.pool_need != '0
-      && (pool_over || {1'b0, plan.pool_need} > pool_room || (engine_pool_wait && !from_engine));
+  // T3 checks the need against the pool once the first fit has found a run, so an op that goes
+  // to the engine never waits for the pool.
+  assign plan.by_lock = locked;
 
   // OUTCOME
   always_comb begin
@@ -385,9 +377,6 @@ module coo_tp_decide
           plan.reason = RSN_MSHR_BUSY;
         end else if (miss_drop) begin
           plan.resv_return = 1'b1;
-        end else if (miss_pass && pool_short) begin
-          plan.res    = RES_REPLAY;
-          plan.reason = RSN_WB_POOL;
         end else if (miss_pass) begin
           plan.pass     = 1'b1;
           plan.use_resv = op.kind == OP_INSTALL;
@@ -398,9 +387,6 @@ module coo_tp_decide
           plan.res = RES_REPLAY;
         end else if (!target_found) begin
           plan.res = RES_REPLAY;
-        end else if (pool_short) begin
-          plan.res    = RES_REPLAY;
-          plan.reason = RSN_WB_POOL;
         end else begin
           plan.changes = 1'b1;
           plan.alloc = !in_place_ok;
@@ -428,10 +414,7 @@ module coo_tp_decide
       end
 
       OP_EVICT: begin
-        if (pool_short) begin
-          plan.res    = RES_REPLAY;
-          plan.reason = RSN_WB_POOL;
-        end else if (|evict_cand) begin
+        if (|evict_cand) begin
           plan.changes      = 1'b1;
           plan.alloc        = 1'b1;
           plan.way          = evict_way;
@@ -455,9 +438,6 @@ module coo_tp_decide
         if (locked) begin
           plan.res    = RES_REPLAY;
           plan.reason = RSN_SET_LOCKED;
-        end else if (pool_short) begin
-          plan.res    = RES_REPLAY;
-          plan.reason = RSN_WB_POOL;
         end else if (maint_resident) begin
           plan.changes      = op.flush || victim_count != '0;
           plan.way          = maint_way;

@@ -9,6 +9,12 @@ package coo_tp_pkg;
   localparam int unsigned LINES_DELTA_W = 7;
   localparam int unsigned SEGS_DELTA_W = 8;
 
+  // Eviction pool identities: the engine, the maintenance port, each MSHR, each request table entry
+  localparam int unsigned POOL_MSHR_BASE = 2;
+  localparam int unsigned POOL_RT_BASE = POOL_MSHR_BASE + MSHRS;
+  localparam int unsigned POOL_IDS = POOL_RT_BASE + RT_ENTRIES;  // 98
+  localparam int unsigned POOL_ID_W = $clog2(POOL_IDS);
+
   // RECORDS
   typedef struct packed {
     set_tags_t tags;
@@ -36,6 +42,7 @@ package coo_tp_pkg;
     logic                  place;         // needs a run at T3
     logic                  line_busy;     // same-line interlock
     logic                  read_hold;     // same-ID window
+    logic                  by_lock;       // replayed by the compaction lock of the set
     logic [WAY_W-1:0]      way;
     logic                  keep_start;    // written in place
     logic                  new_sblock;
@@ -66,6 +73,7 @@ package coo_tp_pkg;
     logic                              changes;
     logic                              line_busy;
     logic                              read_hold;
+    logic                              by_lock;
     logic                              handoff;
     logic [VICTIMS-1:0]                victims;
     tag_t                              victim_tag;
@@ -114,6 +122,38 @@ package coo_tp_pkg;
       end
     end
     return runs;
+  endfunction
+
+  // Only these outcomes write lines back. The victim count of T2 is formed for every op, so it
+  // is not a pool need by itself. The function reads four flags of the plan.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic uses_pool(plan_t plan);
+    return plan.evict_sblock || plan.evict_line || plan.clean || plan.pass;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The front-end and commit ports carry one operation of a request table entry at a time, so
+  // they share the entry's identity.
+  function automatic logic [POOL_ID_W-1:0] pool_id(op_src_t src, logic [TAG_ID_W-1:0] tag);
+    case (src)
+      SRC_MAINT: return POOL_ID_W'(1);
+      SRC_MSHR: return POOL_ID_W'(POOL_MSHR_BASE) + POOL_ID_W'(tag[MSHR_IDX_W-1:0]);
+      SRC_FRONT, SRC_COMMIT: return POOL_ID_W'(POOL_RT_BASE) + POOL_ID_W'(tag);
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic op_src_t pool_src(logic [POOL_ID_W-1:0] id);
+    if (id == '0) return SRC_ENGINE;
+    if (id == POOL_ID_W'(1)) return SRC_MAINT;
+    if (id < POOL_ID_W'(POOL_RT_BASE)) return SRC_MSHR;
+    return SRC_FRONT;
+  endfunction
+
+  function automatic logic [TAG_ID_W-1:0] pool_tag(logic [POOL_ID_W-1:0] id);
+    if (id < POOL_ID_W'(POOL_MSHR_BASE)) return '0;
+    if (id < POOL_ID_W'(POOL_RT_BASE)) return TAG_ID_W'(id - POOL_ID_W'(POOL_MSHR_BASE));
+    return TAG_ID_W'(id - POOL_ID_W'(POOL_RT_BASE));
   endfunction
 
   function automatic logic [LINE_CNT_W-1:0] valid_lines(set_tags_t tags);

@@ -9,7 +9,8 @@ module coo_tp_place
     input  plan_t      plan,
     /* verilator lint_on UNUSEDSIGNAL */
     input  set_state_t state,
-    input  logic       engine_ok,  // engine idle and no hand-off in T4
+    input  logic       engine_ok,    // engine idle and no hand-off in T4
+    input  logic       pool_refuse,  // the op's pool need is refused in this cycle
     output retire_t    retire,
     output set_state_t state_out
 );
@@ -49,8 +50,8 @@ module coo_tp_place
   end
 
   assign commit_free = op.data[CommitFreeLsb+:SEGS];
-  assign commit_way = op.data[CommitWayLsb+:WAY_W];
-  assign commit_new = op.data[CommitWayLsb+WAY_W];
+  assign commit_way  = op.data[CommitWayLsb+:WAY_W];
+  assign commit_new  = op.data[CommitWayLsb+WAY_W];
 
   // RUNS COUNTED FREE
   // The runs that an eviction or a flush frees are not needed by the first fit, so they join the
@@ -100,7 +101,7 @@ module coo_tp_place
   // NEW SET STATE
   always_comb begin
     state_out = state;
-    if (!no_run && plan.changes && op.kind != OP_INIT) begin
+    if (!no_run && !pool_refuse && plan.changes && op.kind != OP_INIT) begin
       if (plan.age != '0) begin
         for (int way = 0; way < WAYS; way++) begin
           if (plan.resident[way]) begin
@@ -181,9 +182,10 @@ module coo_tp_place
     retire.changes     = plan.changes;
     retire.line_busy   = plan.line_busy;
     retire.read_hold   = plan.read_hold;
+    retire.by_lock     = plan.by_lock;
     retire.victims     = victims;
     retire.victim_tag  = target_tag;
-    retire.pool_need   = plan.pool_need;
+    retire.pool_need   = uses_pool(plan) ? plan.pool_need : '0;
     retire.use_resv    = plan.use_resv;
     retire.resv_return = plan.resv_return;
     retire.mshr_alloc  = plan.mshr_alloc;
@@ -223,15 +225,21 @@ module coo_tp_place
       retire.access_req.data  = op.data;
     end
 
-    // No run: the op leaves untouched, to the engine or back to its source.
-    if (no_run) begin
+    // No run: the op leaves untouched, to the engine or back to its source. The pool is asked
+    // only when a run was found.
+    if (no_run || pool_refuse) begin
       retire.changes     = 1'b0;
       retire.victims     = '0;
       retire.pool_need   = '0;
       retire.use_resv    = 1'b0;
       retire.resv_return = 1'b0;
       retire.access      = 1'b0;
-      if (op.kind == OP_PLACE) begin
+      retire.clear_size  = '0;
+      retire.pass        = 1'b0;
+      if (!no_run) begin
+        retire.res    = RES_REPLAY;
+        retire.reason = RSN_WB_POOL;
+      end else if (op.kind == OP_PLACE) begin
         retire.res = RES_REPLAY;
       end else if (engine_ok) begin
         retire.res     = RES_ENGINE;

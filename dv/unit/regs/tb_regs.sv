@@ -35,6 +35,8 @@ module tb_regs
     input  logic       [  WB_CNT_W-1:0] pool_avail,
     input  logic                        engine_busy,
     input  logic                        engine_pool_wait,
+    input  logic                        pool_turn_valid,
+    input  op_src_t                     pool_turn_src,
     input  logic                        lock_valid,
     input  set_idx_t                    lock_set,
     input  logic                        resv_valid,
@@ -101,6 +103,9 @@ module tb_regs
   assign status.pool_avail = pool_avail;
   assign status.engine_busy = engine_busy;
   assign status.engine_pool_wait = engine_pool_wait;
+  assign status.pool_turn_valid = pool_turn_valid;
+  assign status.pool_turn_src = pool_turn_src;
+  assign status.pool_turn_tag = '0;
   assign status.lock_valid = lock_valid;
   assign status.lock_set = lock_set;
   assign status.resv_valid = resv_valid;

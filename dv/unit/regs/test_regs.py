@@ -18,6 +18,7 @@ from regs_model import (
 )
 
 OP_MAINT = 8
+SRC_ENGINE = 1
 SRC_MAINT = 4
 SRC_MSHR = 3
 RES_DONE = 0
@@ -67,6 +68,8 @@ class Bench:
         dut.pool_avail.value = WB_POOL
         dut.engine_busy.value = 0
         dut.engine_pool_wait.value = 0
+        dut.pool_turn_valid.value = 1
+        dut.pool_turn_src.value = SRC_MAINT
         dut.lock_valid.value = 0
         dut.lock_set.value = 0
         dut.resv_valid.value = 0
@@ -565,14 +568,17 @@ async def test_maint(dut):
     dut.resv_set.value = set_index ^ 0x200
     await pipe.accept(set_index, way, 1)
 
-    # Pool short, then claimed by the engine, then free
+    # Pool short, then the turn held by the engine, then no turn, then its own turn
     dut.pool_avail.value = WB_POOL - 1
     await pipe.resolve(RES_REPLAY, RSN_WB_POOL)
     await pipe.quiet(10)
     dut.pool_avail.value = WB_POOL
-    dut.engine_pool_wait.value = 1
+    dut.pool_turn_src.value = SRC_ENGINE
     await pipe.quiet(10)
-    dut.engine_pool_wait.value = 0
+    dut.pool_turn_valid.value = 0
+    dut.pool_turn_src.value = SRC_MAINT
+    await pipe.quiet(10)
+    dut.pool_turn_valid.value = 1
     await pipe.accept(set_index, way, 1)
     assert await bench.read(status) == 1
 

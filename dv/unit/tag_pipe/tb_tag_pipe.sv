@@ -30,7 +30,10 @@ module tb_tag_pipe
     output logic                        mshr_alloc_valid,
     output logic                        mshr_alloc_new,
     output logic       [MSHR_IDX_W-1:0] mshr_alloc_idx,
-    output logic                        handoff_valid
+    output logic                        handoff_valid,
+    output logic                        pool_turn_valid,
+    output op_src_t                     pool_turn_src,
+    output logic       [  TAG_ID_W-1:0] pool_turn_tag
 );
 
   coo_op_if engine_op ();
@@ -71,7 +74,13 @@ module tb_tag_pipe
   assign status.lock_set = lock_set;
   assign status.resv_valid = resv_valid;
   assign status.resv_set = resv_set;
+  assign status.pool_turn_valid = status_out.pool_turn_valid;
+  assign status.pool_turn_src = status_out.pool_turn_src;
+  assign status.pool_turn_tag = status_out.pool_turn_tag;
   assign init_done = status_out.init_done;
+  assign pool_turn_valid = status_out.pool_turn_valid;
+  assign pool_turn_src = status_out.pool_turn_src;
+  assign pool_turn_tag = status_out.pool_turn_tag;
 
   // ENGINE AND DATA ARRAY
   assign engine.idle = engine_idle;

@@ -57,6 +57,8 @@ class Bench:
         self.stall_rate = 0.0
         self.engine_idle = 0
         self.pool_avail = 16
+        self.lock = None           # set locked by the engine, driven from the next cycle
+        self.in_reset = False
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -105,6 +107,10 @@ class Bench:
         dut.fg_stall.value = int(self.rng.random() < self.stall_rate)
         dut.engine_idle.value = self.engine_idle
         dut.pool_avail.value = self.pool_avail
+        dut.lock_valid.value = int(self.lock is not None)
+        dut.lock_set.value = self.lock or 0
+        if self.in_reset:
+            dut.rst_n.value = 0
         dut.mshr_release.value = int(release is not None)
         dut.mshr_release_idx.value = release or 0
 
@@ -344,3 +350,139 @@ async def test_evict_and_maint(dut):
         bench.resolutions.clear()
     assert all(seen.values()), f"stimulus too weak: {seen}"
     dut._log.info("evictions and maintenance matched the model: %s", seen)
+
+
+async def resolve_one(bench, port, op, limit=50):
+    """Send one op and return its resolution record."""
+    count = len(bench.resolutions)
+    bench.queues[port].append(op)
+    for _ in range(limit):
+        await bench.step()
+        if len(bench.resolutions) > count:
+            return bench.resolutions[-1]
+    raise AssertionError(f"op kind {op['kind']} not resolved")
+
+
+def turn(dut):
+    if not int(dut.pool_turn_valid.value):
+        return None
+    return int(dut.pool_turn_src.value), int(dut.pool_turn_tag.value)
+
+
+async def fragmented_set(bench, set_index):
+    """Eight super-blocks of four dirty 2-segment lines, interleaved so that no 4-segment run exists."""
+    for line in range(4):
+        for tag in range(8):
+            bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", make_addr(tag, set_index, line),
+                                                     size=2, tag_id=tag))
+    await bench.drain(500)
+    bench.resolutions.clear()
+
+
+@cocotb.test()
+async def test_pool_turn(dut):
+    """The pool is kept for the first op refused, others wait, and the turn moves on in order."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    await bench.wait_init()
+    set_index = 410
+    await fragmented_set(bench, set_index)
+
+    # An INSTALL with no run goes to the engine side whatever the pool holds.
+    bench.pool_avail = 0
+    install = dict(kind=OP["INSTALL"], src=SRC["MSHR"], tag_id=7, addr=make_addr(20, set_index, 0),
+                   size=4, data=random_payload(bench.rng, 4), dirty=0)
+    record = await resolve_one(bench, MSHR_PORT, install)
+    assert (record["res"]["res"], record["res"]["reason"]) == (RES["REPLAY"], RSN["ENGINE_BUSY"]), \
+        f"INSTALL without a run resolved {record['res']}"
+    await bench.step()
+    assert turn(dut) is None, "an op without a run took the pool turn"
+
+    # A flush of 4 dirty lines is refused with 3 entries and takes the turn.
+    bench.pool_avail = 3
+    flush = dict(kind=OP["MAINT"], src=SRC["MAINT"], tag_id=0, addr=make_addr(0, set_index, 0),
+                 way=2, flush=1)
+    record = await resolve_one(bench, MAINT_PORT, flush)
+    assert (record["res"]["res"], record["res"]["reason"]) == (RES["REPLAY"], RSN["WB_POOL"])
+    for _ in range(2):
+        await bench.step()
+    assert turn(dut) == (SRC["MAINT"], 0), f"turn {turn(dut)}"
+
+    # A single-line EVICT fits in the 3 entries but is refused while the flush holds the turn.
+    evict = dict(kind=OP["EVICT"], src=SRC["ENGINE"], tag_id=0, addr=make_addr(30, set_index, 0),
+                 evict_mode=EVICT_MODE["LINE"])
+    record = await resolve_one(bench, ENGINE_PORT, evict)
+    assert (record["res"]["res"], record["res"]["reason"]) == (RES["REPLAY"], RSN["WB_POOL"])
+    assert not record["wb_allocs"]
+
+    # A read miss to the full set needs no pool entry, so a waiting flush does not hold it.
+    record = await resolve_one(bench, FRONT_PORT, front_op(bench, "READ", make_addr(40, set_index, 0),
+                                                           tag_id=9, axi_id=9))
+    assert record["res"]["res"] == RES["MISS"], f"read miss resolved {record['res']}"
+
+    # The holder keeps its turn through a replay on the compaction lock of its set.
+    bench.lock = set_index
+    record = await resolve_one(bench, MAINT_PORT, dict(flush))
+    assert (record["res"]["res"], record["res"]["reason"]) == (RES["REPLAY"], RSN["SET_LOCKED"])
+    bench.lock = None
+    await bench.step()
+    assert turn(dut) == (SRC["MAINT"], 0), f"turn lost on the lock: {turn(dut)}"
+
+    # With the whole pool free the holder passes and the turn goes to the engine.
+    bench.pool_avail = 4
+    record = await resolve_one(bench, MAINT_PORT, dict(flush))
+    assert record["res"]["res"] == RES["DONE"] and len(record["wb_allocs"]) == 4, record
+    for _ in range(3):
+        await bench.step()
+    assert turn(dut) == (SRC["ENGINE"], 0), f"turn {turn(dut)}"
+    record = await resolve_one(bench, ENGINE_PORT, dict(evict))
+    assert record["res"]["res"] == RES["DONE"] and len(record["wb_allocs"]) == 1, record
+    for _ in range(3):
+        await bench.step()
+    assert turn(dut) is None, f"turn {turn(dut)} left with no waiter"
+
+
+@cocotb.test()
+async def test_pool_rotation_and_reset(dut):
+    """Waiters are served in rotation after the last holder, and a reset empties the rotation."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    await bench.wait_init()
+    set_index = 420
+    await fragmented_set(bench, set_index)
+    bench.pool_avail = 0
+
+    def flush(way):
+        return dict(kind=OP["MAINT"], src=SRC["MAINT"], tag_id=0, addr=make_addr(0, set_index, 0),
+                    way=way, flush=0)
+
+    def evict():
+        return dict(kind=OP["EVICT"], src=SRC["ENGINE"], tag_id=0,
+                    addr=make_addr(30, set_index, 0), evict_mode=EVICT_MODE["LINE"])
+
+    # The engine is refused first, then the maintenance port joins.
+    for port, op in ((ENGINE_PORT, evict()), (MAINT_PORT, flush(1))):
+        record = await resolve_one(bench, port, op)
+        assert record["res"]["reason"] == RSN["WB_POOL"], record["res"]
+    for _ in range(2):
+        await bench.step()
+    assert turn(dut) == (SRC["ENGINE"], 0), f"turn {turn(dut)}"
+
+    # The engine's grant hands the turn to the next waiter in rotation, the maintenance port.
+    bench.pool_avail = 4
+    record = await resolve_one(bench, ENGINE_PORT, evict())
+    assert record["res"]["res"] == RES["DONE"], record["res"]
+    for _ in range(3):
+        await bench.step()
+    assert turn(dut) == (SRC["MAINT"], 0), f"turn {turn(dut)}"
+
+    # Reset in the middle leaves no turn and no waiter.
+    bench.in_reset = True
+    for _ in range(2):
+        await bench.step()
+    bench.in_reset = False
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.in_flight.clear()
+    await bench.step()
+    assert turn(dut) is None, f"turn {turn(dut)} kept through reset"

@@ -1,0 +1,117 @@
+// Eviction pool check of T3 and the round-robin turn among operations refused for the pool.
+module coo_tp_pool
+  import coo_pkg::*;
+  import coo_tp_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    // T3 check
+    input  logic                   check_valid,
+    input  op_src_t                check_src,
+    input  logic    [TAG_ID_W-1:0] check_tag,
+    input  logic    [WB_CNT_W-1:0] check_need,
+    input  logic    [WB_CNT_W-1:0] pool_avail,
+    input  logic    [WB_CNT_W-1:0] later_claims,  // T4, still to be allocated
+    output logic                   refuse,
+    // T4 resolution
+    input  logic                   res_valid,
+    input  op_src_t                res_src,
+    input  logic    [TAG_ID_W-1:0] res_tag,
+    input  logic                   res_pool,      // replayed for the pool
+    input  logic                   res_lock,      // replayed by the compaction lock
+    // Turn
+    output logic                   turn_valid,
+    output op_src_t                turn_src,
+    output logic    [TAG_ID_W-1:0] turn_tag,
+    output logic    [POOL_IDS-1:0] waiters
+);
+
+  // WAITERS
+  logic [ POOL_IDS-1:0] waiting_q;
+  logic [ POOL_IDS-1:0] waiting_next;
+  logic                 turn_valid_q;
+  logic [POOL_ID_W-1:0] turn_q;
+  logic [POOL_ID_W-1:0] last_q;  // last holder, where the rotation resumes
+  logic [POOL_ID_W-1:0] res_id;
+  logic [POOL_ID_W-1:0] check_id;
+  logic                 res_holder;
+
+  assign res_id = pool_id(res_src, res_tag);
+  assign check_id = pool_id(check_src, check_tag);
+  assign res_holder = turn_valid_q && turn_q == res_id;
+
+  // A holder replayed by the lock of its set keeps its turn, because the lock ends within its
+  // own bound and needs nothing from the pool. Any other resolution takes the op out.
+  always_comb begin
+    waiting_next = waiting_q;
+    if (res_valid && res_src != SRC_INIT) begin
+      waiting_next[res_id] = res_pool || (res_lock && res_holder);
+    end
+  end
+
+  // ROUND ROBIN
+  logic [ POOL_IDS-1:0] after_last;
+  logic [ POOL_IDS-1:0] ahead;
+  logic [POOL_ID_W-1:0] pick;
+
+  always_comb begin
+    for (int id = 0; id < POOL_IDS; id++) begin
+      after_last[id] = POOL_ID_W'(id) > last_q;
+    end
+  end
+
+  assign ahead = waiting_q & after_last;
+
+  always_comb begin
+    pick = '0;
+    for (int id = POOL_IDS - 1; id >= 0; id--) begin
+      if (waiting_q[id]) begin
+        pick = POOL_ID_W'(id);
+      end
+    end
+    if (ahead != '0) begin
+      for (int id = POOL_IDS - 1; id >= 0; id--) begin
+        if (ahead[id]) begin
+          pick = POOL_ID_W'(id);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q    <= '0;
+      turn_valid_q <= 1'b0;
+      turn_q       <= '0;
+      last_q       <= POOL_ID_W'(POOL_IDS - 1);
+    end else begin
+      waiting_q <= waiting_next;
+      if (turn_valid_q && !waiting_next[turn_q]) begin
+        turn_valid_q <= 1'b0;
+        last_q       <= turn_q;
+      end else if (!turn_valid_q && waiting_q != '0) begin
+        turn_valid_q <= 1'b1;
+        turn_q       <= pick;
+      end
+    end
+  end
+
+  // T3 CHECK
+  logic                pool_over;  // older claims exceed the pool already
+  logic [WB_CNT_W-1:0] pool_room;
+  logic                pool_short;
+  logic                not_turn;
+
+  assign pool_over = later_claims > pool_avail;
+  assign pool_room = pool_avail - later_claims;
+  assign not_turn = waiting_q != '0 && !(turn_valid_q && turn_q == check_id);
+  assign pool_short = check_need != '0 && (pool_over || check_need > pool_room || not_turn);
+  assign refuse = check_valid && pool_short;
+
+  // TURN
+  assign turn_valid = turn_valid_q;
+  assign turn_src = pool_src(turn_q);
+  assign turn_tag = pool_tag(turn_q);
+  assign waiters = waiting_q;
+
+endmodule
