@@ -18,12 +18,12 @@ Serious findings
    * - R1
      - Every victim super-block has 4 dirty lines and 16 misses to new super-blocks hold all 16 write-back slots, so no INSTALL can place its extra victims and all are replayed for ever
      - deadlock
-     - At most 12 slots are fill reservations. The other 4 are an eviction pool, checked at T2 against the claims of operations in T3 and T4 and never held across a replay
+     - At most 12 slots are fill reservations. The other 4 are an eviction pool, checked at T3 against the claims of the operation in T4 and never held across a replay
      - top_stress::test_r1_dirty_superblocks_wb_stalled, model A
    * - R2
      - The compaction engine locks a set and then waits for a write-back slot, while the fills for that set hold every slot and are replayed on the lock
      - deadlock
-     - Evictions for space run before the lock under a set reservation that refuses only allocating operations, and the engine has first claim on the pool
+     - Evictions for space run before the lock under a set reservation that refuses only allocating operations. The engine takes the pool in its turn of the rotation, and a waiter that is refused by the reservation or needs the engine leaves the rotation
      - top_stress::test_r2_misses_to_growing_set
    * - R3
      - A partial write that grows a line from 1 to 4 segments in a full fragmented set needs three evictions under the lock, which pushes the lock past 48 cycles
@@ -91,8 +91,8 @@ Less serious findings
    * - L2
      - A clean or flush that needs 4 write-back slots never gets them while fills keep taking slots
      - hang
-     - Fill reservations are granted only while the pool keeps its 4 entries beyond the claims in flight, and the engine has first claim. The pool is not granted by age, so an operation that needs more entries than another can still lose it repeatedly, which is listed as a known issue
-     - top_regs::test_maint_under_miss_stream
+     - Fill reservations are granted only while the pool keeps its 4 entries beyond the claims in flight. Operations refused for the pool are served in a rotation, so at most 97 other operations take pool entries first
+     - top_regs::test_maint_under_miss_stream, tag_pipe::test_pool_turn
    * - L3
      - Miss answers and error responses wait for R slots behind new hits while RREADY is throttled
      - hang
@@ -176,6 +176,31 @@ Second review
      - hang
      - Fixed. Every MSHR release is a pipeline operation (INSTALL or RELEASE)
      - model A, model B, top_review::test_review_no_allocate_double_read, top_review::test_review_release_under_read_stream
+
+Eviction pool order
+-------------------
+
+The rotation of the eviction pool was reviewed before its design work by a reader who had the specification, the microarchitecture and a note of the change, and who worked concrete cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - An INSTALL to a full set whose victim has 4 dirty lines is refused for the pool at T2 while another operation holds the turn. When its turn comes the engine is busy, so T3 replays it as engine busy and it leaves the rotation. When the engine is free again another holder has the pool, and the two waits alternate for ever
+     - hang
+     - Fixed. The pool is checked in T3 after the first fit. An operation that finds no run goes to the engine or is replayed as engine busy whatever the pool holds, and never joins the rotation
+     - tag_pipe::test_pool_turn
+   * - P2
+     - A flush of a super-block with 4 dirty lines reaches its turn while its set is locked for compaction, leaves the rotation on the lock replay and joins again behind every other waiter. Repeated compactions of the set can repeat this for ever
+     - hang
+     - Fixed. The holder keeps its turn through a replay on the compaction lock, which ends within its own bound and needs nothing from the pool. A set reservation still takes the holder out, because the engine may need the pool to end it. While compactions of the holder's set follow each other, other operations wait for the pool, but none is granted ahead of the holder, so the bound in grants holds
+     - tag_pipe::test_pool_turn
 
 Model findings
 --------------

@@ -78,9 +78,9 @@ Tag pipeline
    * - T1
      - RAM data, forwarding, 8 tag compares, MSHR match
    * - T2
-     - hit or miss, merge, RRIP victim, MSHR index, eviction pool and lock checks, same-ID check
+     - hit or miss, merge, RRIP victim and dirty victim count, MSHR index, lock checks, same-ID check
    * - T3
-     - first-fit on the free map forwarded again from T4 and T5, new set state
+     - runs and dirty lines freed by an eviction, first-fit on the free map forwarded again from T4 and T5, eviction pool check and turn, new set state
    * - T4
      - whole-row write of tags and free map, data access, MSHR and write-back allocation, resolution to the source
 
@@ -91,7 +91,9 @@ Forwarding follows these rules:
 - Behind an older operation in T2 or T3 that allocates (takes a tag or a run, evicts), the operation waits in T1 until that one reaches T4. This costs at most 2 cycles and only hits operations to the same set directly behind an allocation. Read hits never allocate, so a stream of hits to one set runs at one per cycle.
 - An operation waits in T1 while an older miss, INSTALL or RELEASE of the same line is in T2 to T4. A second miss to a line therefore always finds the first one's MSHR.
 
-An operation that cannot complete is replayed. It returns to its source with a reason, and the source retries when a condition it re-checks every cycle holds (a free MSHR, a given MSHR freed, enough eviction pool slots, the engine idle, the set neither locked nor reserved). No retry waits on a one-cycle event, so no wake-up is lost. A read that misses or replays is decided in T2, and a younger read with the same ID that reaches T2 while such an older read is in T3 to T7 is replayed too, which keeps per-ID response order without ever holding a hit behind a miss.
+An operation that cannot complete is replayed. It returns to its source with a reason, and the source retries when a condition it re-checks every cycle holds (a free MSHR, a given MSHR freed, its own turn of the eviction pool with the pool full, the engine idle, the set neither locked nor reserved). No retry waits on a one-cycle event, so no wake-up is lost. A read that misses or replays is decided in T2, and a younger read with the same ID that reaches T2 while such an older read is in T3 to T7 is replayed too, which keeps per-ID response order without ever holding a hit behind a miss.
+
+T2 decides only what its outcome needs. It picks the victim way or line and counts the dirty lines leaving with it, because the pool check needs that number. The counts are kept per way, so the count does not wait for the victim mask. A placement also takes from T2 the runs it may reuse (its own old run and the victim super-block's runs), because the first fit in T3 needs them. The rest of what an eviction, clean or flush writes is formed in T3 from the way and line that T2 chose, namely the runs it frees and the dirty lines it writes back. Those runs join the free map after the first fit, which they never feed. T2 changes the state in place only for the hit way of a read or an in-place write, and a victim is never that way, so T3 reads the victim's lines as T2 saw them.
 
 An operation that evicts dirty lines reads each victim in an extra T4 cycle (one data access and one write-back allocation per victim) and then makes its own access. It holds T4 for those cycles and stalls the stages behind it, so data accesses stay in pipeline order.
 
@@ -142,7 +144,20 @@ Misses and write-backs
 
 An MSHR owns its line from allocation until a pipeline operation (INSTALL or RELEASE) releases it. Reads that match it are answered from its fill buffer, and writes that match it are replayed until it is free. Releasing through the pipeline means a read merged ahead of the release is always answered, and a read behind it sees no MSHR.
 
-Before an MSHR sends its AR it takes a fill reservation in the write-back buffer (at most 12), and it sends the AR only while no write-back of the same line waits for its B. The remaining 4 write-back entries form the eviction pool for operations with more than one dirty victim. The engine has first claim on the pool. A write-back entry (data, address and AWID) is freed only at its B response, so a later fill of that line cannot overtake it in memory.
+Before an MSHR sends its AR it takes a fill reservation in the write-back buffer (at most 12), and it sends the AR only while no write-back of the same line waits for its B. The remaining 4 write-back entries form the eviction pool for operations with more than one dirty victim. A write-back entry (data, address and AWID) is freed only at its B response, so a later fill of that line cannot overtake it in memory.
+
+Eviction pool
+-------------
+
+The pool is checked in T3, after the first fit, against the pool count less the entries still owed to the operation in T4. An operation that finds no run goes to the engine (or is replayed as engine busy) without asking the pool, because the engine evicts for it with its own EVICTs. A refused operation holds no entry and no claim, and entries are taken only in T4 by an operation that passed the check.
+
+``coo_tp_pool`` keeps a waiting bit for each of 98 identities: the engine (0), the maintenance port (1), MSHR i (2 + i) and request table entry e (34 + e). The front-end and commit ports share the entry's identity, since an entry carries one operation at a time. The bit is set when an operation resolves as replayed for the pool and cleared by any other resolution of that identity. The one exception is the holder of the turn when it is replayed by the compaction lock of its set. It keeps the turn, because the lock ends within its own bound and needs nothing from the pool, so losing the turn there would only send it to the back.
+
+When no turn is held and some bit is set, the turn goes to the first waiting identity after the last holder, in rotation order. The engine has a place in the rotation like any other source and no longer claims the pool ahead of it. While any bit is set, the check refuses every operation that needs pool entries except the holder. The turn is released when the holder's bit clears, usually at its grant, and the next holder is chosen one cycle later. Each other identity can therefore hold the turn at most once while an operation waits, which gives the bound of 97 grants in the specification. ``coo_tag_pipe_chk`` asserts both the turn and the bound.
+
+An MSHR, the maintenance port and a request table entry replayed for the pool retry only when the tag pipeline's status shows the turn as theirs and the pool count has reached 4, so waiting costs no pipeline slots. This relies on every source being able to present any of its waiting operations, which holds because the MSHR file, the commit queue and the request table each pick among their ready entries. A quiet waiter at the head of a source therefore never blocks the holder behind it. The engine retries on the pool count alone. Until the turn is its own, its EVICT is refused again, which costs a T0 slot every few cycles and nothing more.
+
+The rotation cannot deadlock. A holder waits only for B responses of write-backs already allocated, and those need nothing from the pipeline. A fill reservation is granted only while the pool keeps 4 entries beyond the claims in T3 and T4, so reservations never take the entries a holder waits for. A holder that needs the engine, a set the engine has reserved, or an MSHR leaves the rotation at that replay, so the engine can always reach its own turn (R2). A reset clears the bits and the turn with the sources.
 
 A clean or flush finishes when every write-back of its set that was allocated before or by it has its B response. The write-back buffer takes a snapshot of those entries when the MAINT resolves and keeps the register block's BUSY set until each of them has had its B.
 

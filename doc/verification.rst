@@ -201,6 +201,28 @@ Every test in top_compaction ends with a read-back, a flush of every way of the 
    * - test_capacity_mix
      - 2.25 MiB of the page mix (576 pages in equal shares of zero, small-integer and pointer pages, nine super-blocks for each set) written with full-line writes over all sets. Once idle, CNT_LINES must be at least 1.7 times 16,384. The same run with COMP_EN written to 0 after reset is reported beside it
 
+The tag pipeline's unit testbench drives the five sources directly, with stubs for the MSHR file and the write-back buffer, and compares every resolution, set row and data access with its own set model.
+
+.. list-table:: tag_pipe (unit)
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_init_walk
+     - No source is granted during the 1,024-cycle walk, which leaves every set empty and free
+   * - test_hit_latency_and_rate
+     - Read hits to one set are granted every cycle and resolve 4 cycles after their grant
+   * - test_random_stream
+     - Reads, writes and commits over three sets with data-array stalls match the model
+   * - test_install_victims
+     - INSTALLs that evict dirty super-blocks pay their first victim with the fill reservation
+   * - test_evict_and_maint
+     - Line and super-block EVICTs, cleans and flushes free the runs and write back the dirty lines that the model gives, with writes to the same sets in between
+   * - test_pool_turn
+     - An INSTALL that finds no run is replayed as engine busy with the pool empty. A flush refused for the pool takes the turn, a single-line EVICT that would fit is refused behind it, a read miss to the set passes, the turn survives a lock replay, and it passes to the engine when the flush is granted
+   * - test_pool_rotation_and_reset
+     - The turn goes to the waiters in rotation order after the last holder, and a reset in the middle leaves no turn
+
 We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
 
 Cover points

@@ -30,7 +30,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 - Super-block tags with per-line valid, dirty, start and size, RRIP replacement over super-blocks, and line fills into a resident super-block.
 - Compression with ZERO, REP8 and six base-delta-immediate encodings in two fixed stages, a two-stage decompressor with a bypass for raw lines, and a fixed hit latency per class.
 - First-fit placement of variable runs, eviction for space under a set reservation, and in-place compaction under a set lock.
-- 32 MSHRs with merging, a 16-entry write-back buffer with fill reservations and an eviction pool, and a downstream AXI4 master.
+- 32 MSHRs with merging, a 16-entry write-back buffer with fill reservations and an eviction pool granted in rotation, and a downstream AXI4 master.
 - Same-ID ordering, same-line hazards, partial-write merging, SLVERR for unsupported bursts, and fill and write-back error handling.
 - Registers for the enables, clean and flush by set and way, an error log with an interrupt, and occupancy and compaction counters. The C header is `include/coo_llc_regs.h`.
 
@@ -73,6 +73,6 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
 | Open mutant survivors | m008, m010, m027, m028, m029, m031 and m033 are listed in `dv/known_issues.txt`. Each needs a new test, and m010 and m029 an equivalence proof that finishes (eqy did not finish on the 64-entry request table or on the T2 decision) |
 | Compaction lock bound | The engine forces a bank only on its last row, so traffic that refuses it more than 8 times in one compaction could stretch the lock past 48 cycles |
-| Eviction pool and engine fairness | The pool is not granted by age, and the engine takes whichever hand-off reaches it first, so a waiter could in principle lose repeatedly. No test has shown it |
+| Engine hand-off fairness | The engine takes whichever hand-off reaches it first, so a waiter could in principle lose repeatedly. No test has shown it. The eviction pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`) |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
 | No-allocate reads | With allocation disabled, reads of one absent line are not merged onto one fill (26 fills for 112 reads in one test). Data are correct |
