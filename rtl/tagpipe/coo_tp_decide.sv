@@ -302,6 +302,7 @@ module coo_tp_decide
     plan.line_dirty   = 1'b1;
     plan.use_resv     = 1'b0;
     plan.resv_return  = 1'b0;
+    plan.resv_victim  = 1'b0;
     plan.mshr_alloc   = 1'b0;
     plan.mshr_new     = 1'b0;
     plan.mshr_idx     = mshr_hit_idx;
@@ -397,8 +398,7 @@ module coo_tp_decide
           plan.evict_sblock = target_victim;
           plan.age = target_victim ? place_age : '0;
           plan.line_dirty = is_install ? op.dirty : 1'b1;
-          plan.use_resv = is_install && victim_count != '0;
-          plan.resv_return = is_install && victim_count == '0;
+          plan.resv_victim = is_install;
         end
         plan.line_busy = is_install;
       end

@@ -58,6 +58,7 @@ package coo_tp_pkg;
     logic [WB_CNT_W-1:0]   pool_need;
     logic                  use_resv;
     logic                  resv_return;
+    logic                  resv_victim;   // pays a first dirty victim, else returns, found in T3
     logic                  mshr_alloc;
     logic                  mshr_new;
     logic [MSHR_IDX_W-1:0] mshr_idx;

@@ -186,8 +186,8 @@ module coo_tp_place
     retire.victims     = victims;
     retire.victim_tag  = target_tag;
     retire.pool_need   = uses_pool(plan) ? plan.pool_need : '0;
-    retire.use_resv    = plan.use_resv;
-    retire.resv_return = plan.resv_return;
+    retire.use_resv    = plan.use_resv || (plan.resv_victim && victims != '0);
+    retire.resv_return = plan.resv_return || (plan.resv_victim && victims == '0);
     retire.mshr_alloc  = plan.mshr_alloc;
     retire.mshr_new    = plan.mshr_new;
     retire.mshr_idx    = plan.mshr_idx;

@@ -31,7 +31,6 @@ module coo_tp_pool
   logic [ POOL_IDS-1:0] waiting_next;
   logic                 turn_valid_q;
   logic [POOL_ID_W-1:0] turn_q;
-  logic [POOL_ID_W-1:0] last_q;  // last holder, where the rotation resumes
   logic [POOL_ID_W-1:0] res_id;
   logic [POOL_ID_W-1:0] check_id;
   logic                 res_holder;
@@ -50,17 +49,12 @@ module coo_tp_pool
   end
 
   // ROUND ROBIN
-  logic [ POOL_IDS-1:0] after_last;
+  // The identities after the last holder are kept as a mask, so the pick needs no compare.
+  logic [ POOL_IDS-1:0] after_q;
   logic [ POOL_IDS-1:0] ahead;
   logic [POOL_ID_W-1:0] pick;
 
-  always_comb begin
-    for (int id = 0; id < POOL_IDS; id++) begin
-      after_last[id] = POOL_ID_W'(id) > last_q;
-    end
-  end
-
-  assign ahead = waiting_q & after_last;
+  assign ahead = waiting_q & after_q;
 
   always_comb begin
     pick = '0;
@@ -83,12 +77,14 @@ module coo_tp_pool
       waiting_q    <= '0;
       turn_valid_q <= 1'b0;
       turn_q       <= '0;
-      last_q       <= POOL_ID_W'(POOL_IDS - 1);
+      after_q      <= '0;
     end else begin
       waiting_q <= waiting_next;
       if (turn_valid_q && !waiting_next[turn_q]) begin
         turn_valid_q <= 1'b0;
-        last_q       <= turn_q;
+        for (int id = 0; id < POOL_IDS; id++) begin
+          after_q[id] <= POOL_ID_W'(id) > turn_q;
+        end
       end else if (!turn_valid_q && waiting_q != '0) begin
         turn_valid_q <= 1'b1;
         turn_q       <= pick;
