@@ -71,7 +71,8 @@ module coo_tp_decide
   logic      [      WAYS-1:0][SB_LINES-1:0] sized;
   logic      [      WAYS-1:0][         2:0] dirty_count;
 
-  logic      [           2:0]               victim_count;
+  logic      [           2:0]               victim_need;
+  logic      [      WAYS-1:0][         2:0] way_need;
   free_map_t [      WAYS-1:0]               way_runs;
   free_map_t                                hit_run;
   logic                                     is_install;
@@ -247,28 +248,35 @@ module coo_tp_decide
   assign maint_resident = resident[maint_way];
 
   // DIRTY VICTIMS
-  // Only their number is needed here, for the pool check. T3 finds the lines themselves.
+  // Only their number is needed here, for the pool check. T3 finds the lines themselves. The
+  // need is formed for every way before the victim is known, to keep the count off the search.
   always_comb begin
-    victim_count = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      way_need[way] = dirty_count[way];
+      if (is_install && dirty_count[way] != '0) begin
+        way_need[way] = dirty_count[way] - 3'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    victim_need = '0;
     if (op.kind == OP_MAINT) begin
-      victim_count = dirty_count[maint_way];
+      victim_need = way_need[maint_way];
     end else if (op.kind == OP_EVICT) begin
       if (evict_whole) begin
-        victim_count = dirty_count[evict_victim];
+        victim_need = way_need[evict_victim];
       end else if (line_found) begin
-        victim_count = 3'(state.tags[line_way].lines[line_idx].dirty);
+        victim_need = 3'(state.tags[line_way].lines[line_idx].dirty);
       end
     end else if (target_victim) begin
-      victim_count = dirty_count[place_victim];
+      victim_need = way_need[place_victim];
     end
   end
 
   // An INSTALL pays its first dirty victim with its own fill reservation.
   always_comb begin
-    plan.pool_need = WB_CNT_W'(victim_count);
-    if (is_install && victim_count != '0) begin
-      plan.pool_need = WB_CNT_W'(victim_count - 3'd1);
-    end
+    plan.pool_need = WB_CNT_W'(victim_need);
     if (miss_pass) begin
       plan.pool_need = WB_CNT_W'(op.kind != OP_INSTALL);
     end else if (miss_drop) begin
@@ -439,7 +447,7 @@ module coo_tp_decide
           plan.res    = RES_REPLAY;
           plan.reason = RSN_SET_LOCKED;
         end else if (maint_resident) begin
-          plan.changes      = op.flush || victim_count != '0;
+          plan.changes      = op.flush || dirty_count[maint_way] != '0;
           plan.way          = maint_way;
           plan.evict_sblock = op.flush;
           plan.clean        = !op.flush;

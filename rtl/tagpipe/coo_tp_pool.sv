@@ -34,10 +34,17 @@ module coo_tp_pool
   logic [POOL_ID_W-1:0] res_id;
   logic [POOL_ID_W-1:0] check_id;
   logic                 res_holder;
+  logic                 holder_waits;
+  logic                 turn_live;
 
   assign res_id = pool_id(res_src, res_tag);
   assign check_id = pool_id(check_src, check_tag);
-  assign res_holder = turn_valid_q && turn_q == res_id;
+  assign res_holder = turn_live && turn_q == res_id;
+
+  // The turn is released a cycle after the holder's bit clears, to keep the resolution off the
+  // rotation mask. In that cycle the turn is not shown and serves nobody.
+  assign holder_waits = waiting_q[turn_q];
+  assign turn_live = turn_valid_q && holder_waits;
 
   // A holder replayed by the lock of its set keeps its turn, because the lock ends within its
   // own bound and needs nothing from the pool. Any other resolution takes the op out.
@@ -80,7 +87,7 @@ module coo_tp_pool
       after_q      <= '0;
     end else begin
       waiting_q <= waiting_next;
-      if (turn_valid_q && !waiting_next[turn_q]) begin
+      if (turn_valid_q && !holder_waits) begin
         turn_valid_q <= 1'b0;
         for (int id = 0; id < POOL_IDS; id++) begin
           after_q[id] <= POOL_ID_W'(id) > turn_q;
@@ -100,12 +107,12 @@ module coo_tp_pool
 
   assign pool_over = later_claims > pool_avail;
   assign pool_room = pool_avail - later_claims;
-  assign not_turn = waiting_q != '0 && !(turn_valid_q && turn_q == check_id);
+  assign not_turn = waiting_q != '0 && !(turn_live && turn_q == check_id);
   assign pool_short = check_need != '0 && (pool_over || check_need > pool_room || not_turn);
   assign refuse = check_valid && pool_short;
 
   // TURN
-  assign turn_valid = turn_valid_q;
+  assign turn_valid = turn_live;
   assign turn_src = pool_src(turn_q);
   assign turn_tag = pool_tag(turn_q);
   assign waiters = waiting_q;
