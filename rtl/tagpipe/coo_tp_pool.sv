@@ -79,22 +79,37 @@ module coo_tp_pool
     end
   end
 
+  // The pick is registered every cycle and taken a cycle later if its op still waits. After a
+  // release it is taken only once it was formed from the new mask. A waiter that joined in the
+  // last cycle may be passed over once, which the rotation makes up before it reaches the
+  // same holder again.
+  logic [POOL_ID_W-1:0] pick_q;
+  logic                 stale_q;  // pick_q was formed from the mask before the release
+
+  always_ff @(posedge clk) begin
+    pick_q <= pick;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting_q    <= '0;
       turn_valid_q <= 1'b0;
       turn_q       <= '0;
       after_q      <= '0;
+      stale_q      <= 1'b1;
     end else begin
       waiting_q <= waiting_next;
       if (turn_valid_q && !holder_waits) begin
         turn_valid_q <= 1'b0;
+        stale_q      <= 1'b1;
         for (int id = 0; id < POOL_IDS; id++) begin
           after_q[id] <= POOL_ID_W'(id) > turn_q;
         end
-      end else if (!turn_valid_q && waiting_q != '0) begin
+      end else if (!turn_valid_q && stale_q) begin
+        stale_q <= 1'b0;
+      end else if (!turn_valid_q && waiting_q[pick_q]) begin
         turn_valid_q <= 1'b1;
-        turn_q       <= pick;
+        turn_q       <= pick_q;
       end
     end
   end

@@ -369,6 +369,13 @@ def turn(dut):
     return int(dut.pool_turn_src.value), int(dut.pool_turn_tag.value)
 
 
+async def settled_turn(bench, limit=8):
+    """The turn a few cycles after a resolution, once the rotation has chosen."""
+    for _ in range(limit):
+        await bench.step()
+    return turn(bench.dut)
+
+
 async def fragmented_set(bench, set_index):
     """Eight super-blocks of four dirty 2-segment lines, interleaved so that no 4-segment run exists."""
     for line in range(4):
@@ -395,8 +402,7 @@ async def test_pool_turn(dut):
     record = await resolve_one(bench, MSHR_PORT, install)
     assert (record["res"]["res"], record["res"]["reason"]) == (RES["REPLAY"], RSN["ENGINE_BUSY"]), \
         f"INSTALL without a run resolved {record['res']}"
-    await bench.step()
-    assert turn(dut) is None, "an op without a run took the pool turn"
+    assert await settled_turn(bench) is None, "an op without a run took the pool turn"
 
     # A flush of 4 dirty lines is refused with 3 entries and takes the turn.
     bench.pool_avail = 3
@@ -404,9 +410,7 @@ async def test_pool_turn(dut):
                  way=2, flush=1)
     record = await resolve_one(bench, MAINT_PORT, flush)
     assert (record["res"]["res"], record["res"]["reason"]) == (RES["REPLAY"], RSN["WB_POOL"])
-    for _ in range(2):
-        await bench.step()
-    assert turn(dut) == (SRC["MAINT"], 0), f"turn {turn(dut)}"
+    assert await settled_turn(bench) == (SRC["MAINT"], 0), f"turn {turn(dut)}"
 
     # A single-line EVICT fits in the 3 entries but is refused while the flush holds the turn.
     evict = dict(kind=OP["EVICT"], src=SRC["ENGINE"], tag_id=0, addr=make_addr(30, set_index, 0),
@@ -425,21 +429,16 @@ async def test_pool_turn(dut):
     record = await resolve_one(bench, MAINT_PORT, dict(flush))
     assert (record["res"]["res"], record["res"]["reason"]) == (RES["REPLAY"], RSN["SET_LOCKED"])
     bench.lock = None
-    await bench.step()
-    assert turn(dut) == (SRC["MAINT"], 0), f"turn lost on the lock: {turn(dut)}"
+    assert await settled_turn(bench) == (SRC["MAINT"], 0), f"turn lost on the lock: {turn(dut)}"
 
     # With the whole pool free the holder passes and the turn goes to the engine.
     bench.pool_avail = 4
     record = await resolve_one(bench, MAINT_PORT, dict(flush))
     assert record["res"]["res"] == RES["DONE"] and len(record["wb_allocs"]) == 4, record
-    for _ in range(3):
-        await bench.step()
-    assert turn(dut) == (SRC["ENGINE"], 0), f"turn {turn(dut)}"
+    assert await settled_turn(bench) == (SRC["ENGINE"], 0), f"turn {turn(dut)}"
     record = await resolve_one(bench, ENGINE_PORT, dict(evict))
     assert record["res"]["res"] == RES["DONE"] and len(record["wb_allocs"]) == 1, record
-    for _ in range(3):
-        await bench.step()
-    assert turn(dut) is None, f"turn {turn(dut)} left with no waiter"
+    assert await settled_turn(bench) is None, f"turn {turn(dut)} left with no waiter"
 
 
 @cocotb.test()
@@ -464,17 +463,13 @@ async def test_pool_rotation_and_reset(dut):
     for port, op in ((ENGINE_PORT, evict()), (MAINT_PORT, flush(1))):
         record = await resolve_one(bench, port, op)
         assert record["res"]["reason"] == RSN["WB_POOL"], record["res"]
-    for _ in range(2):
-        await bench.step()
-    assert turn(dut) == (SRC["ENGINE"], 0), f"turn {turn(dut)}"
+    assert await settled_turn(bench) == (SRC["ENGINE"], 0), f"turn {turn(dut)}"
 
     # The engine's grant hands the turn to the next waiter in rotation, the maintenance port.
     bench.pool_avail = 4
     record = await resolve_one(bench, ENGINE_PORT, evict())
     assert record["res"]["res"] == RES["DONE"], record["res"]
-    for _ in range(3):
-        await bench.step()
-    assert turn(dut) == (SRC["MAINT"], 0), f"turn {turn(dut)}"
+    assert await settled_turn(bench) == (SRC["MAINT"], 0), f"turn {turn(dut)}"
 
     # Reset in the middle leaves no turn and no waiter.
     bench.in_reset = True
