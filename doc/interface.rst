@@ -123,7 +123,7 @@ ARID values are unique among outstanding fills, and AWID values among outstandin
 
 The other 4 write-back entries form an eviction pool, which fill reservations never take. Pool entries are used by an INSTALL whose victim super-block holds more than one dirty line (the first one uses the fill's reservation), by the compaction engine's evictions, by a clean or flush, and by a write that misses with allocation disabled. An operation takes pool entries only when the pool holds its whole need. An operation that is refused for lack of pool entries waits in a rotation of 98 places, one each for the engine, the maintenance port, every MSHR and every request table entry. While any operation waits, only the one whose turn it is takes pool entries, and the turn passes in rotation order. The bound that tests check is this one:
 
-- From the cycle after an operation is refused for the pool, at most 97 other operations take pool entries before it does.
+- From the cycle after an operation's replay for the pool is resolved to its source, at most 97 other operations take pool entries before it does.
 
 An operation stays in the rotation while it is refused for the pool, and the one whose turn it is also stays while it is refused by the compaction lock of its set. Refused for any other reason (a set reservation, a busy engine, a busy MSHR), it leaves the rotation and joins again at its own place if it is later refused for the pool. An operation that finds no run and goes to the compaction engine is never refused for the pool. A reset empties the rotation.
 

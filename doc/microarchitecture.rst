@@ -93,7 +93,7 @@ Forwarding follows these rules:
 
 An operation that cannot complete is replayed. It returns to its source with a reason, and the source retries when a condition it re-checks every cycle holds (a free MSHR, a given MSHR freed, its own turn of the eviction pool with the pool full, the engine idle, the set neither locked nor reserved). No retry waits on a one-cycle event, so no wake-up is lost. A read that misses or replays is decided in T2, and a younger read with the same ID that reaches T2 while such an older read is in T3 to T7 is replayed too, which keeps per-ID response order without ever holding a hit behind a miss.
 
-T2 decides only what its outcome needs. It picks the victim way or line and counts the dirty lines leaving with it, because the pool check needs that number. The counts are kept per way, so the count does not wait for the victim mask. A placement also takes from T2 the runs it may reuse (its own old run and the victim super-block's runs), because the first fit in T3 needs them. The rest of what an eviction, clean or flush writes is formed in T3 from the way and line that T2 chose, namely the runs it frees and the dirty lines it writes back. Those runs join the free map after the first fit, which they never feed. T2 changes the state in place only for the hit way of a read or an in-place write, and a victim is never that way, so T3 reads the victim's lines as T2 saw them.
+T2 decides only what its outcome needs. It picks the victim way or line and the pool entries that its dirty lines need, because the pool check needs that number. The need is formed for every way before the victim is known (one less for an INSTALL, which pays its first victim with its fill reservation), so only a select follows the victim search. A placement also takes from T2 the runs it may reuse (its own old run and the victim super-block's runs), because the first fit in T3 needs them. The rest of what an eviction, clean or flush writes is formed in T3 from the way and line that T2 chose, namely the runs it frees, the dirty lines it writes back and whether an INSTALL uses its reservation or returns it. Those runs join the free map after the first fit, which they never feed. T2 changes the state in place only for the hit way of a read or an in-place write, and a victim is never that way, so T3 reads the victim's lines as T2 saw them.
 
 An operation that evicts dirty lines reads each victim in an extra T4 cycle (one data access and one write-back allocation per victim) and then makes its own access. It holds T4 for those cycles and stalls the stages behind it, so data accesses stay in pipeline order.
 
@@ -153,7 +153,7 @@ The pool is checked in T3, after the first fit, against the pool count less the 
 
 ``coo_tp_pool`` keeps a waiting bit for each of 98 identities: the engine (0), the maintenance port (1), MSHR i (2 + i) and request table entry e (34 + e). The front-end and commit ports share the entry's identity, since an entry carries one operation at a time. The bit is set when an operation resolves as replayed for the pool and cleared by any other resolution of that identity. The one exception is the holder of the turn when it is replayed by the compaction lock of its set. It keeps the turn, because the lock ends within its own bound and needs nothing from the pool, so losing the turn there would only send it to the back.
 
-When no turn is held and some bit is set, the turn goes to the first waiting identity after the last holder, in rotation order. The engine has a place in the rotation like any other source and no longer claims the pool ahead of it. While any bit is set, the check refuses every operation that needs pool entries except the holder. The turn is released when the holder's bit clears, usually at its grant, and the next holder is chosen one cycle later. Each other identity can therefore hold the turn at most once while an operation waits, which gives the bound of 97 grants in the specification. ``coo_tag_pipe_chk`` asserts both the turn and the bound.
+When no turn is held and some bit is set, the turn goes to the first waiting identity after the last holder, in rotation order. The engine has a place in the rotation like any other source, with no claim ahead of the others. While any bit is set, the check refuses every operation that needs pool entries except the holder. The holder's bit clears at its resolution, usually after its grant. The turn is released one cycle later, and the pick of the next holder is registered, so the next turn starts two cycles after the release if the picked op still waits. Nobody is granted in those cycles while others wait. This keeps the T4 resolution and the 98-way pick in cycles of their own. A waiter that joined in the cycle before a pick can be passed over once, but the rotation reaches it before it reaches that holder again. Each other identity can therefore hold the turn at most once while an operation waits, which gives the bound of 97 grants in the specification. ``coo_tag_pipe_chk`` asserts both the turn and the bound.
 
 An MSHR, the maintenance port and a request table entry replayed for the pool retry only when the tag pipeline's status shows the turn as theirs and the pool count has reached 4, so waiting costs no pipeline slots. This relies on every source being able to present any of its waiting operations, which holds because the MSHR file, the commit queue and the request table each pick among their ready entries. A quiet waiter at the head of a source therefore never blocks the holder behind it. The engine retries on the pool count alone. Until the turn is its own, its EVICT is refused again, which costs a T0 slot every few cycles and nothing more.
 

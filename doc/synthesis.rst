@@ -82,9 +82,21 @@ The table gives the worst endpoint of each unit in the same build. Depth counts 
    * - Tag pipeline T2 to T3
      - ``u_tag_pipe.t2_state``
      - ``u_tag_pipe.t3_plan``
-     - −94.8
-     - 44
-     - ``coo_tp_decide`` builds the whole ``t2_plan``, the free map of the evicted runs included, from ``t2_state`` in one cycle.
+     - −74.0
+     - 32
+     - The RRIP victim search of ``coo_tp_decide`` ahead of the select of the runs a placement reuses.
+   * - Tag pipeline T3 to T4
+     - ``u_tag_pipe.t3_op``
+     - ``u_tag_pipe.t4_state``
+     - −51.7
+     - 32
+     - The first fit of ``coo_tp_place`` on the size of the op, ahead of the new line entry.
+   * - Eviction pool turn
+     - ``u_tag_pipe.u_pool.waiting_q``
+     - ``u_tag_pipe.u_pool.pick_q``
+     - −35.6
+     - not read
+     - The 98-way round-robin pick of ``coo_tp_pool``, which has a cycle of its own.
    * - Decompressor
      - ``u_decompressor.s1_payload``
      - ``u_decompressor.full_out.line``
@@ -147,5 +159,8 @@ Timing changes
 
 * The compressor matches the high part of each element against the base bit by bit. A difference of +1 is recognised because ``elem_high + ~base_high`` is zero exactly when every bit of ``elem_high ^ ~base_high`` equals the bit below it of ``elem_high | ~base_high``, and -1 likewise with the operands swapped. No incrementer of the base sits behind the request select any more. The fit test was the worst report path before this change (−200.9 ps, without the buffer trees) and is now at −64.0 ps.
 * We also formed the incremented and decremented base of the decompressor in stage 1 and registered them. The report slack of stage 2 improved, but the stage 1 sums behind the read return rotation then missed the layout estimate by 180 ps, so the change was not kept.
+
+* T2 of the tag pipeline now forms only what its decision needs. The runs and dirty lines that an eviction, clean or flush frees, and the use or return of an INSTALL's reservation, are found in T3 from the way and line that T2 chose, after the first fit. The line victim is found by the same RRIP search as the super-block victim, over ways with a line of one or more segments, and the pool need of every way is formed before the victim is known. The pool check itself moved to T3 with the rotation of the eviction pool. The worst T2 path fell from 44 to 32 cells. Its report slack did not settle. Two runs of ``make synth`` with the same T2 logic gave +0.5 ps and −74.0 ps, because synthesis stops improving a path once the layout estimate is met, and the estimate was met in every run (by 5 to 14 ps). The three tag pipeline rows of the critical path table come from the later run, and the other rows from the build of the results table. In the later run the worst slack in the report was −185.8 ps (``u_decompressor``), with 637,724 cells.
+* The pick of the next holder of the eviction pool is registered, and the turn is released a cycle after the holder's resolution, so neither the T4 resolution nor the pick shares a cycle with the other. An earlier form that picked and took the turn in one cycle gave −38.7 ps and, with the release on the resolution, −118.1 ps.
 
 No cycle was added to the read path, so the read hit latencies are those of the previous release.

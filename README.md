@@ -68,7 +68,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 
 | Item | Reason |
 |---|---|
-| 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-94.8 ps), decompressor stage 2 (-71.8 ps), the compressor's arbiter into its fit test (-64.0 ps) and the compaction layout (-57.6 ps) also short. Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
+| 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-74.0 ps after its rework, 32 cells instead of 44, and +0.5 ps in another run of the same logic), its T3 first fit (-51.7 ps), decompressor stage 2 (-71.8 ps), the compressor's arbiter into its fit test (-64.0 ps) and the compaction layout (-57.6 ps) also short. Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
 | Layout, equivalence and gate-level simulation not run | `make pnr`, the equivalence check of a routed netlist and the netlist test from unknown state are not built yet |
 | Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
 | Open mutant survivors | m008, m010, m027, m028, m029, m031 and m033 are listed in `dv/known_issues.txt`. Each needs a new test, and m010 and m029 an equivalence proof that finishes (eqy did not finish on the 64-entry request table or on the T2 decision) |
