@@ -73,6 +73,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
 | Open mutant survivors | m008, m010, m027, m028, m029, m031 and m033 are listed in `dv/known_issues.txt`. Each needs a new test, and m010 and m029 an equivalence proof that finishes (eqy did not finish on the 64-entry request table or on the T2 decision) |
 | Compaction lock bound | The engine forces a bank only on its last row, so traffic that refuses it more than 8 times in one compaction could stretch the lock past 48 cycles |
+| Eviction pool turn held through locks | The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
 | Engine hand-off fairness | The engine takes whichever hand-off reaches it first, so a waiter could in principle lose repeatedly. No test has shown it. The eviction pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`) |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
 | No-allocate reads | With allocation disabled, reads of one absent line are not merged onto one fill (26 fills for 112 reads in one test). Data are correct |
