@@ -121,7 +121,7 @@ The slice reads a whole line from memory on a miss (a fill) and writes a whole l
 
 ARID values are unique among outstanding fills, and AWID values among outstanding write-backs. RREADY and BREADY are always high. The slice never issues a fill of a line while a write-back of that line has not received its B response, and never issues a second write-back of a line before the first one's B, so memory always returns the newest data. At most 12 fills and 16 write-backs are outstanding downstream at once. Each fill holds a write-back reservation for the victim it may evict, which limits fills to 12, while up to 32 misses wait inside the slice.
 
-The other 4 write-back entries form an eviction pool, which fill reservations never take. Pool entries are used by an INSTALL whose victim super-block holds more than one dirty line (the first one uses the fill's reservation), by the compaction engine's evictions, by a clean or flush, and by a write that misses with allocation disabled. An operation takes pool entries only when the pool holds its whole need. An operation that is refused for lack of pool entries waits in a rotation of 98 places, one each for the engine, the maintenance port, every MSHR and every request table entry. While any operation waits, only the one whose turn it is takes pool entries, and the turn passes in rotation order. The bound that tests check is this one:
+The other 4 write-back entries form an eviction pool, which fill reservations never take. Pool entries are used by a write or a fill that evicts a super-block with dirty lines (a fill pays for the first of them with its reservation), by the compaction engine's evictions, by a clean or flush, and by a write that misses with allocation disabled. An operation takes pool entries only when the pool holds its whole need. An operation that is refused for lack of pool entries waits in a rotation of 98 places, one each for the engine, the maintenance port, every MSHR and every request table entry. While any operation waits, only the one whose turn it is takes pool entries, and the turn passes in rotation order. The bound that tests check is this one:
 
 - From the cycle after an operation's replay for the pool is resolved to its source, at most 97 other operations take pool entries before it does.
 

@@ -144,7 +144,7 @@ Misses and write-backs
 
 An MSHR owns its line from allocation until a pipeline operation (INSTALL or RELEASE) releases it. Reads that match it are answered from its fill buffer, and writes that match it are replayed until it is free. Releasing through the pipeline means a read merged ahead of the release is always answered, and a read behind it sees no MSHR.
 
-Before an MSHR sends its AR it takes a fill reservation in the write-back buffer (at most 12), and it sends the AR only while no write-back of the same line waits for its B. The remaining 4 write-back entries form the eviction pool for operations with more than one dirty victim. A write-back entry (data, address and AWID) is freed only at its B response, so a later fill of that line cannot overtake it in memory.
+Before an MSHR sends its AR it takes a fill reservation in the write-back buffer (at most 12), and it sends the AR only while no write-back of the same line waits for its B. The remaining 4 write-back entries form the eviction pool for dirty victims that no reservation covers. A write-back entry (data, address and AWID) is freed only at its B response, so a later fill of that line cannot overtake it in memory.
 
 Eviction pool
 -------------
