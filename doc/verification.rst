@@ -370,10 +370,10 @@ The module's 32 line entries are fixed by the package, and a proof over all of t
 
 - k-induction with Bitwuzla and all 32 entries free, stopped after 10 minutes;
 - a bounded run of depth 6 with all 32 entries free, which is complete for this feed-forward pipeline, stopped after 10 minutes in step 5 (the first step with a result) with Bitwuzla and with ABC's ``bmc3``;
-- k-induction with eight entries, two in each group of the summing stage, stopped after 11 minutes;
+- k-induction with eight entries, two in each of the four groups the summing stage had then, stopped after 11 minutes;
 - ABC's ``pdr`` on the four-entry proof below, stopped undecided after 8 minutes.
 
-Each proof therefore confines lines to the four entries in the wrapper's ``ACTIVE`` parameter, and the other 28 entries are assumed invalid and not held. ``compact_invariant`` uses entries 0, 1, 9 and 31, which puts two lines in one group of the summing stage, and ``compact_invariant_groups`` uses entries 4, 13, 22 and 31, one in each group. Sizes range over 0 to 7. The module treats every entry alike apart from the group whose sum takes its size, and no sum can overflow (a group sums at most 8 sizes of 7 in 6 bits), so each proof also stands for any four entries spread over the groups in the same way. That is an argument from the source, not part of the proof. The split leaves out sets with more than four lines, that is five to eight lines of size 1 or more, or more than four lines when lines of size 0 are counted. It also leaves out four lines spread over the groups in other ways, for example all four in one group. These sets are checked only in simulation, by ``coo_compactor_chk`` on every compaction and by the model comparison of the layout at 8 segments in the compactor unit testbench. The assertions are:
+Each proof therefore confines lines to the four entries in the wrapper's ``ACTIVE`` parameter, and the other 28 entries are assumed invalid and not held. ``compact_invariant`` uses entries 0, 1, 9 and 31, which puts two lines in one group of the summing stage, and ``compact_invariant_groups`` uses entries 4, 13, 22 and 31, each in a different group (the stage has eight groups of four entries). Sizes range over 0 to 7. The module treats every entry alike apart from the group whose sum takes its size, and no sum can overflow (a group sums at most 4 sizes of 7 in 5 bits), so each proof also stands for any four entries spread over the groups in the same way. That is an argument from the source, not part of the proof. The split leaves out sets with more than four lines, that is five to eight lines of size 1 or more, or more than four lines when lines of size 0 are counted. It also leaves out four lines spread over the groups in other ways, for example all four in one group. These sets are checked only in simulation, by ``coo_compactor_chk`` on every compaction and by the model comparison of the layout at 8 segments in the compactor unit testbench. The assertions are:
 
 - ``a_layout_overlap``: no two runs of the new layout overlap, the held run included.
 - ``a_layout_wrap``: no run passes segment 7.

@@ -103,6 +103,8 @@ module tb_regs
   assign status.pool_avail = pool_avail;
   assign status.engine_busy = engine_busy;
   assign status.engine_pool_wait = engine_pool_wait;
+  assign status.engine_hold_mshr = 1'b0;
+  assign status.engine_hold_maint = 1'b0;
   assign status.pool_turn_valid = pool_turn_valid;
   assign status.pool_turn_src = pool_turn_src;
   assign status.pool_turn_tag = '0;
