@@ -4,6 +4,7 @@ interface coo_status_if;
 
   logic                    init_done;
   logic     [   MSHRS-1:0] mshr_busy;
+  logic     [   MSHRS-1:0] mshr_open;  // lingering without allocation, with a free target
   logic     [WB_CNT_W-1:0] pool_avail;
   logic                    engine_busy;
   logic                    engine_pool_wait;  // engine waits for the eviction pool
@@ -18,7 +19,7 @@ interface coo_status_if;
   set_idx_t                resv_set;
 
   modport pipe(output init_done, output pool_turn_valid, output pool_turn_src, output pool_turn_tag);
-  modport mshr(output mshr_busy);
+  modport mshr(output mshr_busy, output mshr_open);
   modport wb(output pool_avail);
   modport engine(
       output engine_busy,
@@ -33,6 +34,7 @@ interface coo_status_if;
   modport reader(
       input init_done,
       input mshr_busy,
+      input mshr_open,
       input pool_avail,
       input engine_busy,
       input engine_pool_wait,
