@@ -203,7 +203,6 @@ module coo_regs
           && status.pool_turn_src == SRC_MAINT;
       RSN_SET_LOCKED: maint_retry = !set_blocked;
       RSN_ENGINE_BUSY: maint_retry = !status.engine_busy && !status.engine_hold_maint;
-      RSN_INIT: maint_retry = status.init_done;
       default: maint_retry = 1'b1;
     endcase
   end
