@@ -82,9 +82,21 @@ The table gives the worst endpoint of each unit. The rows of the front end, the 
    * - Tag pipeline T2 to T3
      - ``u_tag_pipe.t2_state``
      - ``u_tag_pipe.t3_plan``
-     - −94.8
-     - 44
-     - ``coo_tp_decide`` builds the whole ``t2_plan``, the free map of the evicted runs included, from ``t2_state`` in one cycle.
+     - −74.0
+     - 32
+     - The RRIP victim search of ``coo_tp_decide`` ahead of the select of the runs a placement reuses.
+   * - Tag pipeline T3 to T4
+     - ``u_tag_pipe.t3_op``
+     - ``u_tag_pipe.t4_state``
+     - −51.7
+     - 32
+     - The first fit of ``coo_tp_place`` on the size of the op, ahead of the new line entry.
+   * - Eviction pool turn
+     - ``u_tag_pipe.u_pool.waiting_q``
+     - ``u_tag_pipe.u_pool.pick_q``
+     - −35.6
+     - not read
+     - The 98-way round-robin pick of ``coo_tp_pool``, which has a cycle of its own.
    * - Decompressor
      - ``u_data_ctrl.ret_info_q``
      - ``u_decompressor.gen_bdi[3].u_bdi.sum_q``
@@ -157,6 +169,8 @@ Timing changes
 * The R return registers its free flag (``slot_avail``) and forms its next value from the used flags, so issue selection and the MSHR answer handshake read a register. The free tail slot loads its fields every cycle, and only ``used`` and ``tail`` wait for the allocation. The free commit queue entry likewise loads its fields and clears its reason every cycle.
 * Issue selection ORs its fields from the two picks of the age matrix, the oldest ready request and the oldest ready write, and the read credit chooses last. A write is always the oldest ready write when it issues, so the write buffer and commit fields come from that pick alone, and the R slot fields come from the oldest request, the only source of a read. Only reads hold an ID block, so the ID blocks take the oldest-request pick straight from the age matrix. The issue register loads whenever it is open.
 * The request table is split into ``coo_fe_table`` (entries, states and fields), ``coo_fe_issue``, ``coo_fe_deps`` and ``coo_fe_bret``, with no change in behaviour.
+* T2 of the tag pipeline now forms only what its decision needs. The runs and dirty lines that an eviction, clean or flush frees, and the use or return of an INSTALL's reservation, are found in T3 from the way and line that T2 chose, after the first fit. The line victim is found by the same RRIP search as the super-block victim, over ways with a line of one or more segments, and the pool need of every way is formed before the victim is known. The pool check itself moved to T3 with the rotation of the eviction pool. The worst T2 path fell from 44 to 32 cells. Its report slack did not settle. Two runs of ``make synth`` with the same T2 logic gave +0.5 ps and −74.0 ps, because synthesis stops improving a path once the layout estimate is met, and the estimate was met in every run (by 5 to 14 ps). The three tag pipeline rows of the critical path table come from the later run. In the later run the worst slack in the report was −185.8 ps (``u_decompressor``), with 637,724 cells.
+* The pick of the next holder of the eviction pool is registered, and the turn is released a cycle after the holder's resolution, so neither the T4 resolution nor the pick shares a cycle with the other. An earlier form that picked and took the turn in one cycle gave −38.7 ps and, with the release on the resolution, −118.1 ps.
 
 The front end remains short because the eligibility and the 64-entry age matrix still take one cycle, and the commit queue credit and each request and grant bit reach 64 or more loads through a buffer tree. Synthesis results also moved by up to about 100 ps between runs whose RTL differed only in other units, so a slack within that range of zero is not settled by one run.
 

@@ -243,6 +243,13 @@ module coo_fe_table
     assign entry_waiting[i] = state[i] == ST_WAIT;
   end
 
+  // The request table entry is the eviction pool identity of its write.
+  logic [Entries-1:0][RT_IDX_W-1:0] entry_index;
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_index
+    assign entry_index[i] = RT_IDX_W'(i);
+  end
+
   coo_fe_retry #(
       .ENTRIES(Entries + 2)
   ) u_retry (
@@ -252,6 +259,7 @@ module coo_fe_table
       .mshr_idx ({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
       .read     ({2'b00, ~is_write}),
       .waiting  ({2'b00, entry_waiting}),
+      .entry    ({RT_IDX_W'(0), RT_IDX_W'(0), entry_index}),
       .clear    (retry_clear_next),
       .lock_wait(lock_wait_next)
   );
