@@ -31,6 +31,18 @@ expression and its replacement. A draw only appends rows and never takes a
 line that already has one. A row leaves the table only when its line no
 longer exists or its mutant does not build.
 
+Rows that have left the table:
+
+=====  ================================================================
+Row    Reason
+=====  ================================================================
+m031   Its line forced a background row request after the foreground had
+       refused it. The compaction engine now steers its row requests
+       away from the next foreground access, so that fallback and its
+       line are gone. m034 and m035 were drawn from the data unit in
+       its place.
+=====  ================================================================
+
 .. code-block:: sh
 
    dv/scripts/draw_mutants.sh -n 8 -s compress=compressor rtl/compress/*.sv
