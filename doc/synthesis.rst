@@ -62,7 +62,7 @@ Compression is now enabled by a register, so the encoders of ``coo_compressor`` 
 Critical paths
 --------------
 
-The table gives the worst endpoint of each unit. The two front end rows were timed with the synthesis tool's own path report on the netlist of the latest ``make synth`` run, on the RTL with every change under Timing changes. The decompressor and compressor rows were timed the same way on an earlier run with the line buffers in RAMs. The compaction rows are described below, and the other rows come from the build of the results above. Depth counts the cells after the launching register.
+The table gives the worst endpoint of each unit. The two front end rows were timed with the synthesis tool's own path report on the netlist of a ``make synth`` run on the RTL with the issue selection changes under Timing changes, which did not yet have the T2 and eviction pool changes of the tag pipeline. The tag pipeline rows come from the run that those changes describe. The decompressor and compressor rows were timed the same way on an earlier run with the line buffers in RAMs. The compaction rows are described below, and the other rows come from the build of the results above. Depth counts the cells after the launching register.
 
 .. list-table::
    :header-rows: 1
@@ -88,9 +88,21 @@ The table gives the worst endpoint of each unit. The two front end rows were tim
    * - Tag pipeline T2 to T3
      - ``u_tag_pipe.t2_state``
      - ``u_tag_pipe.t3_plan``
-     - −94.8
-     - 44
-     - ``coo_tp_decide`` builds the whole ``t2_plan``, the free map of the evicted runs included, from ``t2_state`` in one cycle.
+     - −74.0
+     - 32
+     - The RRIP victim search of ``coo_tp_decide`` ahead of the select of the runs a placement reuses.
+   * - Tag pipeline T3 to T4
+     - ``u_tag_pipe.t3_op``
+     - ``u_tag_pipe.t4_state``
+     - −51.7
+     - 32
+     - The first fit of ``coo_tp_place`` on the size of the op, ahead of the new line entry.
+   * - Eviction pool turn
+     - ``u_tag_pipe.u_pool.waiting_q``
+     - ``u_tag_pipe.u_pool.pick_q``
+     - −35.6
+     - not read
+     - The 98-way round-robin pick of ``coo_tp_pool``, which has a cycle of its own.
    * - Decompressor
      - ``u_data_ctrl.ret_info_q``
      - ``u_decompressor.gen_bdi[3].u_bdi.sum_q``
@@ -163,6 +175,8 @@ Timing changes
 * The R return registers its free flag (``slot_avail``) and forms its next value from the used flags, so issue selection and the MSHR answer handshake read a register. The free tail slot loads its fields every cycle, and only ``used`` and ``tail`` wait for the allocation. The free commit queue entry likewise loads its fields and clears its reason every cycle.
 * Issue selection ORs its fields from the two picks of the age matrix, the oldest ready request and the oldest ready write, and the read credit chooses last. A write is always the oldest ready write when it issues, so the write buffer and commit fields come from that pick alone, and the R slot fields come from the oldest request, the only source of a read. Only reads hold an ID block, so the ID blocks take the oldest-request pick straight from the age matrix. The issue register loads whenever it is open.
 * The request table is split into ``coo_fe_table`` (entries, states and fields), ``coo_fe_issue``, ``coo_fe_deps`` and ``coo_fe_bret``, with no change in behaviour.
+* T2 of the tag pipeline now forms only what its decision needs. The runs and dirty lines that an eviction, clean or flush frees, and the use or return of an INSTALL's reservation, are found in T3 from the way and line that T2 chose, after the first fit. The line victim is found by the same RRIP search as the super-block victim, over ways with a line of one or more segments, and the pool need of every way is formed before the victim is known. The pool check itself moved to T3 with the rotation of the eviction pool. The worst T2 path fell from 44 to 32 cells. Its report slack did not settle. Two runs of ``make synth`` with the same T2 logic gave +0.5 ps and −74.0 ps, because synthesis stops improving a path once the layout estimate is met, and the estimate was met in every run (by 5 to 14 ps). The three tag pipeline rows of the critical path table come from the later run. In the later run the worst slack in the report was −185.8 ps (``u_decompressor``), with 637,724 cells.
+* The pick of the next holder of the eviction pool is registered, and the turn is released a cycle after the holder's resolution, so neither the T4 resolution nor the pick shares a cycle with the other. An earlier form that picked and took the turn in one cycle gave −38.7 ps and, with the release on the resolution, −118.1 ps.
 * The commit queue credit only decides whether a partial write may issue. The age matrix now makes the oldest-request pick and the oldest-write pick both with and without the credit, six picks instead of four, and the credit selects between them afterwards. Its buffer tree no longer sits in front of the request bits.
 * Eligibility reads a waiting flag that is registered beside each entry's state. The decoded state has many readers, and its fan-out had taken four cells in front of the request bits.
 * The ID block registers choose the AR row per entry before the OR. Before, one ORed AR block behind the grant was buffered out to all 64 registers.

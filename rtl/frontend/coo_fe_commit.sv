@@ -178,6 +178,7 @@ module coo_fe_commit
       .mshr_idx (mshr_idx),
       .read     ('0),
       .waiting  (entry_waiting),
+      .entry    (entry),
       .clear    (retry_clear),
       .lock_wait(lock_wait_next)
   );

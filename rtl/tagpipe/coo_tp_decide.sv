@@ -12,73 +12,75 @@ module coo_tp_decide
     input  set_state_t                   state,
     input  logic       [       WAYS-1:0] match,
     input  logic                         line_hit,
-    input  logic                         in_place,          // T1 judged it a write in place
+    input  logic                         in_place,      // T1 judged it a write in place
     input  logic                         mshr_hit,
     input  logic       [ MSHR_IDX_W-1:0] mshr_hit_idx,
     input  logic                         mshr_full,
-    input  logic       [      MSHRS-1:0] mshr_free,         // free_vec less T3 and T4 claims
-    input  logic       [   WB_CNT_W-1:0] pool_avail,
-    input  logic       [     WB_CNT_W:0] pool_claims,       // T3 and T4
-    input  logic                         engine_pool_wait,
+    input  logic       [      MSHRS-1:0] mshr_free,     // free_vec less T3 and T4 claims
     input  logic                         lock_valid,
     input  set_idx_t                     lock_set,
     input  logic                         resv_valid,
     input  set_idx_t                     resv_set,
     input  hist_t      [HIST_STAGES-1:0] hist,
-    input  logic                         same_id_held,      // window matched while held in T1
+    input  logic                         same_id_held,  // window matched while held in T1
     output plan_t                        plan,
     output set_state_t                   state_out
 );
 
-  set_idx_t                   set;
-  logic      [ SB_LINE_W-1:0] line;
-  logic      [     WAY_W-1:0] hit_way;
-  logic      [ SEG_IDX_W-1:0] hit_start;
-  logic      [    SIZE_W-1:0] hit_size;
-  logic      [      WAYS-1:0] resident;
-  logic      [      WAYS-1:0] free_ways;
-  logic      [     WAY_W-1:0] free_way;
-  logic                       locked;
-  logic                       reserved;
-  logic                       same_id;
-  logic                       grows;
-  logic                       mshr_found;
-  logic      [MSHR_IDX_W-1:0] mshr_free_idx;
+  set_idx_t                                 set;
+  logic      [ SB_LINE_W-1:0]               line;
+  logic      [     WAY_W-1:0]               hit_way;
+  logic      [ SEG_IDX_W-1:0]               hit_start;
+  logic      [    SIZE_W-1:0]               hit_size;
+  logic      [      WAYS-1:0]               resident;
+  logic      [      WAYS-1:0]               free_ways;
+  logic      [     WAY_W-1:0]               free_way;
+  logic                                     locked;
+  logic                                     reserved;
+  logic                                     same_id;
+  logic                                     grows;
+  logic                                     mshr_found;
+  logic      [MSHR_IDX_W-1:0]               mshr_free_idx;
 
   // Placement target
-  logic                       target_found;
-  logic      [     WAY_W-1:0] target_way;
-  logic                       target_new;
-  logic                       target_victim;
-  logic                       place_alloc;
-  logic                       in_place_ok;
+  logic                                     target_found;
+  logic      [     WAY_W-1:0]               target_way;
+  logic                                     target_new;
+  logic                                     target_victim;
+  logic                                     place_alloc;
+  logic                                     in_place_ok;
 
   // RRIP victims
-  logic      [      WAYS-1:0] place_cand;
-  logic      [      WAYS-1:0] evict_cand;
-  logic      [     WAY_W-1:0] place_victim;
-  logic      [    RRPV_W-1:0] place_age;
-  logic      [     WAY_W-1:0] evict_victim;
-  logic      [    RRPV_W-1:0] evict_age;
-  logic                       line_found;
-  logic                       evict_whole;
-  logic      [     WAY_W-1:0] evict_way;
-  logic      [     WAY_W-1:0] line_way;
-  logic      [ SB_LINE_W-1:0] line_idx;
+  logic      [      WAYS-1:0]               place_cand;
+  logic      [      WAYS-1:0]               evict_cand;
+  logic      [     WAY_W-1:0]               place_victim;
+  logic      [    RRPV_W-1:0]               place_age;
+  logic      [     WAY_W-1:0]               evict_victim;
+  logic      [    RRPV_W-1:0]               evict_age;
+  logic                                     line_found;
+  logic                                     evict_whole;
+  logic      [     WAY_W-1:0]               evict_way;
+  logic      [     WAY_W-1:0]               line_way;
+  // A single line is evicted without ageing the set, so its age is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [    RRPV_W-1:0]               line_age;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [ SB_LINE_W-1:0]               line_idx;
+  logic      [      WAYS-1:0]               line_cand;
+  logic      [      WAYS-1:0]               sized_ways;
+  logic      [      WAYS-1:0][SB_LINES-1:0] sized;
+  logic      [      WAYS-1:0][         2:0] dirty_count;
 
-  logic      [   VICTIMS-1:0] victims;
-  logic      [           2:0] victim_count;
-  logic      [    WB_CNT_W:0] pool_total;
-  logic                       pool_short;
-  free_map_t [      WAYS-1:0] way_runs;
-  free_map_t                  hit_run;
-  free_map_t                  line_run;
-  logic                       is_install;
-  logic                       no_evict;
-  logic                       miss_pass;  // allocation disabled, written back instead
-  logic                       miss_drop;  // allocation disabled, clean fill dropped
-  logic      [     WAY_W-1:0] maint_way;
-  logic                       maint_resident;
+  logic      [           2:0]               victim_need;
+  logic      [      WAYS-1:0][         2:0] way_need;
+  free_map_t [      WAYS-1:0]               way_runs;
+  free_map_t                                hit_run;
+  logic                                     is_install;
+  logic                                     no_evict;
+  logic                                     miss_pass;  // allocation disabled, written back instead
+  logic                                     miss_drop;  // allocation disabled, clean fill dropped
+  logic      [     WAY_W-1:0]               maint_way;
+  logic                                     maint_resident;
 
   assign set  = addr_set(op.addr);
   assign line = addr_sb_line(op.addr);
@@ -140,36 +142,40 @@ module coo_tp_decide
 
   // Lines of size 1 or more in other super-blocks: highest RRPV, then lowest way, then lowest line.
   always_comb begin
-    logic [RRPV_W-1:0] level;
-    logic              level_found;
-    level       = '0;
-    level_found = 1'b0;
-    for (int rrpv = 0; rrpv <= int'(RRPV_MAX); rrpv++) begin
-      for (int way = 0; way < WAYS; way++) begin
-        for (int sub = 0; sub < SB_LINES; sub++) begin
-          if (evict_cand[way] && state.tags[way].rrpv == RRPV_W'(rrpv)
-              && state.tags[way].lines[sub].valid && state.tags[way].lines[sub].size != '0) begin
-            level       = RRPV_W'(rrpv);
-            level_found = 1'b1;
-          end
-        end
+    for (int way = 0; way < WAYS; way++) begin
+      for (int sub = 0; sub < SB_LINES; sub++) begin
+        sized[way][sub] = state.tags[way].lines[sub].valid && state.tags[way].lines[sub].size != '0;
+      end
+      sized_ways[way] = |sized[way];
+    end
+  end
+
+  assign line_cand = evict_cand & sized_ways;
+  assign line_found = |line_cand;
+  assign {line_way, line_age} = rrip_victim(state.tags, line_cand);
+
+  always_comb begin
+    line_idx = '0;
+    for (int sub = SB_LINES - 1; sub >= 0; sub--) begin
+      if (sized[line_way][sub]) begin
+        line_idx = SB_LINE_W'(sub);
       end
     end
-    line_found = level_found;
-    line_way   = '0;
-    line_idx   = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      for (int sub = SB_LINES - 1; sub >= 0; sub--) begin
-        if (evict_cand[way] && state.tags[way].rrpv == level
-            && state.tags[way].lines[sub].valid && state.tags[way].lines[sub].size != '0) begin
-          line_way = WAY_W'(way);
-          line_idx = SB_LINE_W'(sub);
-        end
+  end
+
+  // DIRTY LINES BY WAY
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      dirty_count[way] = '0;
+      for (int sub = 0; sub < SB_LINES; sub++) begin
+        dirty_count[way] += 3'(state.tags[way].lines[sub].valid && state.tags[way].lines[sub].dirty);
       end
     end
   end
 
   // RUNS COUNTED FREE
+  // Only a placement needs these before its first fit. The runs that an eviction or a flush
+  // frees are found in T3 from the way and line chosen here.
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       way_runs[way] = sblock_runs(state.tags[way].lines);
@@ -177,9 +183,6 @@ module coo_tp_decide
   end
 
   assign hit_run = run_mask(hit_start, hit_size);
-  assign line_run = run_mask(
-      state.tags[line_way].lines[line_idx].start, state.tags[line_way].lines[line_idx].size
-  );
 
   // PLACEMENT TARGET
   assign no_evict = op.kind == OP_PLACE;
@@ -245,43 +248,35 @@ module coo_tp_decide
   assign maint_resident = resident[maint_way];
 
   // DIRTY VICTIMS
+  // Only their number is needed here, for the pool check. T3 finds the lines themselves. The
+  // need is formed for every way before the victim is known, to keep the count off the search.
   always_comb begin
-    victims = '0;
-    if (op.kind == OP_MAINT) begin
-      for (int sub = 0; sub < SB_LINES; sub++) begin
-        victims[sub] = state.tags[maint_way].lines[sub].valid
-            && state.tags[maint_way].lines[sub].dirty;
-      end
-    end else if (op.kind == OP_EVICT) begin
-      if (evict_whole) begin
-        for (int sub = 0; sub < SB_LINES; sub++) begin
-          victims[sub] = state.tags[evict_victim].lines[sub].valid
-              && state.tags[evict_victim].lines[sub].dirty;
-        end
-      end else if (line_found) begin
-        victims[line_idx] = state.tags[line_way].lines[line_idx].dirty;
-      end
-    end else if (target_victim) begin
-      for (int sub = 0; sub < SB_LINES; sub++) begin
-        victims[sub] = state.tags[place_victim].lines[sub].valid
-            && state.tags[place_victim].lines[sub].dirty;
+    for (int way = 0; way < WAYS; way++) begin
+      way_need[way] = dirty_count[way];
+      if (is_install && dirty_count[way] != '0) begin
+        way_need[way] = dirty_count[way] - 3'd1;
       end
     end
   end
 
   always_comb begin
-    victim_count = '0;
-    for (int sub = 0; sub < VICTIMS; sub++) begin
-      victim_count += 3'(victims[sub]);
+    victim_need = '0;
+    if (op.kind == OP_MAINT) begin
+      victim_need = way_need[maint_way];
+    end else if (op.kind == OP_EVICT) begin
+      if (evict_whole) begin
+        victim_need = way_need[evict_victim];
+      end else if (line_found) begin
+        victim_need = 3'(state.tags[line_way].lines[line_idx].dirty);
+      end
+    end else if (target_victim) begin
+      victim_need = way_need[place_victim];
     end
   end
 
   // An INSTALL pays its first dirty victim with its own fill reservation.
   always_comb begin
-    plan.pool_need = WB_CNT_W'(victim_count);
-    if (is_install && victim_count != '0) begin
-      plan.pool_need = WB_CNT_W'(victim_count - 3'd1);
-    end
+    plan.pool_need = WB_CNT_W'(victim_need);
     if (miss_pass) begin
       plan.pool_need = WB_CNT_W'(op.kind != OP_INSTALL);
     end else if (miss_drop) begin
@@ -289,9 +284,9 @@ module coo_tp_decide
     end
   end
 
-  assign pool_total = {1'b0, plan.pool_need} + pool_claims;
-  assign pool_short = plan.pool_need != '0
-      && (pool_total > {1'b0, pool_avail} || (engine_pool_wait && !from_engine));
+  // T3 checks the need against the pool once the first fit has found a run, so an op that goes
+  // to the engine never waits for the pool.
+  assign plan.by_lock = locked;
 
   // OUTCOME
   always_comb begin
@@ -312,11 +307,10 @@ module coo_tp_decide
     plan.evict_idx    = '0;
     plan.age          = '0;
     plan.resident     = resident;
-    plan.free_extra   = '0;
     plan.line_dirty   = 1'b1;
-    plan.victims      = '0;
     plan.use_resv     = 1'b0;
     plan.resv_return  = 1'b0;
+    plan.resv_victim  = 1'b0;
     plan.mshr_alloc   = 1'b0;
     plan.mshr_new     = 1'b0;
     plan.mshr_idx     = mshr_hit_idx;
@@ -392,9 +386,6 @@ module coo_tp_decide
           plan.reason = RSN_MSHR_BUSY;
         end else if (miss_drop) begin
           plan.resv_return = 1'b1;
-        end else if (miss_pass && pool_short) begin
-          plan.res    = RES_REPLAY;
-          plan.reason = RSN_WB_POOL;
         end else if (miss_pass) begin
           plan.pass     = 1'b1;
           plan.use_resv = op.kind == OP_INSTALL;
@@ -405,9 +396,6 @@ module coo_tp_decide
           plan.res = RES_REPLAY;
         end else if (!target_found) begin
           plan.res = RES_REPLAY;
-        end else if (pool_short) begin
-          plan.res    = RES_REPLAY;
-          plan.reason = RSN_WB_POOL;
         end else begin
           plan.changes = 1'b1;
           plan.alloc = !in_place_ok;
@@ -416,12 +404,9 @@ module coo_tp_decide
           plan.keep_start = line_hit && !grows;
           plan.new_sblock = target_new;
           plan.evict_sblock = target_victim;
-          plan.free_extra   = (line_hit ? hit_run : '0) | (target_victim ? way_runs[place_victim] : '0);
           plan.age = target_victim ? place_age : '0;
           plan.line_dirty = is_install ? op.dirty : 1'b1;
-          plan.victims = victims;
-          plan.use_resv = is_install && victim_count != '0;
-          plan.resv_return = is_install && victim_count == '0;
+          plan.resv_victim = is_install;
         end
         plan.line_busy = is_install;
       end
@@ -437,20 +422,15 @@ module coo_tp_decide
       end
 
       OP_EVICT: begin
-        if (pool_short) begin
-          plan.res    = RES_REPLAY;
-          plan.reason = RSN_WB_POOL;
-        end else if (|evict_cand) begin
+        if (|evict_cand) begin
           plan.changes      = 1'b1;
           plan.alloc        = 1'b1;
           plan.way          = evict_way;
           plan.evict_sblock = evict_whole;
           plan.evict_line   = !evict_whole;
-          plan.free_extra   = evict_whole ? way_runs[evict_victim] : line_run;
           plan.evict_idx    = line_idx;
           plan.age          = evict_whole ? evict_age : '0;
           plan.resident     = evict_cand;
-          plan.victims      = victims;
         end
       end
 
@@ -466,16 +446,11 @@ module coo_tp_decide
         if (locked) begin
           plan.res    = RES_REPLAY;
           plan.reason = RSN_SET_LOCKED;
-        end else if (pool_short) begin
-          plan.res    = RES_REPLAY;
-          plan.reason = RSN_WB_POOL;
         end else if (maint_resident) begin
-          plan.changes      = op.flush || victims != '0;
+          plan.changes      = op.flush || dirty_count[maint_way] != '0;
           plan.way          = maint_way;
           plan.evict_sblock = op.flush;
           plan.clean        = !op.flush;
-          plan.free_extra   = op.flush ? way_runs[maint_way] : '0;
-          plan.victims      = victims;
         end
         plan.alloc = 1'b1;
       end
@@ -484,6 +459,9 @@ module coo_tp_decide
       end
     endcase
   end
+
+  // The first fit in T3 uses these only for a placement, so they need no outcome here.
+  assign plan.place_runs = (line_hit ? hit_run : '0) | (target_victim ? way_runs[place_victim] : '0);
 
   // IN-PLACE UPDATE
   // Hits change only the hit way's RRPV, so their state is forwarded from T3 without a stall.

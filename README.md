@@ -30,7 +30,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 - Super-block tags with per-line valid, dirty, start and size, RRIP replacement over super-blocks, and line fills into a resident super-block.
 - Compression with ZERO, REP8 and six base-delta-immediate encodings in two fixed stages, a two-stage decompressor with a bypass for raw lines, and a fixed hit latency per class.
 - First-fit placement of variable runs, eviction for space under a set reservation, and in-place compaction under a set lock.
-- 32 MSHRs with merging, a 16-entry write-back buffer with fill reservations and an eviction pool, and a downstream AXI4 master.
+- 32 MSHRs with merging, a 16-entry write-back buffer with fill reservations and an eviction pool granted in rotation, and a downstream AXI4 master.
 - Same-ID ordering, same-line hazards, partial-write merging, SLVERR for unsupported bursts, and fill and write-back error handling.
 - Registers for the enables, clean and flush by set and way, an error log with an interrupt, and occupancy and compaction counters. The C header is `include/coo_llc_regs.h`.
 
@@ -68,11 +68,11 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 
 | Item | Reason |
 |---|---|
-| 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-94.8 ps), decompressor stage 2 (-71.8 ps) and the compressor's arbiter into its fit test (-64.0 ps) also short. The compaction engine's worst endpoint meets the clock by 8.5 ps (`make synth`). Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
+| 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-74.0 ps after its rework, 32 cells instead of 44, and +0.5 ps in another run of the same logic), its T3 first fit (-51.7 ps), decompressor stage 2 (-71.8 ps) and the compressor's arbiter into its fit test (-64.0 ps) also short. The compaction engine's worst endpoint meets the clock by 8.5 ps (`make synth`). Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
 | Layout, equivalence and gate-level simulation not run | `make pnr`, the equivalence check of a routed netlist and the netlist test from unknown state are not built yet |
 | Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
-| Open mutant survivors | m008, m027, m028 and m033 are listed in `dv/known_issues.txt`, and each needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
+| Open mutant survivors | m008 and m027 are listed in `dv/known_issues.txt`, and each needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
 | Compaction wait behind woken COMMITs | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind COMMITs of the same set woken with it, which take T0 first. By reasoning, four such COMMITs bring the read's wait to about 50 cycles. No test builds the case |
-| Eviction pool fairness | The pool is not granted by age, so a waiter could in principle lose repeatedly. No test has shown it. The compaction engine serves its waiting sources in rotation |
+| Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
 | No-allocate reads | With allocation disabled, reads of one absent line are not merged onto one fill (26 fills for 112 reads in one test). Data are correct |
