@@ -59,9 +59,21 @@ module coo_regs_chk
   assert property (pslverr |-> psel && penable && pready)
   else $error("PSLVERR outside the last cycle of an access phase");
 
-  // Not disabled by reset, because it checks the outputs during reset.
+  // PREADY is checked at the falling edge after a rising edge with rst_n low, so the property keeps no
+  // history from before the first clock. From a random start Verilator takes a clock that starts high
+  // as a rising edge at time 0 for the checker but not for the design, so an edge counts only after a
+  // falling edge has been seen.
+  bit clock_fell;
+  bit reset_edge;  // rst_n low at the last counted rising edge
+  initial begin
+    clock_fell = 1'b0;
+    reset_edge = 1'b0;
+  end
+  always @(negedge clk) clock_fell <= 1'b1;
+  always @(posedge clk) reset_edge <= clock_fell && !rst_n;
+
   a_not_ready_in_reset :
-  assert property (disable iff (1'b0) !rst_n |=> !pready)
+  assert property (@(negedge clk) disable iff (1'b0) reset_edge |-> !pready)
   else $error("PREADY high during reset");
 
   // MAINTENANCE OPERATION

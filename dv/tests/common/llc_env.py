@@ -8,6 +8,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import Event, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
@@ -420,6 +421,9 @@ class LlcEnv:
 
     @classmethod
     async def create(cls, dut, **options):
+        # Reset is driven before the simulator first evaluates the design, because a clock that starts
+        # high from a random state can count as a rising edge at time 0.
+        dut.rst_n.value = Immediate(0)
         env = cls(dut, **options)
         try:
             clock = Clock(dut.clk, CLOCK_PS, unit="ps")
