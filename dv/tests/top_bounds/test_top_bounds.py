@@ -1,0 +1,320 @@
+"""Limits that need the slice driven to an edge: the write-back limit, the engine-busy wait and the compaction lock."""
+
+import random
+
+import cocotb
+
+import cover_points
+from coo_model.compression import RAW_SIZE, compress
+from llc_env import LlcEnv
+from set_layout import FragmentedSet, fragmented_plan, sized_line
+from traffic import SETS, address, random_line
+
+WRITEBACK_LIMIT = 16
+OWN_SET_WAIT_LIMIT = 48
+OTHER_SET_ADDED_LIMIT = 2
+ROWS = 16
+SET_MASK = SETS - 1
+OWN_HIT_CYCLES = (18, 21, 24, 27)
+
+
+async def start(dut, **options):
+    env = await LlcEnv.create(dut, **options)
+    return env, random.Random(env.rng.random())
+
+
+async def finish(env):
+    await env.drain()
+    env.check()
+    cover_points.export()
+
+
+def offered_latency(read):
+    """Cycles from the first cycle the AR was offered to the first R beat, so ARREADY waits count."""
+    return read.first_beat_cycle - read.start_cycle
+
+
+async def unloaded_latencies(env, lines, identifier=7):
+    latencies = {}
+    for line in lines:
+        read = env.read(line, identifier, length=0)
+        await env.wait([read])
+        await env.cycles(12)
+        latencies[line] = offered_latency(read)
+    return latencies
+
+
+def grow_write(env, rng, line, identifier=0, delay=0):
+    """Strobed single-beat write into the lower half that makes the line raw (four segments)."""
+    current = env.model.line(line)
+    for _ in range(1000):
+        chunk = random_line(rng)[:24]
+        if compress(current[:8] + chunk + current[32:])[0] == RAW_SIZE:
+            data = int.from_bytes(bytes(8) + chunk, "little")
+            return env.write_partial(line, data, identifier, strobes=((1 << 24) - 1) << 8, delay=delay)
+    raise AssertionError(f"no write makes {line:#x} raw")
+
+
+async def fragmented_set(env, rng, set_index, first_tag):
+    """A full set with holes of 1, 2 and 3 segments, where the grow line needs a compaction."""
+    plan, holes, grow = fragmented_plan(set_index, first_tag)
+    fragmented = FragmentedSet(set_index, plan, holes)
+    await fragmented.build(env, rng)
+    if fragmented.layout.store(grow, RAW_SIZE) != "compact":
+        raise AssertionError(f"the layout of set {set_index} does not force a compaction")
+    live = [line for line in fragmented.lines if line != grow and line not in fragmented.holes]
+    return fragmented, grow, live
+
+
+async def raw_rows(env, rng, set_index, first_tag, rows):
+    """Fill an empty set with raw lines written one by one, so line k lies in row k. Returns them."""
+    lines = [address(first_tag + row // 4, set_index, row % 4) for row in range(rows)]
+    for line in lines:
+        await env.wait([env.write_line(line, sized_line(rng, RAW_SIZE), identifier=1)])
+    return lines
+
+
+def shared_row(set_index, row, distance):
+    """(set, row) of the set distance away whose row lies in the same sub-array as the given row."""
+    other_row = row - distance
+    if not 0 <= other_row < ROWS:
+        raise AssertionError(f"row {row} of set {set_index} shares no row of the set {distance} away")
+    return (set_index + distance) & SET_MASK, other_row
+
+
+# WRITE-BACK LIMIT
+@cocotb.test()
+async def test_sixteen_writebacks_slow_b(dut):
+    """Dirty victims are evicted while memory holds back every B response.
+
+    Sixteen sets hold eight super-blocks of one dirty line each, and one more set holds eight
+    super-blocks of four dirty single-segment lines. With the downstream B channel held, a read miss
+    to a new super-block in each of the sixteen sets evicts a super-block with one dirty line, and a
+    full-line write of a new super-block in the last set evicts one with four. Each write-back stays
+    outstanding until B is released, so the slice reaches its limit of 16 write-backs. Then B is
+    released, every request is answered and every line reads back.
+    """
+    env, rng = await start(dut, watchdog=8000)
+    single_sets = [96 + 37 * index for index in range(16)]
+    pool_set = 1000
+    resident = []
+    for set_index in single_sets:
+        for sblock in range(8):
+            line = address(0x100 + sblock, set_index, sblock % 4)
+            env.write_line(line, sized_line(rng, RAW_SIZE), identifier=sblock)
+            resident.append(line)
+    for sblock in range(8):
+        for index in range(4):
+            line = address(0x100 + sblock, pool_set, index)
+            env.write_line(line, sized_line(rng, 1), identifier=8 + index)
+            resident.append(line)
+    await env.drain()
+    await env.cycles(50)
+
+    newcomers = []
+    for set_index in single_sets:
+        line = address(0x180, set_index, 2)
+        env.preload(line, sized_line(rng, RAW_SIZE))
+        newcomers.append(line)
+    env.hold_downstream(["b"])
+    requests = [env.read(line, identifier=16 + index, delay=2 * index) for index, line in enumerate(newcomers)]
+    pool_line = address(0x180, pool_set, 0)
+    requests.append(env.write_line(pool_line, sized_line(rng, 1), identifier=40, delay=40))
+    newcomers.append(pool_line)
+
+    held = env.cycle
+    while env.downstream.max_writebacks < WRITEBACK_LIMIT and env.cycle - held < 2000:
+        await env.cycles(16)
+    await env.cycles(100)
+    env.result("writebacks_outstanding_with_b_held", env.downstream.max_writebacks, "write-backs")
+    env.hold_downstream(["b"], held=False)
+    await env.wait(requests)
+    await env.drain()
+    await env.cycles(200)
+
+    evicted = [line for line in resident if env.downstream.writeback_count.get(line, 0)]
+    env.result("writeback_limit_evictions", len(evicted), "lines")
+    for line in evicted:
+        if env.memory_line(line) != env.model.line(line):
+            env.error(f"memory does not hold the data of {line:#x} after its write-back")
+    env.model.forget_residency(evicted)
+    await env.read_back(resident + newcomers)
+    await finish(env)
+
+
+# WAIT FOR THE BUSY ENGINE
+@cocotb.test()
+async def test_grow_waits_for_busy_engine(dut):
+    """A growing write that needs the compaction engine while it compacts another set must wait, and
+    must go ahead once the engine is free.
+
+    Each trial builds two fragmented sets. A growing write to the first starts a compaction, and a
+    growing write to the second follows 8 to 23 cycles later, so it finds the engine busy and has to
+    wait for the end of the first compaction. The offsets cover every phase of the second write's
+    retries against the end of the first compaction. Both writes must be answered within the
+    watchdog, and every line must read back.
+    """
+    env, rng = await start(dut, watchdog=1500)
+    touched = []
+    responses = []
+    for trial, offset in enumerate(range(8, 24)):
+        first_set = 200 + 24 * trial
+        second_set = first_set + 7
+        first, first_grow, _ = await fragmented_set(env, rng, first_set, 0x40 + 16 * (trial % 4))
+        second, second_grow, _ = await fragmented_set(env, rng, second_set, 0x48 + 16 * (trial % 4))
+        touched += first.lines + second.lines
+        compactions = await env.reg_read("CNT_COMPACTIONS")
+
+        leader = grow_write(env, rng, first_grow, identifier=1, delay=2)
+        follower = grow_write(env, rng, second_grow, identifier=2, delay=2 + offset)
+        await env.wait([leader, follower])
+        await env.cycles(60)
+        counted = await env.reg_read("CNT_COMPACTIONS") - compactions
+        responses.append(follower.done_cycle - follower.handshake_cycle)
+        env.log.info("offset %d: leader answered %d cycles after its AW, follower %d, %d compactions", offset,
+                     leader.done_cycle - leader.handshake_cycle, responses[-1], counted)
+        if counted != 2:
+            env.error(f"CNT_COMPACTIONS advanced by {counted} over two growing writes that each need a compaction")
+        await env.read_back(first.lines + second.lines)
+
+    env.result("engine_busy_follower_response", max(responses), "cycles")
+    await env.read_back(touched)
+    await finish(env)
+
+
+# COMPACTION LOCK UNDER TRAFFIC TO SHARED SUB-ARRAYS
+async def lock_under_stream(env, rng, set_index, first_tag, stream_lines, order, stream_cycles=96):
+    """Grow a line of a fragmented set while single-beat hits to other sets are offered every cycle.
+
+    The stream starts two cycles after the growing write, so that the write is not queued behind it,
+    and the hit offered in cycle k of the stream reads stream_lines[order(k)]. Hits to the compacting
+    set take the stream's place 18, 21, 24 and 27 cycles after the growing write, where the set is
+    locked. The same stream is run once before with a write that fits in place instead, and each hit's
+    latency is compared with its counterpart there, so that only the compaction's share is counted.
+    Returns the set, the waits of the own-set hits, the stream's latencies over unloaded and the
+    latencies added by the compaction.
+    """
+    fragmented, grow, live = await fragmented_set(env, rng, set_index, first_tag)
+    own_lines = live[1:5]
+    quiet_line = live[5]
+    own_at = dict(zip(OWN_HIT_CYCLES, own_lines))
+    schedule = [(cycle, own_at.get(cycle, stream_lines[order(cycle)])) for cycle in range(2, 2 + stream_cycles)]
+    unloaded = await unloaded_latencies(env, sorted(set(line for _, line in schedule)))
+    await env.cycles(20)
+
+    async def stream(write_line):
+        first = env.cycle + 4
+        if write_line == grow:
+            write = grow_write(env, rng, grow, identifier=1, delay=first - env.cycle)
+        else:
+            data = int.from_bytes(env.model.line(write_line)[:32], "little")
+            write = env.write_partial(write_line, data, identifier=1, delay=first - env.cycle)
+        reads = [env.read(line, identifier=(2 + cycle % 4) if cycle in own_at else 16 + cycle % 32, length=0,
+                          delay=first - env.cycle + cycle) for cycle, line in schedule]
+        await env.wait(reads + [write])
+        await env.cycles(60)
+        return write, [offered_latency(read) - unloaded[read.request.line] for read in reads]
+
+    _, quiet = await stream(quiet_line)
+    write, loaded = await stream(grow)
+    own_waits = [wait for (cycle, _), wait in zip(schedule, loaded) if cycle in own_at]
+    over = [wait for (cycle, _), wait in zip(schedule, loaded) if cycle not in own_at]
+    quiet_over = [wait for (cycle, _), wait in zip(schedule, quiet) if cycle not in own_at]
+    added = [with_compaction - without for with_compaction, without in zip(over, quiet_over)]
+    env.log.info("set %d: own-set waits %s, growing write answered %d cycles after its AW, stream over unloaded"
+                 " up to %d without and %d with the compaction, added by it %s", set_index, own_waits,
+                 write.done_cycle - write.handshake_cycle, max(quiet_over), max(over), added)
+    return fragmented, own_waits, over, added
+
+
+@cocotb.test()
+async def test_lock_with_shared_subarray_held(dut):
+    """Hits to other sets keep one sub-array of a compacting set busy in every cycle.
+
+    Row r of set s lies in sub-array (s + r) mod 64, so row r - d of set s + d shares it. Raw lines
+    in those rows of four neighbouring sets are read at one request per cycle, always the lower half,
+    from just after a growing write until 97 cycles after it. The engine's read of the blocked row is
+    refused in every cycle, so it is the last row of its bank and can only be granted by force. This
+    is done for rows 15, 0 and 8 of three sets. Hits to the compacting set may wait at most the
+    specification's 48 cycles. The latencies of the other hits are reported.
+    """
+    env, rng = await start(dut, watchdog=4000)
+    touched = []
+    own = []
+    over = []
+    added = []
+    # Limits are checked at the end, so every trial runs.
+    problems = []
+    for trial, (set_index, row, distances) in enumerate(((330, 15, (1, 5, 9, 14)), (458, 0, (-1, -4, -10, -15)),
+                                                         (586, 8, (-7, -2, 3, 8)))):
+        stream_lines = []
+        for index, distance in enumerate(distances):
+            neighbour, neighbour_row = shared_row(set_index, row, distance)
+            lines = await raw_rows(env, rng, neighbour, 0x300 + 4 * index, neighbour_row + 1)
+            stream_lines.append(lines[-1])
+            touched += lines
+        fragmented, own_waits, stream_over, stream_added = await lock_under_stream(
+            env, rng, set_index, 0x40 + 8 * trial, stream_lines, lambda cycle: cycle % len(stream_lines))
+        touched += fragmented.lines
+        own += own_waits
+        over += stream_over
+        added += stream_added
+        if max(own_waits) > OWN_SET_WAIT_LIMIT:
+            problems.append(f"with row {row} of set {set_index} held by other hits, hits to the set waited up to"
+                            f" {max(own_waits)} cycles beyond their unloaded latency")
+
+    env.result("lock_held_subarray_own_set_wait", max(own), "cycles")
+    env.result("lock_held_subarray_other_set_over_unloaded", max(over), "cycles")
+    env.result("lock_held_subarray_other_set_added", max(added), "cycles")
+    await env.read_back(touched)
+    for problem in problems:
+        env.error(problem)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_lock_rows_still_needed(dut):
+    """Hits to other sets sweep the sub-arrays of the compacting set's rows at one request per cycle.
+
+    Each of the 16 rows of the set shares its sub-array with a raw line of a neighbour (row r - 1 of
+    the next set, and row 1 of the previous set for row 0). The stream reads those lines one per
+    cycle in row order, ascending from row 0, ascending from row 8 and descending from row 15, so that in
+    one of them it keeps refusing the rows the engine still needs. Hits to the compacting set may
+    wait at most 48 cycles, and every other hit may take at most 2 cycles more than in the same stream
+    without the compaction. Their latencies over unloaded are reported.
+    """
+    env, rng = await start(dut, watchdog=4000)
+    touched = []
+    own = []
+    over = []
+    added = []
+    problems = []
+    orders = (lambda cycle: cycle % ROWS, lambda cycle: (cycle + 8) % ROWS, lambda cycle: ROWS - 1 - cycle % ROWS)
+    for trial, order in enumerate(orders):
+        set_index = 714 + 128 * trial
+        above = await raw_rows(env, rng, (set_index + 1) & SET_MASK, 0x300, ROWS - 1)
+        below = await raw_rows(env, rng, (set_index - 1) & SET_MASK, 0x310, 2)
+        stream_lines = [below[1]] + above
+        touched += above + below
+        fragmented, own_waits, stream_over, stream_added = await lock_under_stream(
+            env, rng, set_index, 0x40 + 8 * trial, stream_lines, order)
+        touched += fragmented.lines
+        own += own_waits
+        over += stream_over
+        added += stream_added
+        if max(own_waits) > OWN_SET_WAIT_LIMIT:
+            problems.append(f"with the rows of set {set_index} swept by other hits (order {trial}), hits to the set"
+                            f" waited up to {max(own_waits)} cycles beyond their unloaded latency")
+        late = [value for value in stream_added if value > OTHER_SET_ADDED_LIMIT]
+        if late:
+            problems.append(f"while set {set_index} compacted under the sweep (order {trial}), {len(late)} hits to"
+                            f" other sets took up to {max(stream_added)} cycles more than in the same stream"
+                            f" without the compaction")
+
+    env.result("lock_sweep_own_set_wait", max(own), "cycles")
+    env.result("lock_sweep_other_set_over_unloaded", max(over), "cycles")
+    env.result("lock_sweep_other_set_added", max(added), "cycles")
+    await env.read_back(touched)
+    for problem in problems:
+        env.error(problem)
+    await finish(env)
