@@ -11,6 +11,7 @@ endif
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 SIM ?= default
+VERILATOR_CACHE ?= $(CURDIR)/build/verilator
 
 include tools/tools.mk
 
@@ -37,6 +38,10 @@ ifneq ($(words $(SUITES)),$(words $(sort $(SUITES))))
 $(error two suite folders share a name: $(SUITES))
 endif
 KNOWN_ISSUES := dv/known_issues.txt
+# The longest suites start first, so that they do not finish alone at the end of a parallel run.
+LONG_SUITES := top_capacity top_stress top_compaction top_bounds top_review top_compress
+ORDERED_SUITES := $(filter $(LONG_SUITES),$(SUITES)) $(filter-out $(LONG_SUITES),$(filter top_%,$(SUITES))) \
+	$(filter-out top_%,$(SUITES))
 CHECK_RESULTS := $(PYTHON) dv/scripts/check_results.py
 
 # A list file names paths from the repository root, so runs in other folders get absolute paths.
@@ -54,7 +59,7 @@ help:
 	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
 	@echo "  make coverage         every suite under Verilator, merged line, branch and cover-point coverage"
 	@echo "  make mutants          run every row of dv/mutants/mutants.tsv against its suite"
-	@echo "  make ci               lint, test, elab, formal and mutants, stopping at the first failure"
+	@echo "  make ci               lint, test, elab, coverage, formal and mutants, stopping at the first failure"
 	@echo "  make model            protocol models (not part of ci)"
 	@echo "  make formal           SymbiYosys proofs of the allocator, the set invariant and the compaction layout"
 	@echo "  make venv             Python environment in $(VENV)"
@@ -109,9 +114,10 @@ synth:
 test:
 	@test -n "$(SUITES)" || { echo "test: no suite.mk found under $(SUITE_ROOTS)"; exit 1; }
 	@rm -rf $(addsuffix $(if $(filter verilator,$(SIM)),/verilator),$(addprefix $(BUILD)/test/,$(SUITES)))
-	@rc=0; $(MAKE) -k -j$(JOBS) -Otarget --no-print-directory $(addprefix test-,$(SUITES)) || rc=1; \
-		echo "== summary"; $(CHECK_RESULTS) --dir $(BUILD)/test $(if $(filter verilator,$(SIM)),--subdir verilator) \
-		--summary $(SUITES) || rc=1; exit $$rc
+	@rc=0; start=$$(date +%s); $(MAKE) -k -j$(JOBS) -Otarget --no-print-directory $(addprefix test-,$(ORDERED_SUITES)) \
+		|| rc=1; echo "== summary after $$(( $$(date +%s) - start )) s"; \
+		$(CHECK_RESULTS) --dir $(BUILD)/test $(if $(filter verilator,$(SIM)),--subdir verilator) \
+		--summary $(ORDERED_SUITES) || rc=1; exit $$rc
 
 test-%:
 	@$(MAKE) --no-print-directory suite-run SUITE=$*
@@ -144,14 +150,17 @@ COCOTB_ENV = COCOTB_TOPLEVEL=$(SUITE_TOPLEVEL) \
 	PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
 	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)"
 
-# Verilator runs the same testbench for line, branch and cover-point coverage.
-VERILATOR_COMPILE = -f $(ABS_RUN_DIR)/sources.f --assert --timing --coverage-line --coverage-user \
+# Verilator runs the same testbench for line, branch and cover-point coverage. Suites of one top and
+# source set share one model, which is built once and kept under VERILATOR_CACHE until a source changes.
+VERILATOR_OPTIONS = --assert --timing --coverage-line --coverage-user \
 	-Wno-fatal $(if $(filter 1,$(SUITE_RANDOM_INIT)),--x-assign unique --x-initial unique)
 VERILATOR_PLUSARGS = +verilator+seed+$(SUITE_SEED) $(if $(filter 1,$(SUITE_RANDOM_INIT)),+verilator+rand+reset+2)
 VERILATOR_MAKE = $(MAKE) --no-print-directory -f $$(cocotb-config --makefiles)/Makefile.sim \
 	SIM=verilator TOPLEVEL_LANG=verilog COCOTB_TOPLEVEL=$(SUITE_TOPLEVEL) \
 	COCOTB_TEST_MODULES=$(subst $(space),,$(SUITE_TEST_MODULES)) COCOTB_RANDOM_SEED=$(SUITE_SEED) \
 	COCOTB_RESULTS_FILE=$(ABS_RUN_DIR)/results.xml
+VERILATOR_MODEL = $(CURDIR)/dv/scripts/verilator_model.sh $(VERILATOR_CACHE) $(SUITE_TOPLEVEL) sources.f \
+	"$(VERILATOR_OPTIONS)" build.log -- $(VERILATOR_MAKE)
 
 suite-run:
 	@test -n "$(SUITE_TOPLEVEL)" -a -n "$(SUITE_TEST_MODULES)" \
@@ -163,35 +172,43 @@ suite-run:
 	@for source in $(SUITE_SOURCES); do echo $(CURDIR)/$$source; done >> $(RUN_DIR)/sources.f
 	@echo "$(SUITE): seed $(SUITE_SEED), logs in $(RUN_DIR)"
 ifeq ($(SIM),verilator)
-	@cd $(RUN_DIR) && { export COMPILE_ARGS="$(VERILATOR_COMPILE)" SIM_ARGS="$(VERILATOR_PLUSARGS)"; \
-		$(VERILATOR_MAKE) sim_build/Vtop > build.log 2>&1; echo $$? > build.status; \
-		if [ "$$(cat build.status)" = 0 ]; then \
-		$(COCOTB_ENV) timeout -k 30 $(SUITE_TIMEOUT) $(VERILATOR_MAKE) > sim.log 2>&1; echo $$? > sim.status; fi; }
-	@$(CHECK_RESULTS) --dir $(RUN_DIR) --suite $(SUITE) --known $(KNOWN_ISSUES) --timeout $(SUITE_TIMEOUT)
+	@cd $(RUN_DIR) && { start=$$(date +%s); model=$$($(VERILATOR_MODEL)); echo $$? > build.status; \
+		built=$$(date +%s); if [ "$$(cat build.status)" = 0 ] && [ -z "$(MODEL_ONLY)" ]; then \
+		SIM_ARGS="$(VERILATOR_PLUSARGS)" $(COCOTB_ENV) timeout -k 30 $(SUITE_TIMEOUT) $(VERILATOR_MAKE) SIM_BUILD=$$model \
+		> sim.log 2>&1; echo $$? > sim.status; fi; \
+		echo "$$((built - start)) $$(($$(date +%s) - built))" > seconds.txt; }
+	@$(if $(MODEL_ONLY),test "$$(cat $(RUN_DIR)/build.status)" = 0 || { cat $(RUN_DIR)/build.log; exit 1; }, \
+		$(CHECK_RESULTS) --dir $(RUN_DIR) --suite $(SUITE) --known $(KNOWN_ISSUES) --timeout $(SUITE_TIMEOUT))
 else
-	@cd $(RUN_DIR) && { $(call sim_compile,$(SUITE_TOPLEVEL),sources.f) > build.log 2>&1; echo $$? > build.status; \
-		if [ "$$(cat build.status)" = 0 ]; then \
+	@cd $(RUN_DIR) && { start=$$(date +%s); \
+		$(call sim_compile,$(SUITE_TOPLEVEL),sources.f) > build.log 2>&1; echo $$? > build.status; \
+		built=$$(date +%s); if [ "$$(cat build.status)" = 0 ]; then \
 		$(COCOTB_ENV) timeout -k 30 $(SUITE_TIMEOUT) \
 		$(call sim_run,$(SUITE_TOPLEVEL),sources.f,$(SUITE_SEED),$(SUITE_RANDOM_INIT)) > sim.log 2>&1; \
-		echo $$? > sim.status; fi; }
+		echo $$? > sim.status; fi; echo "$$((built - start)) $$(($$(date +%s) - built))" > seconds.txt; }
 	@$(CHECK_RESULTS) --dir $(RUN_DIR) --suite $(SUITE) --known $(KNOWN_ISSUES) --timeout $(SUITE_TIMEOUT) \
 		--sim-status-counts
 endif
 endif
 
 # COVERAGE
-# The runs start from zeros, because a random start also fills the history of the checkers' |=> properties.
+# The top-level model is built first with every job, and the suites then share it.
 COVERAGE_DIR := $(BUILD)/cov
-COVERAGE_SUITES := $(filter top_%,$(SUITES)) $(filter-out top_%,$(SUITES))
+COVERAGE_SUITES := $(ORDERED_SUITES)
+COVERAGE_MODEL_SUITE := $(firstword $(filter top_%,$(SUITES)))
 
 coverage:
 	@test -n "$(SUITES)" || { echo "coverage: no suite.mk found under $(SUITE_ROOTS)"; exit 1; }
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
 	@rm -rf $(COVERAGE_DIR)
 	@start=$$(date +%s); \
+		$(if $(COVERAGE_MODEL_SUITE),$(MAKE) -j$(JOBS) --no-print-directory BUILD=$(COVERAGE_DIR) VENV=$(VENV) \
+		SIM=verilator MODEL_ONLY=1 test-$(COVERAGE_MODEL_SUITE) || exit 1; \
+		echo "coverage: top-level model ready after $$(( $$(date +%s) - start )) s";) \
 		$(MAKE) -k -j$(JOBS) -Otarget --no-print-directory BUILD=$(COVERAGE_DIR) VENV=$(VENV) SIM=verilator \
-		SUITE_RANDOM_INIT= $(addprefix test-,$(COVERAGE_SUITES)); \
+		$(addprefix test-,$(COVERAGE_SUITES)); \
 		echo "coverage: suites ran in $$(( $$(date +%s) - start )) s"
+	@$(CHECK_RESULTS) --dir $(COVERAGE_DIR)/test --subdir verilator --summary $(COVERAGE_SUITES) || true
 	$(PYTHON) dv/scripts/coverage.py --runs $(COVERAGE_DIR)/test --out $(COVERAGE_DIR) \
 		--exclusions dv/coverage/exclusions.txt --plan doc/verification.rst --suites $(COVERAGE_SUITES)
 
@@ -209,12 +226,13 @@ formal:
 	formal/run.sh $(BUILD)/formal
 
 # CONTINUOUS INTEGRATION
+# Each step prints its wall-clock time, which doc/verification.rst records.
+CI_STEPS := lint test elab coverage formal mutants
+
 ci:
-	$(MAKE) --no-print-directory lint
-	$(MAKE) --no-print-directory test
-	$(MAKE) --no-print-directory elab
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory mutants
+	@for step in $(CI_STEPS); do start=$$(date +%s); \
+		$(MAKE) --no-print-directory $$step || { echo "ci: $$step failed after $$(( $$(date +%s) - start )) s"; exit 1; }; \
+		echo "ci: $$step passed in $$(( $$(date +%s) - start )) s"; done
 
 venv:
 	$(PYTHON) -m venv $(VENV)

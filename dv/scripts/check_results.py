@@ -119,6 +119,16 @@ def judge(args):
     return 0 if outcome == "pass" else 1
 
 
+def seconds_of(run_dir):
+    """Build and simulation time of a run, as the suite target records them."""
+    path = run_dir / "seconds.txt"
+    try:
+        build, simulation = (int(value) for value in path.read_text().split())
+    except (FileNotFoundError, ValueError):
+        return ", no time recorded"
+    return f", build {build} s, simulation {simulation} s"
+
+
 def summary(args):
     total_passed = total_failed = 0
     bad = []
@@ -137,7 +147,7 @@ def summary(args):
         total_passed += passed
         total_failed += failed
         known += [entry.split(None, 1)[1] for entry in lines[3:] if entry.startswith("known ")]
-        print(f"{name:24} {outcome:12} {passed} passed, {failed} failed")
+        print(f"{name:24} {outcome:12} {passed} passed, {failed} failed{seconds_of(path.parent)}")
         if outcome != "pass":
             bad.append((name, outcome))
     for entry in known:
