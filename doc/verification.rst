@@ -199,7 +199,23 @@ Every test in top_compaction ends with a read-back, a flush of every way of the 
    * - Test
      - Checks
    * - test_capacity_mix
-     - 2.25 MiB of the page mix (576 pages in equal shares of zero, small-integer and pointer pages, nine super-blocks for each set) written with full-line writes over all sets. Once idle, CNT_LINES must be at least 1.7 times 16,384. The same run with COMP_EN written to 0 after reset is reported beside it
+     - 2.25 MiB of the page mix (576 pages in equal shares of zero, small-integer and pointer pages, nine super-blocks for each set) is preloaded into memory only and read once, line by line, over all sets. Once idle, CNT_LINES must be at least 1.7 times 16,384. Every line must be filled exactly once and nothing written back. A run with COMP_EN written to 0 after reset over the first five super-blocks of each set (1.25 MiB, 20 lines for the 16 raw lines a set holds) is reported beside it
+
+The capacity runs read their lines instead of writing them, and the run without compression reads five super-blocks of each set instead of nine. Once a set is full without compression, every new line waits for the compaction engine to evict a line for space, one line at a time, which took 450,000 cycles for the full mix against 111,000 for the compressed run. Five super-blocks still overfill every set, and the stored size of a line is the same whether it was read or written, because a line is stored under the COMP_EN in force at its first read or latest write. The compressed run still covers the whole mix over all 1,024 sets.
+
+.. list-table:: top_bounds
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_sixteen_writebacks_slow_b
+     - With the downstream B channel held, read misses to new super-blocks of 16 sets evict super-blocks with one dirty line each, and a full-line write evicts a super-block of four dirty lines. The 16 write-backs must all be outstanding at once without breaking a downstream rule, and after B is released every request is answered and every line reads back
+   * - test_grow_waits_for_busy_engine
+     - Sixteen times, a growing write to one fragmented set starts a compaction and a growing write to a second one follows 8 to 23 cycles later, so it finds the engine busy. The offsets cover every phase of its retries against the end of the first compaction. Both writes must be answered within a watchdog of 1,500 cycles, and CNT_COMPACTIONS must advance by two
+   * - test_lock_with_shared_subarray_held
+     - Raw lines of four neighbouring sets whose rows share one sub-array with row 15, 0 or 8 of a compacting set are read at one request per cycle for 96 cycles from just after the growing write. Hits to the compacting set, offered 18 to 27 cycles after the write, may wait at most 48 cycles beyond unloaded
+   * - test_lock_rows_still_needed
+     - The same stream sweeps the 16 sub-arrays of the compacting set's rows in ascending order from row 0 or 8, or descending from row 15. Hits to the compacting set may wait at most 48 cycles, and each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction
 
 We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
 
@@ -235,7 +251,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction`` and ``top_capacity``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity`` and ``top_bounds``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
@@ -248,13 +264,16 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compaction_own_set_wait`` (the longest wait beyond the unloaded latency of a hit to a compacting set), ``compaction_first_hit_wait`` and ``compaction_grow_write_response`` from test_grow_one_to_four_fragmented, ``compaction_fill_outstanding_wait`` from test_compaction_with_fill_outstanding
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
+- ``writebacks_outstanding_with_b_held`` from test_sixteen_writebacks_slow_b and ``engine_busy_follower_response`` from test_grow_waits_for_busy_engine
+- ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, and the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction
 
 Limits
 ------
 
 - The specification does not say where a run is placed. The compaction tests build their sets line by line from an empty set and predict the layout with first-fit placement, the lowest free run first, which is the allocator the requirements ask for. A test that needs a compaction checks that the prediction forces one whatever the placement of the growing line's own old run. Only test_compaction_counters fails on a count that differs from the prediction, and the other tests report it.
 - A hit's wait on a compacting set is counted from the first cycle its AR is offered, so a wait for ARREADY counts as well. In our runs a hit offered with the growing write or one cycle later reached the set before it was locked, so the followers every 3 cycles are what meet the lock.
-- The specification does not say which sets share data hardware, so the hits to other sets during a compaction are spread over many sets, the sets 64, 128, 256 and 512 apart from the compacting one included.
+- test_compaction_under_hit_stream spreads its hits to other sets over many sets, the sets 64, 128, 256 and 512 apart from the compacting one included. The top_bounds lock tests aim at the sets whose rows share sub-arrays with the compacting set, as the section Organization of the specification gives them.
+- A stream of single-beat hits offered at one per cycle is accepted at that rate, but its latency grows by about one cycle every 8 hits without any compaction (15 cycles over unloaded after 92 hits). The specification bounds latency only for an otherwise idle slice, so the lock tests compare each hit to another set with its counterpart in the same stream with a write that needs no compaction, and report the latency over unloaded as well. Hits to the locked set are replayed and retried, and each retry takes a pipeline slot from the stream, which is part of what the comparison counts.
 - The order of a fill error and a write-back error in the log is checked only when their responses are apart by more than the fill's two beats, because the specification does not say which beat of a fill carries its error. Inside that window either order is accepted.
 - Failing tests are listed with their reason in ``dv/known_issues.txt``.
 - The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
@@ -341,7 +360,7 @@ The module's 32 line entries are fixed by the package. With all of them free the
 
 A line of size 0 holds no segment, so ``a_layout_order`` and ``a_layout_no_rise`` skip it. Without that exception the proof fails on a size-0 line whose old start lies inside another line's run, which then gets the same new start as the next line. Nothing is moved for such a line, so the result is harmless. Depth 6 lets the base case run one result from reset to ``ready``. A copy of the module with ``<=`` in the order compare, and one with ``>`` in the free map compare, each end in a counterexample.
 
-``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. The target is not part of ``make ci`` yet.
+``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``.
 
 The proofs leave out the following:
 
@@ -363,11 +382,16 @@ The target fails when total line or branch coverage after exclusions is below 90
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line with the file and line, the metrics left out, the text of the line and the reason. Only code that cannot be reached by design is excluded. An entry whose line text has changed, or whose code was run, fails the target, so a stale or wrong exclusion cannot hide code.
 
-The coverage runs start from all zeros instead of random state. Verilator's random start also fills the history of the checkers' ``|=>`` properties, so ``a_not_ready_in_reset`` fails at the first clock edge before reset has taken effect. Random initial state is still exercised by ``make test``.
+Every suite runs from random initial state under Verilator too, built with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2`` and the suite's seed. Two effects of Verilator's random start had kept the top-level suites at zeros:
+
+- A clock that starts high counts as a rising edge at time 0, and the testbench drove reset only after that edge, so the checkers could see random state at it. The environment now drives ``rst_n`` low before the simulator first evaluates the design.
+- The same edge reached the history of ``a_not_ready_in_reset`` in ``coo_regs_chk`` but not the design's registers, so the property claimed a reset edge that the design never saw and found PREADY still at its random value. The property now samples PREADY at the falling edge after a reset edge, and counts a rising edge only once a falling edge has been seen.
+
+Neither was a fault of the design. Under the simulator of ``make test`` the same suites already ran from random state.
 
 Verilator records no hit for a ``case`` item that ends in ``return`` inside a function. The 15 items of ``decode`` in ``coo_regs`` therefore show as uncovered although the register tests read every offset. They are not excluded.
 
-.. list-table:: Coverage after exclusions
+.. list-table:: Coverage after exclusions (``make coverage``)
    :header-rows: 1
 
    * - Unit
@@ -380,8 +404,8 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 218/222 (98.2%)
      - 129/135 (95.6%)
    * - frontend
-     - 263/266 (98.9%)
-     - 206/215 (95.8%)
+     - 298/300 (99.3%)
+     - 218/226 (96.5%)
    * - mshr
      - 197/198 (99.5%)
      - 143/145 (98.6%)
@@ -395,12 +419,57 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 75/90 (83.3%)
      - 74/89 (83.1%)
    * - tagpipe
-     - 355/387 (91.7%)
-     - 137/141 (97.2%)
+     - 367/387 (94.8%)
+     - 138/141 (97.9%)
    * - total
-     - 1202/1257 (95.6%)
-     - 720/756 (95.2%)
+     - 1249/1291 (96.7%)
+     - 733/767 (95.6%)
 
-Every cover point bin is hit except 16 write-backs outstanding, because no test holds more than 12 write-backs open, so the target fails on that bin. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline, the MSHRs, the front end and the compaction engine, which the tests never reach for the same reason.
+Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline, the MSHRs and the compaction engine, and a few replays for a locked set in the tag pipeline's decision.
 
-The whole run took 18 minutes on 8 cores shared with other jobs. The nine top-level suites each build the full slice, which took about 9 minutes with eight builds running at once, and the simulation of top_capacity alone took 9 minutes.
+Suites with the same top level and the same sources share one Verilator model. ``dv/scripts/verilator_model.sh`` builds it under ``build/verilator/`` in a folder named by a hash of the options and of every source file, and a later run or another suite reuses it until a source changes. ``make coverage`` builds the top-level model first with every job and then runs all suites, the longest first. The run above took 26 minutes on 8 cores with a load average of about 36 from other jobs. Building the top-level model took 12 minutes of it, and the longest simulation was top_capacity with 14 minutes.
+
+Continuous integration
+----------------------
+
+``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in that order, stops at the first step that fails and prints the wall-clock time of each. ``.ci/run`` installs the system packages and the Python environment and then calls it.
+
+We timed every step on the 8-core build machine while other jobs kept its load average between 15 and 36, so the times are upper bounds for a quiet machine. The 2-core figures are estimates from the CPU time each step used, not measurements.
+
+.. list-table:: Time of each step of ``make ci``
+   :header-rows: 1
+
+   * - Step
+     - Wall clock, 8 cores
+     - CPU time
+     - Estimate, 2 cores
+   * - lint
+     - 15 s
+     - 15 s
+     - 15 s
+   * - test
+     - 6 min (top_capacity alone)
+     - 10 min
+     - 7 min
+   * - elab
+     - 1 s
+     - 1 s
+     - 1 s
+   * - coverage
+     - 26 min (load about 36)
+     - 21 min
+     - 15 min
+   * - formal
+     - 1.6 min
+     - 2.2 min
+     - 2 min
+   * - mutants
+     - 4.5 min (30 rows)
+     - 11 min
+     - 6 min
+   * - total
+     - 38 min
+     - 44 min
+     - 30 min
+
+The longest single jobs are the simulations of top_capacity (6 min under the simulator, 14 min under Verilator at the load above) and the build of the top-level Verilator model (12 min at that load), so more cores shorten ``test`` and ``coverage`` only down to those.

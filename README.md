@@ -47,7 +47,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 
 ## Running
 
-`make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants`, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make coverage`, `make synth` and `make model` run outside CI.
+`make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make synth` and `make model` run outside CI.
 
 ## Measured results
 
@@ -57,12 +57,12 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Read hit latency, compressed line | at most 12 cycles, identical | 11 cycles on every compressed hit | `make test-top_perf` |
 | Request acceptance with hits | one per cycle | 1.000 per cycle, one ID and many | `make test-top_perf` |
 | Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
-| Compaction, wait in its own set | at most 48 cycles | 44 cycles | `make test-top_compaction` |
+| Compaction, wait in its own set | at most 48 cycles | 44 cycles, and 48 while hits to other sets hold a sub-array it shares | `make test-top_compaction`, `make test-top_bounds` |
 | Compaction, added to hits in other sets | at most 2 cycles | 0 cycles | `make test-top_compaction` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,768 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner | at least 0 | -219.6 ps (report), +13 ps (layout estimate) | `make synth` |
 | Cells, full size | none | 619,445 with 256 + 80 macros | `make synth` |
-| Line and branch coverage | at least 90% | 95.6% lines, 95.2% branches | `make coverage` |
+| Line and branch coverage | at least 90% | 96.7% lines, 95.6% branches | `make coverage` |
 
 ## Known issues
 
@@ -70,9 +70,8 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 |---|---|
 | 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-94.8 ps), decompressor stage 2 (-71.8 ps), the compressor's arbiter into its fit test (-64.0 ps) and the compaction layout (-57.6 ps) also short. Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
 | Layout, equivalence and gate-level simulation not run | `make pnr`, the equivalence check of a routed netlist and the netlist test from unknown state are not built yet |
-| Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
-| Open mutant survivors | m008, m010, m027, m028, m029, m031 and m033 are listed in `dv/known_issues.txt`. Each needs a new test, and m010 and m029 an equivalence proof that finishes (eqy did not finish on the 64-entry request table or on the T2 decision) |
-| Compaction lock bound | The engine forces a bank only on its last row, so traffic that refuses it more than 8 times in one compaction could stretch the lock past 48 cycles |
+| Open mutant survivors | m010, m027, m028, m029 and m033 are listed in `dv/known_issues.txt`. Each needs a new test, and m010 and m029 an equivalence proof that finishes (eqy did not finish on the 64-entry request table or on the T2 decision) |
+| Compaction lock bound | The engine forces a bank only on its last row, so traffic that refuses it more than 8 times in one compaction could stretch the lock past 48 cycles. Hits at one per cycle to another set that hold one shared sub-array already bring the wait to 48 cycles, the limit |
 | Eviction pool and engine fairness | The pool is not granted by age, and the engine takes whichever hand-off reaches it first, so a waiter could in principle lose repeatedly. No test has shown it |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
 | No-allocate reads | With allocation disabled, reads of one absent line are not merged onto one fill (26 fills for 112 reads in one test). Data are correct |
