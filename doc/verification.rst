@@ -214,6 +214,8 @@ The capacity runs read their lines instead of writing them, and the run without 
      - Sixteen times, a growing write to one fragmented set starts a compaction and a growing write to a second one follows 8 to 23 cycles later, so it finds the engine busy. The offsets cover every phase of its retries against the end of the first compaction. Both writes must be answered within a watchdog of 1,500 cycles, and CNT_COMPACTIONS must advance by two
    * - test_lock_with_shared_subarray_held
      - Raw lines of four neighbouring sets whose rows share one sub-array with row 15, 0 or 8 of a compacting set are read at one request per cycle for 96 cycles from just after the growing write. Hits to the compacting set, offered 18 to 27 cycles after the write, may wait at most 48 cycles beyond unloaded
+   * - test_lock_shared_subarray_other_sets
+     - The stream of test_lock_with_shared_subarray_held for row 15 of one set. Each hit to another set may take at most 2 cycles more than in the same stream with a write that needs no compaction
    * - test_lock_rows_still_needed
      - The same stream sweeps the 16 sub-arrays of the compacting set's rows in ascending order from row 0 or 8, or descending from row 15. Hits to the compacting set may wait at most 48 cycles, and each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction
 
@@ -265,7 +267,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 - ``writebacks_outstanding_with_b_held`` from test_sixteen_writebacks_slow_b and ``engine_busy_follower_response`` from test_grow_waits_for_busy_engine
-- ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, and the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction
+- ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, ``lock_held_subarray_one_set_added`` from test_lock_shared_subarray_other_sets, and the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction
 
 Limits
 ------

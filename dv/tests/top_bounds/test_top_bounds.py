@@ -273,6 +273,33 @@ async def test_lock_with_shared_subarray_held(dut):
 
 
 @cocotb.test()
+async def test_lock_shared_subarray_other_sets(dut):
+    """The stream of test_lock_with_shared_subarray_held for row 15 of one set, where each hit to
+    another set may take at most 2 cycles more than in the same stream with a write that needs no
+    compaction.
+    """
+    env, rng = await start(dut, watchdog=4000)
+    set_index = 330
+    stream_lines = []
+    touched = []
+    for index, distance in enumerate((1, 5, 9, 14)):
+        neighbour, neighbour_row = shared_row(set_index, ROWS - 1, distance)
+        lines = await raw_rows(env, rng, neighbour, 0x300 + 4 * index, neighbour_row + 1)
+        stream_lines.append(lines[-1])
+        touched += lines
+    fragmented, _, _, added = await lock_under_stream(env, rng, set_index, 0x40, stream_lines,
+                                                      lambda cycle: cycle % len(stream_lines))
+    touched += fragmented.lines
+    env.result("lock_held_subarray_one_set_added", max(added), "cycles")
+    await env.read_back(touched)
+    late = [value for value in added if value > OTHER_SET_ADDED_LIMIT]
+    if late:
+        env.error(f"while set {set_index} compacted with row 15 held by other hits, {len(late)} hits to other"
+                  f" sets took up to {max(added)} cycles more than in the same stream without the compaction")
+    await finish(env)
+
+
+@cocotb.test()
 async def test_lock_rows_still_needed(dut):
     """Hits to other sets sweep the sub-arrays of the compacting set's rows at one request per cycle.
 
