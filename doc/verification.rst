@@ -454,14 +454,14 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
 
 Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline, the MSHRs and the compaction engine, and a few replays for a locked set in the tag pipeline's decision.
 
-Suites with the same top level and the same sources share one Verilator model. ``dv/scripts/verilator_model.sh`` builds it under ``build/verilator/`` in a folder named by a hash of the options and of every source file, and a later run or another suite reuses it until a source changes. ``make coverage`` builds the top-level model first with every job and then runs all suites, the longest first. The run above took 26 minutes on 8 cores with a load average of about 36 from other jobs. Building the top-level model took 12 minutes of it, and the longest simulation was top_capacity with 14 minutes.
+Suites with the same top level and the same sources share one Verilator model. ``dv/scripts/verilator_model.sh`` builds it under ``build/verilator/`` in a folder named by a hash of the options and of every source file, and a later run or another suite reuses it until a source changes. ``make coverage`` builds the top-level model first with every job and then runs all suites, the longest first. The times of the whole run are in the section Continuous integration.
 
 Continuous integration
 ----------------------
 
 ``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in that order, stops at the first step that fails and prints the wall-clock time of each. ``.ci/run`` installs the system packages and the Python environment and then calls it.
 
-We timed every step on the 8-core build machine while other jobs kept its load average between 15 and 36, so the times are upper bounds for a quiet machine. The 2-core figures are estimates from the CPU time each step used, not measurements.
+We timed every step on the 8-core build machine while other jobs kept its load average between 8 and 24, so the times are upper bounds for a quiet machine. In that run the unit models came from an earlier run, and only the top-level model was built. An earlier run at a load of about 36 built every model and took 26 minutes for ``coverage``, 12 of them for the top-level model, with 21 minutes of CPU time. The 2-core figures are estimates from the CPU time of a run that builds every model, not measurements.
 
 .. list-table:: Time of each step of ``make ci``
    :header-rows: 1
@@ -475,28 +475,28 @@ We timed every step on the 8-core build machine while other jobs kept its load a
      - 15 s
      - 15 s
    * - test
-     - 6 min (top_capacity alone)
-     - 10 min
-     - 7 min
+     - 8.2 min
+     - 10.3 min
+     - 6 min
    * - elab
      - 1 s
      - 1 s
      - 1 s
    * - coverage
-     - 26 min (load about 36)
-     - 21 min
-     - 15 min
+     - 8.6 min
+     - 12.1 min
+     - 13 min
    * - formal
-     - 1.6 min
-     - 2.2 min
-     - 2 min
+     - 1.4 min
+     - 2.0 min
+     - 1.5 min
    * - mutants
-     - 4.5 min (30 rows)
-     - 11 min
-     - 6 min
+     - 6.0 min (30 rows)
+     - 14.9 min
+     - 8 min
    * - total
-     - 38 min
-     - 44 min
-     - 30 min
+     - 24 min
+     - 39 min
+     - 29 min
 
-The longest single jobs are the simulations of top_capacity (6 min under the simulator, 14 min under Verilator at the load above) and the build of the top-level Verilator model (12 min at that load), so more cores shorten ``test`` and ``coverage`` only down to those.
+The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. ``coverage`` failed in this run on a stale entry of ``dv/coverage/exclusions.txt`` (the ``RSN_INIT`` line of ``coo_fe_retry.sv``, whose text has changed), after every suite had passed and every figure above was reached, so ``make ci`` stops there until that entry is removed.
