@@ -499,4 +499,4 @@ We timed every step on the 8-core build machine while other jobs kept its load a
      - 39 min
      - 29 min
 
-The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. ``coverage`` failed in this run on a stale entry of ``dv/coverage/exclusions.txt`` (the ``RSN_INIT`` line of ``coo_fe_retry.sv``, whose text has changed), after every suite had passed and every figure above was reached, so ``make ci`` stops there until that entry is removed.
+The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. ``coverage`` failed in this run on a stale entry of ``dv/coverage/exclusions.txt`` (the ``RSN_INIT`` line of ``coo_fe_retry.sv``, which has moved), after every suite had passed and every figure above was reached, so ``make ci`` stops there until that entry is removed.
