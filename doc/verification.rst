@@ -412,9 +412,9 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line with the f
 Every suite runs from random initial state under Verilator too, built with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2`` and the suite's seed. Two effects of Verilator's random start had kept the top-level suites at zeros:
 
 - A clock that starts high counts as a rising edge at time 0, and the testbench drove reset only after that edge, so the checkers could see random state at it. The environment now drives ``rst_n`` low before the simulator first evaluates the design.
-- The same edge reached the history of ``a_not_ready_in_reset`` in ``coo_regs_chk`` but not the design's registers, so the property claimed a reset edge that the design never saw and found PREADY still at its random value. The property now samples PREADY at the falling edge after a reset edge, and counts a rising edge only once a falling edge has been seen.
+- The same edge entered the history of ``a_not_ready_in_reset`` in ``coo_regs_chk`` as a reset edge, while PREADY kept its random value through it, so the property failed at the first real edge. The property now samples PREADY at the falling edge after a reset edge, and counts a rising edge only once a falling edge has been seen.
 
-Neither was a fault of the design. Under the simulator of ``make test`` the same suites already ran from random state.
+We take neither for a fault of the design, because the simulator of ``make test`` runs the same suites from random state without either failure and has no edge at time 0.
 
 Verilator records no hit for a ``case`` item that ends in ``return`` inside a function. The 15 items of ``decode`` in ``coo_regs`` therefore show as uncovered although the register tests read every offset. They are not excluded.
 
