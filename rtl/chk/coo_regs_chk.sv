@@ -61,8 +61,8 @@ module coo_regs_chk
 
   // PREADY is checked at the falling edge after a rising edge with rst_n low, so the property keeps no
   // history from before the first clock. From a random start Verilator takes a clock that starts high
-  // as a rising edge at time 0 for the checker but not for the design, so an edge counts only after a
-  // falling edge has been seen.
+  // as a rising edge at time 0, through which PREADY keeps its random value, so an edge counts only
+  // after a falling edge has been seen.
   bit clock_fell;
   bit reset_edge;  // rst_n low at the last counted rising edge
   initial begin
