@@ -443,14 +443,14 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 71/71 (100%)
      - 29/29 (100%)
    * - data
-     - 218/222 (98.2%)
-     - 129/135 (95.6%)
+     - 230/230 (100%)
+     - 161/163 (98.8%)
    * - frontend
-     - 298/300 (99.3%)
-     - 218/226 (96.5%)
+     - 310/312 (99.4%)
+     - 238/246 (96.7%)
    * - mshr
-     - 197/198 (99.5%)
-     - 143/145 (98.6%)
+     - 216/218 (99.1%)
+     - 153/156 (98.1%)
    * - pkg
      - 6/6 (100%)
      - none
@@ -461,13 +461,13 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 75/90 (83.3%)
      - 74/89 (83.1%)
    * - tagpipe
-     - 367/387 (94.8%)
-     - 138/141 (97.9%)
+     - 381/396 (96.2%)
+     - 146/149 (98.0%)
    * - total
-     - 1249/1291 (96.7%)
-     - 733/767 (95.6%)
+     - 1306/1340 (97.5%)
+     - 803/834 (96.3%)
 
-Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline, the MSHRs and the compaction engine, and a few replays for a locked set in the tag pipeline's decision.
+Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline and the MSHRs, and a few replays for a locked set in the tag pipeline's decision.
 
 Suites with the same top level and the same sources share one Verilator model. ``dv/scripts/verilator_model.sh`` builds it under ``build/verilator/`` in a folder named by a hash of the options and of every source file, and a later run or another suite reuses it until a source changes. ``make coverage`` builds the top-level model first with every job and then runs all suites, the longest first. The times of the whole run are in the section Continuous integration.
 
@@ -514,4 +514,4 @@ We timed every step on the 8-core build machine while other jobs kept its load a
      - 39 min
      - 29 min
 
-The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. ``coverage`` failed in this run on a stale entry of ``dv/coverage/exclusions.txt`` (the ``RSN_INIT`` line of ``coo_fe_retry.sv``, which has moved), after every suite had passed and every figure above was reached, so ``make ci`` stops there until that entry is removed.
+The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures above come from a later run on the merged design, in which the top-level model took 1.6 min to build and the suites 5.7 min at a load average of about 14. ``coverage`` fails in both runs on two stale entries of ``dv/coverage/exclusions.txt``, the ``RSN_INIT`` lines of ``coo_fe_retry.sv`` and ``coo_mshr.sv``, which have moved, after every suite has passed and every figure above is reached. ``make ci`` stops there until those entries are removed.
