@@ -24,7 +24,15 @@ module coo_decomp_bdi
   logic [Elems-1:0]            carry;
 
   for (genvar i = 0; i < Elems; i++) begin : gen_sum
-    assign {carry[i], sum[i]} = {1'b0, base_low} + {1'b0, code[i]};
+    coo_prefix_add #(
+        .WIDTH(CodeW)
+    ) u_sum (
+        .a        (base_low),
+        .b        (code[i]),
+        .carry_in (1'b0),
+        .sum      (sum[i]),
+        .carry_out(carry[i])
+    );
   end
 
   logic [Elems-1:0][CodeW-1:0] sum_q;
@@ -36,11 +44,25 @@ module coo_decomp_bdi
   end
 
   // STAGE 2 BASE NEIGHBOURS
+  // Bit k of base + 1 flips when every bit below it is one, and bit k of base - 1 when every bit
+  // below it is zero. Both masks are built as prefix trees of log depth, because an adder by a
+  // constant was mapped to a ripple chain that missed the clock.
+  logic [HighW-1:0] ones_below;
+  logic [HighW-1:0] zeros_below;
   logic [HighW-1:0] base_high_inc;
   logic [HighW-1:0] base_high_dec;
 
-  assign base_high_inc = base_high_q + 1'b1;
-  assign base_high_dec = base_high_q - 1'b1;
+  always_comb begin
+    ones_below  = {base_high_q[ElemW-2:CodeW], 1'b1};
+    zeros_below = {~base_high_q[ElemW-2:CodeW], 1'b1};
+    for (int shift = 1; shift < HighW; shift *= 2) begin
+      ones_below  = ones_below & ~(~ones_below << shift);
+      zeros_below = zeros_below & ~(~zeros_below << shift);
+    end
+  end
+
+  assign base_high_inc = base_high_q ^ ones_below;
+  assign base_high_dec = base_high_q ^ zeros_below;
 
   // STAGE 2 ELEMENTS
   for (genvar i = 0; i < Elems; i++) begin : gen_elem

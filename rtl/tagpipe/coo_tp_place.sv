@@ -9,7 +9,8 @@ module coo_tp_place
     input  plan_t      plan,
     /* verilator lint_on UNUSEDSIGNAL */
     input  set_state_t state,
-    input  logic       engine_ok,  // engine idle and no hand-off in T4
+    input  logic       engine_ok,    // engine idle and no hand-off in T4
+    input  logic       pool_refuse,  // the op's pool need is refused in this cycle
     output retire_t    retire,
     output set_state_t state_out
 );
@@ -26,6 +27,7 @@ module coo_tp_place
   tag_t                        target_tag;
   line_state_t [ SB_LINES-1:0] target_lines;
   free_map_t                   fit_free;
+  logic        [  VICTIMS-1:0] victims;
   logic                        no_run;
 
   assign set = addr_set(op.addr);
@@ -48,11 +50,40 @@ module coo_tp_place
   end
 
   assign commit_free = op.data[CommitFreeLsb+:SEGS];
-  assign commit_way = op.data[CommitWayLsb+:WAY_W];
-  assign commit_new = op.data[CommitWayLsb+WAY_W];
+  assign commit_way  = op.data[CommitWayLsb+:WAY_W];
+  assign commit_new  = op.data[CommitWayLsb+WAY_W];
+
+  // RUNS COUNTED FREE
+  // The runs that an eviction or a flush frees are not needed by the first fit, so they join the
+  // free map behind it. A placement brings its own from T2.
+  free_map_t line_run;
+  free_map_t evicted_runs;
+
+  assign line_run = run_mask(target_lines[plan.evict_idx].start, target_lines[plan.evict_idx].size);
+
+  always_comb begin
+    evicted_runs = '0;
+    if (plan.evict_sblock) begin
+      evicted_runs = sblock_runs(target_lines);
+    end else if (plan.evict_line) begin
+      evicted_runs = line_run;
+    end
+  end
+
+  // DIRTY VICTIMS
+  always_comb begin
+    victims = '0;
+    if (plan.evict_sblock || plan.clean) begin
+      for (int sub = 0; sub < SB_LINES; sub++) begin
+        victims[sub] = target_lines[sub].valid && target_lines[sub].dirty;
+      end
+    end else if (plan.evict_line) begin
+      victims[plan.evict_idx] = target_lines[plan.evict_idx].dirty;
+    end
+  end
 
   // FIRST FIT
-  assign fit_free = state.free | plan.free_extra;
+  assign fit_free = state.free | (plan.place ? plan.place_runs : '0);
 
   coo_seg_alloc #(
       .SEGS(SEGS)
@@ -70,7 +101,7 @@ module coo_tp_place
   // NEW SET STATE
   always_comb begin
     state_out = state;
-    if (!no_run && plan.changes && op.kind != OP_INIT) begin
+    if (!no_run && !pool_refuse && plan.changes && op.kind != OP_INIT) begin
       if (plan.age != '0) begin
         for (int way = 0; way < WAYS; way++) begin
           if (plan.resident[way]) begin
@@ -105,7 +136,7 @@ module coo_tp_place
             valid: 1'b1, dirty: plan.line_dirty, start: start, size: op.size};
       end
 
-      state_out.free = fit_free;
+      state_out.free = fit_free | evicted_runs;
     end
 
     // A CCOMMIT brings the whole layout of a compacted set: every start, the free map and the
@@ -151,11 +182,12 @@ module coo_tp_place
     retire.changes     = plan.changes;
     retire.line_busy   = plan.line_busy;
     retire.read_hold   = plan.read_hold;
-    retire.victims     = plan.victims;
+    retire.by_lock     = plan.by_lock;
+    retire.victims     = victims;
     retire.victim_tag  = target_tag;
-    retire.pool_need   = plan.pool_need;
-    retire.use_resv    = plan.use_resv;
-    retire.resv_return = plan.resv_return;
+    retire.pool_need   = uses_pool(plan) ? plan.pool_need : '0;
+    retire.use_resv    = plan.use_resv || (plan.resv_victim && victims != '0);
+    retire.resv_return = plan.resv_return || (plan.resv_victim && victims == '0);
     retire.mshr_alloc  = plan.mshr_alloc;
     retire.mshr_new    = plan.mshr_new;
     retire.mshr_idx    = plan.mshr_idx;
@@ -193,15 +225,21 @@ module coo_tp_place
       retire.access_req.data  = op.data;
     end
 
-    // No run: the op leaves untouched, to the engine or back to its source.
-    if (no_run) begin
+    // No run: the op leaves untouched, to the engine or back to its source. The pool is asked
+    // only when a run was found.
+    if (no_run || pool_refuse) begin
       retire.changes     = 1'b0;
       retire.victims     = '0;
       retire.pool_need   = '0;
       retire.use_resv    = 1'b0;
       retire.resv_return = 1'b0;
       retire.access      = 1'b0;
-      if (op.kind == OP_PLACE) begin
+      retire.clear_size  = '0;
+      retire.pass        = 1'b0;
+      if (!no_run) begin
+        retire.res    = RES_REPLAY;
+        retire.reason = RSN_WB_POOL;
+      end else if (op.kind == OP_PLACE) begin
         retire.res = RES_REPLAY;
       end else if (engine_ok) begin
         retire.res     = RES_ENGINE;
