@@ -57,7 +57,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Read hit latency, compressed line | at most 12 cycles, identical | 11 cycles on every compressed hit | `make test-top_perf` |
 | Request acceptance with hits | one per cycle | 1.000 per cycle, one ID and many | `make test-top_perf` |
 | Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
-| Compaction, wait in its own set | at most 48 cycles | 44 cycles, and 45 while hits to other sets hold a sub-array it shares or sweep its sub-arrays | `make test-top_compaction`, `make test-top_bounds` |
+| Compaction, wait in its own set | at most 48 cycles | 44 cycles, and 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays | `make test-top_compaction`, `make test-top_bounds` |
 | Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with a hit every 4 cycles, 1 cycle with hits every cycle sweeping the set's sub-arrays, 3 cycles with hits every cycle holding one shared sub-array (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,768 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner | at least 0 | -219.6 ps (report), +13 ps (layout estimate) | `make synth` |
