@@ -467,17 +467,17 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - Lines
      - Branches
    * - compress
-     - 71/71 (100%)
+     - 83/83 (100%)
      - 29/29 (100%)
    * - data
      - 230/230 (100%)
      - 161/163 (98.8%)
    * - frontend
-     - 310/312 (99.4%)
-     - 238/246 (96.7%)
+     - 310/311 (99.7%)
+     - 255/258 (98.8%)
    * - mshr
-     - 216/218 (99.1%)
-     - 153/156 (98.1%)
+     - 216/217 (99.5%)
+     - 153/155 (98.7%)
    * - pkg
      - 6/6 (100%)
      - none
@@ -486,13 +486,13 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 2/2 (100%)
    * - regs
      - 75/90 (83.3%)
-     - 74/89 (83.1%)
+     - 73/88 (83.0%)
    * - tagpipe
-     - 381/396 (96.2%)
-     - 146/149 (98.0%)
+     - 406/413 (98.3%)
+     - 163/175 (93.1%)
    * - total
-     - 1306/1340 (97.5%)
-     - 803/834 (96.3%)
+     - 1343/1367 (98.2%)
+     - 836/870 (96.1%)
 
 Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline and the MSHRs, and a few replays for a locked set in the tag pipeline's decision.
 
@@ -541,4 +541,4 @@ We timed every step on the 8-core build machine while other jobs kept its load a
      - 39 min
      - 29 min
 
-The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures above come from a later run on the merged design, in which the top-level model took 1.6 min to build and the suites 5.7 min at a load average of about 14. ``coverage`` fails in both runs on two stale entries of ``dv/coverage/exclusions.txt``, the ``RSN_INIT`` lines of ``coo_fe_retry.sv`` and ``coo_mshr.sv``, which have moved, after every suite has passed and every figure above is reached. ``make ci`` stops there until those entries are removed.
+The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures above come from a later run on the current design, which passed in 7.8 min, 2.3 of them for the top-level model, at a load average of about 14. In the timed run ``coverage`` failed on two stale exclusions of ``RSN_INIT`` lines, after every suite had passed. Those exclusions have since been removed.
