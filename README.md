@@ -70,7 +70,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 |---|---|
 | 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-74.0 ps after its rework, 32 cells instead of 44, and +0.5 ps in another run of the same logic), its T3 first fit (-51.7 ps), decompressor stage 2 (-71.8 ps) and the compressor's arbiter into its fit test (-64.0 ps) also short. The compaction engine's worst endpoint meets the clock by 8.5 ps (`make synth`). Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
 | Layout, equivalence and gate-level simulation not run | `make pnr`, the equivalence check of a routed netlist and the netlist test from unknown state are not built yet |
-| Open mutant survivors | m027, m028 and m033 are listed in `dv/known_issues.txt`, and each needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
+| Open mutant survivors | m027 is listed in `dv/known_issues.txt` and needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
 | Compaction wait behind woken COMMITs | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind COMMITs of the same set woken with it, which take T0 first. By reasoning, four such COMMITs bring the read's wait to about 50 cycles. No test builds the case |
 | Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
