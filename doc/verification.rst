@@ -522,8 +522,8 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 310/311 (99.7%)
      - 255/258 (98.8%)
    * - mshr
-     - 216/217 (99.5%)
-     - 153/155 (98.7%)
+     - 217/217 (100%)
+     - 154/155 (99.4%)
    * - pkg
      - 6/6 (100%)
      - none
@@ -534,11 +534,11 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 75/90 (83.3%)
      - 73/88 (83.0%)
    * - tagpipe
-     - 406/413 (98.3%)
-     - 163/175 (93.1%)
+     - 409/413 (99.0%)
+     - 164/175 (93.7%)
    * - total
-     - 1343/1367 (98.2%)
-     - 836/870 (96.1%)
+     - 1347/1367 (98.5%)
+     - 838/870 (96.3%)
 
 Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline and the MSHRs, and a few replays for a locked set in the tag pipeline's decision.
 
@@ -587,4 +587,4 @@ We timed every step on the 8-core build machine while other jobs kept its load a
      - 39 min
      - 29 min
 
-The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures above come from a later run on the current design, which passed in 7.8 min, 2.3 of them for the top-level model, at a load average of about 14. In the timed run ``coverage`` failed on two stale exclusions of ``RSN_INIT`` lines, after every suite had passed. Those exclusions have since been removed.
+The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures above come from a later run on the current design with all 21 suites, which passed in 5.3 min with the top-level model already built. In the timed run ``coverage`` failed on two stale exclusions of ``RSN_INIT`` lines, after every suite had passed. Those exclusions have since been removed.

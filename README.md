@@ -62,7 +62,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,768 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner | at least 0 | -219.6 ps (report), +13 ps (layout estimate) | `make synth` |
 | Cells, full size | none | 619,445 with 256 + 80 macros | `make synth` |
-| Line and branch coverage | at least 90% | 98.2% lines, 96.1% branches | `make coverage` |
+| Line and branch coverage | at least 90% | 98.5% lines, 96.3% branches | `make coverage` |
 
 ## Known issues
 
