@@ -59,7 +59,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
 | Compaction, wait in its own set | at most 48 cycles | 44 cycles, and 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays | `make test-top_compaction`, `make test-top_bounds` |
 | Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with a hit every 4 cycles, 1 cycle with hits every cycle sweeping the set's sub-arrays, 3 cycles with hits every cycle holding one shared sub-array (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
-| Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,768 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
+| Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner | at least 0 | -219.6 ps (report), +13 ps (layout estimate) | `make synth` |
 | Cells, full size | none | 619,445 with 256 + 80 macros | `make synth` |
 | Line and branch coverage | at least 90% | 98.5% lines, 96.3% branches | `make coverage` |
