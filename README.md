@@ -47,7 +47,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 
 ## Running
 
-`make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants`, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make coverage`, `make synth` and `make model` run outside CI.
+`make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make synth` and `make model` run outside CI.
 
 ## Measured results
 
@@ -57,12 +57,12 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Read hit latency, compressed line | at most 12 cycles, identical | 11 cycles on every compressed hit | `make test-top_perf` |
 | Request acceptance with hits | one per cycle | 1.000 per cycle, one ID and many | `make test-top_perf` |
 | Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
-| Compaction, wait in its own set | at most 48 cycles | 44 cycles | `make test-top_compaction` |
-| Compaction, added to hits in other sets | at most 2 cycles | 0 cycles | `make test-top_compaction` |
-| Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,768 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
+| Compaction, wait in its own set | at most 48 cycles | 44 cycles, and 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays | `make test-top_compaction`, `make test-top_bounds` |
+| Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with a hit every 4 cycles, 1 cycle with hits every cycle sweeping the set's sub-arrays, 3 cycles with hits every cycle holding one shared sub-array (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
+| Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner | at least 0 | -219.6 ps (report), +13 ps (layout estimate) | `make synth` |
 | Cells, full size | none | 619,445 with 256 + 80 macros | `make synth` |
-| Line and branch coverage | at least 90% | 95.6% lines, 95.2% branches | `make coverage` |
+| Line and branch coverage | at least 90% | 98.5% lines, 96.3% branches | `make coverage` |
 
 ## Known issues
 
@@ -70,8 +70,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 |---|---|
 | 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-74.0 ps after its rework, 32 cells instead of 44, and +0.5 ps in another run of the same logic), its T3 first fit (-51.7 ps), decompressor stage 2 (-71.8 ps) and the compressor's arbiter into its fit test (-64.0 ps) also short. The compaction engine's worst endpoint meets the clock by 8.5 ps (`make synth`). Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
 | Layout, equivalence and gate-level simulation not run | `make pnr`, the equivalence check of a routed netlist and the netlist test from unknown state are not built yet |
-| Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
-| Open mutant survivors | m008 and m027 are listed in `dv/known_issues.txt`, and each needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
+| Open mutant survivors | m027 is listed in `dv/known_issues.txt` and needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
 | Compaction wait behind woken COMMITs | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind COMMITs of the same set woken with it, which take T0 first. By reasoning, four such COMMITs bring the read's wait to about 50 cycles. No test builds the case |
 | Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
