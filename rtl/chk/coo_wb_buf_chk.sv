@@ -13,6 +13,9 @@ module coo_wb_buf_chk
     input logic                      alloc_valid,
     input logic                      alloc_use_resv,
     input logic                      resv_return,
+    input logic                      resv_req,
+    input logic                      resv_gnt,
+    input logic                      pool_grant,
     input logic                      free_valid,
     input logic       [WB_IDX_W-1:0] free_idx,
     input logic                      victim_valid,
@@ -86,6 +89,29 @@ module coo_wb_buf_chk
   assert property (free_count_q == WB_CNT_W'($countones(~valid_q)))
   else $error("free count %0d does not match the entries", free_count_q);
 
+  // A fill refused for room below the reservation limit is passed by at most one pool grant
+  // before the next reservation is granted.
+  logic       fill_waits_q;
+  logic [1:0] passed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_waits_q <= 1'b0;
+      passed_q     <= '0;
+    end else begin
+      fill_waits_q <= resv_req && !resv_gnt && resv_q < WB_CNT_W'(WB_FILL_RESV_MAX);
+      if (resv_req && resv_gnt || !fill_waits_q) begin
+        passed_q <= '0;
+      end else if (pool_grant && passed_q != 2'd3) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+  end
+
+  a_fill_not_starved :
+  assert property (passed_q <= 2'd1)
+  else $error("%0d pool grants passed a waiting fill reservation", passed_q);
+
   // ALLOCATION AND DATA
   a_alloc_free :
   assert property (alloc_valid |-> free_valid)
@@ -149,6 +175,9 @@ bind coo_wb_buf coo_wb_buf_chk u_wb_buf_chk (
     .alloc_valid   (pipe.alloc_valid),
     .alloc_use_resv(pipe.alloc_use_resv),
     .resv_return   (pipe.resv_return),
+    .resv_req      (resv.req),
+    .resv_gnt      (resv.gnt),
+    .pool_grant    (pipe.pool_grant),
     .free_valid    (pipe.free_valid),
     .free_idx      (pipe.free_idx),
     .victim_valid  (victim.valid),

@@ -53,11 +53,21 @@ module coo_wb_buf
   // RESERVATIONS AND POOL
   logic take_resv;
   logic use_resv;
+  logic resv_wait_q;  // a fill was refused for room below the reservation limit
+  logic pool_due_q;  // one pool grant may pass before the pool closes for a waiting fill
+  logic pool_closed;
+  logic [WB_CNT_W:0] resv_claims;
+
+  // A fill that is refused for room closes the pool, so that the entries freed next go to its
+  // reservation. One pool grant is let through after every reservation, to keep the pool live
+  // against a stream of fills. A closed pool refuses the op in T3, so only T4 claims count then.
+  assign pool_closed = resv_wait_q && !pool_due_q;
+  assign resv_claims = pool_closed ? {1'b0, pipe.pool_claims_t4} : pipe.pool_claims;
 
   // A reservation is granted only while the eviction pool keeps WB_POOL entries beyond the
   // claims of operations between their pool check in T2 and their allocation in T4.
   assign resv.gnt = resv_q < WB_CNT_W'(WB_FILL_RESV_MAX)
-      && {1'b0, free_count_q} > {1'b0, resv_q} + pipe.pool_claims + (WB_CNT_W + 1)'(WB_POOL);
+      && {1'b0, free_count_q} > {1'b0, resv_q} + resv_claims + (WB_CNT_W + 1)'(WB_POOL);
   assign take_resv = resv.req && resv.gnt;
   assign use_resv = alloc && pipe.alloc_use_resv;
 
@@ -65,13 +75,21 @@ module coo_wb_buf
     if (!rst_n) begin
       resv_q       <= '0;
       free_count_q <= WB_CNT_W'(WB_SLOTS);
+      resv_wait_q  <= 1'b0;
+      pool_due_q   <= 1'b0;
     end else begin
       resv_q <= resv_q + WB_CNT_W'(take_resv) - WB_CNT_W'(use_resv) - WB_CNT_W'(pipe.resv_return);
       free_count_q <= free_count_q + WB_CNT_W'($countones(b_sel)) - WB_CNT_W'(alloc);
+      resv_wait_q <= resv.req && !resv.gnt && resv_q < WB_CNT_W'(WB_FILL_RESV_MAX);
+      if (take_resv) begin
+        pool_due_q <= 1'b1;
+      end else if (pipe.pool_grant) begin
+        pool_due_q <= 1'b0;
+      end
     end
   end
 
-  assign pipe.pool_avail = free_count_q > resv_q ? free_count_q - resv_q : '0;
+  assign pipe.pool_avail = free_count_q > resv_q && !pool_closed ? free_count_q - resv_q : '0;
   assign status_out.pool_avail = pipe.pool_avail;
 
   // FILL ADDRESS CHECK

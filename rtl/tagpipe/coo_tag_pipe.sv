@@ -220,6 +220,8 @@ module coo_tag_pipe
   assign pool_claims = (t3_valid ? {1'b0, t3_plan.pool_need} : '0)
       + (t4_valid ? {1'b0, t4_ret.pool_need} : '0);
   assign wb.pool_claims = pool_claims;
+  assign wb.pool_claims_t4 = t4_valid ? t4_ret.pool_need : '0;
+  assign wb.pool_grant = advance && t3_valid && t3_retire.pool_need != '0;
 
   assign hist[0] = '{
           axi_id: t3_op.axi_id,
