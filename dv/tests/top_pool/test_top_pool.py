@@ -532,3 +532,61 @@ async def test_engine_two_sets_against_handoff_stream(dut):
     await env.wait(stream)
     await env.read_back(touched)
     await finish(env)
+
+
+# A FILL RESERVATION AGAINST A STREAM OF POOL USERS
+# While a fill waits for its reservation, at most one operation takes pool entries before it, so here
+# the reservation comes after at most six write-backs have had their B. With AW paused in runs of up
+# to 16 cycles, one AW passes in about 77 cycles, so six take about 460, and the bound allows twice that.
+FILL_RESERVATION_BOUND = 1000  # cycles from the read's AR handshake to its fill's AR
+STREAM_DEPTH = 8  # stream writes outstanding at once, so the request table keeps room for the read
+
+
+@cocotb.test()
+async def test_fill_reservation_under_pool_stream(dut):
+    env, rng = await start(dut, watchdog=8000)
+    # Sets full of dirty raw lines, where every new line needs an engine eviction with one pool entry.
+    evict_sets = [580, 581, 582, 583]
+    raw_lines = [line for set_index in evict_sets for tag in range(0x20, 0x24)
+                 for line in sblock_lines(tag, set_index)]
+    await env.wait([env.write_line(line, random_line(rng), identifier=index % 8)
+                    for index, line in enumerate(raw_lines)])
+
+    env.set_downstream_pauses(0.9, 16, channels=("aw",))
+    stopped = False
+    stream = []
+
+    async def pool_users():
+        index = 0
+        while not stopped:
+            if sum(not t.done for t in stream) < STREAM_DEPTH:
+                line = address(0x100 + index // 4, evict_sets[index % 4], index % 4)
+                stream.append(env.write_line(line, random_line(rng), identifier=0x40 + index % 8))
+                index += 1
+            await env.cycles(1)
+
+    task = cocotb.start_soon(pool_users())
+    await env.cycles(600)
+
+    # One read miss to an empty set needs only its fill reservation.
+    line = address(0x40, 590, 1)
+    env.preload(line, random_line(rng))
+    miss = env.read(line, identifier=0x60)
+    await until(env, lambda: miss.handshake_cycle is not None, 500, "acceptance of the read miss")
+    await until(env, lambda: line in env.downstream.fill_history, FILL_RESERVATION_BOUND,
+                "the fill of the read miss under the pool stream")
+    waited = env.downstream.fill_history[line][0][0] - miss.handshake_cycle
+    env.result("fill_reservation_wait_under_pool_stream", waited, "cycles")
+    if waited > FILL_RESERVATION_BOUND:
+        env.error(f"the fill of {line:#x} was issued {waited} cycles after its read, more than {FILL_RESERVATION_BOUND}")
+    await env.wait([miss], limit=2000)
+    served = sum(t.done and t.done_cycle > miss.handshake_cycle for t in stream)
+    env.log.info("the fill went out %d cycles after the read, %d stream writes were answered meanwhile",
+                 waited, served)
+
+    stopped = True
+    await task
+    env.set_downstream_pauses(0.0)
+    await env.wait(stream)
+    await env.read_back(raw_lines + [line] + [t.request.line for t in stream])
+    await finish(env)
