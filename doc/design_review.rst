@@ -231,6 +231,13 @@ The rotation of the eviction pool was reviewed before its design work by a reade
      - hang
      - Fixed. The holder keeps its turn through a replay on the compaction lock, which ends within its own bound and needs nothing from the pool. A set reservation still takes the holder out, because the engine may need the pool to end it. While compactions of the holder's set follow each other, other operations wait for the pool, but none is granted ahead of the holder, so the bound in grants holds
      - tag_pipe::test_pool_turn
+   * - P3
+     - Write-backs leave slowly, full-line raw writes to full sets each need an engine eviction with one pool entry, and then a read misses. The engine takes each entry as soon as it is freed, so the free count never rises above the reservations, the claims and the pool, and the read's fill reservation is refused for as long as the writes keep coming
+     - hang
+     - Fixed. A fill refused for room with fewer than 12 reservations held closes the pool, whose count is then shown as 0, until the next reservation is granted. After every reservation one pool grant is let through before the pool can close again, so neither side starves
+     - top_pool::test_fill_reservation_under_pool_stream, coo_wb_buf_chk (a_fill_not_starved)
+
+P3 was not found by the review. A top-level test found it after the RTL was written. Without the fix that test fails its bound of 1,000 cycles, and with the bound lifted its fill was issued 5,116 cycles after the read (``make test-top_pool``, seed 1313). With the fix the same run gives 358 cycles.
 
 Model findings
 --------------

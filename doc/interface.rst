@@ -125,6 +125,10 @@ The other 4 write-back entries form an eviction pool, which fill reservations ne
 
 - From the cycle after an operation's replay for the pool is resolved to its source, at most 97 other operations take pool entries before it does.
 
+A fill reservation needs 5 free entries beyond the reservations held and the pool entries already granted, so that the pool keeps its 4. While a fill is refused for that reason and fewer than 12 reservations are held, the pool is closed to new grants, and the entries freed by B responses go to the reservation. After every reservation the pool may make one grant before it closes again. The bound that tests check is this one:
+
+- From the cycle after a fill is refused its reservation with fewer than 12 held, at most one operation takes pool entries before a reservation is granted.
+
 An operation stays in the rotation while it is refused for the pool, and the one whose turn it is also stays while it is refused by the compaction lock of its set. Refused for any other reason (a set reservation, a busy engine, a busy MSHR), it leaves the rotation and joins again at its own place if it is later refused for the pool. An operation that finds no run and goes to the compaction engine is never refused for the pool. A reset empties the rotation.
 
 Latency and throughput

@@ -157,7 +157,9 @@ When no turn is held and some bit is set, the turn goes to the first waiting ide
 
 An MSHR, the maintenance port and a request table entry replayed for the pool retry only when the tag pipeline's status shows the turn as theirs and the pool count has reached 4, so waiting costs no pipeline slots. This relies on every source being able to present any of its waiting operations, which holds because the MSHR file, the commit queue and the request table each pick among their ready entries. A quiet waiter at the head of a source therefore never blocks the holder behind it. The engine retries on the pool count alone. Until the turn is its own, its EVICT is refused again, which costs a T0 slot every few cycles and nothing more.
 
-The rotation cannot deadlock. A holder waits only for B responses of write-backs already allocated, and those need nothing from the pipeline. A fill reservation is granted only while the pool keeps 4 entries beyond the claims in T3 and T4, so reservations never take the entries a holder waits for. A holder that needs the engine, a set the engine has reserved, or an MSHR leaves the rotation at that replay, so the engine can always reach its own turn (R2). A reset clears the bits and the turn with the sources.
+A fill reservation is granted only while the pool keeps 4 entries beyond the claims in T3 and T4. Without more, pool users that take every entry as soon as it is freed keep the free count at that line, and a fill waits as long as they keep coming (P3). ``coo_wb_buf`` therefore closes the pool while a fill waits. When the MSHR file's request is refused for room with fewer than 12 reservations held, the refusal is registered, and from the next cycle the buffer shows a pool count of 0. The T3 check then refuses every need and no waiter retries, so the grant counts only the claim in T4. Entries freed by B responses go to the reservation. After every reservation one pool grant is let through before the pool can close again, and ``pool_grant`` from the tag pipeline ends that allowance, so a stream of fills cannot starve the pool either. Waiting MSHRs take reservations in round-robin order. ``coo_wb_buf_chk`` asserts that at most one pool grant passes a waiting fill between two reservations.
+
+The rotation cannot deadlock. A holder waits only for B responses of write-backs already allocated, and those need nothing from the pipeline. Reservations never take the entries a holder waits for. A closed pool adds only the wait for a reservation, which needs nothing but the same B responses and the T4 claim, and the pool opens again at 12 reservations. A holder that needs the engine, a set the engine has reserved, or an MSHR leaves the rotation at that replay, so the engine can always reach its own turn (R2). A reset clears the bits and the turn with the sources.
 
 A clean or flush finishes when every write-back of its set that was allocated before or by it has its B response. The write-back buffer takes a snapshot of those entries when the MAINT resolves and keeps the register block's BUSY set until each of them has had its B.
 
