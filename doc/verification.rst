@@ -282,6 +282,8 @@ CI runs three seeds of each test with 3,000 requests each. A make run of the sui
      - With allocation disabled, 32 IDs read four absent lines in turn, one read per cycle, once with fill data held and once with them slow. While the data are held each line has exactly one fill, and no fill of a line is ever issued while another fill of it is open or within 15 cycles of the last beat of the one before. A write behind a read of a line every 2 cycles must be answered within 255 + 64 cycles of the line's fill. Every read returns the model's data, and the fills per line are reported
    * - test_engine_two_sets_against_handoff_stream
      - Growing writes to two fragmented sets need compactions while four other sets full of two-segment lines hand the engine a growing partial write every 3 to 7 cycles, each line written once. Both writes must be answered while the stream runs, and at most 13 writes of the stream may be answered while either waits, which is the set in progress and two rounds of the three other kinds for each of the two writes of one kind
+   * - test_fill_reservation_under_pool_stream
+     - Four sets are full of dirty raw lines, and with AW slowed a stream of eight full-line writes to new lines of those sets keeps the engine taking a pool entry for each eviction. One read miss to an empty set then needs only its fill reservation. Its fill must go out within 1,000 cycles of its AR handshake, and the read must return the model's data. One pool grant may pass the waiting fill, so at most six write-backs need their B first
 
 Cover points
 ------------
@@ -330,7 +332,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compaction_own_set_wait`` (the longest wait beyond the unloaded latency of a hit to a compacting set), ``compaction_first_hit_wait`` and ``compaction_grow_write_response`` from test_grow_one_to_four_fragmented, ``compaction_fill_outstanding_wait`` from test_compaction_with_fill_outstanding
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
 - ``random_small_requests`` and ``random_wide_requests`` (requests answered and checked over all seeds) from the random suite, and ``rrip_checked_evictions`` from test_rrip_victim_order
-- ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding``, the cycles the misses took with the pool short, ``pool_install_wait_under_eviction_stream``, ``no_allocate_merge_fills_held`` and ``no_allocate_merge_fills_slow`` (fills for 128 reads of four lines) and ``engine_wait_against_handoff_stream``, from the pool suite
+- ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding``, the cycles the misses took with the pool short, ``pool_install_wait_under_eviction_stream``, ``fill_reservation_wait_under_pool_stream``, ``no_allocate_merge_fills_held`` and ``no_allocate_merge_fills_slow`` (fills for 128 reads of four lines) and ``engine_wait_against_handoff_stream``, from the pool suite
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 
 Limits
