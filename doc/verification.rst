@@ -283,7 +283,7 @@ CI runs three seeds of each test with 3,000 requests each. A make run of the sui
    * - test_engine_two_sets_against_handoff_stream
      - Growing writes to two fragmented sets need compactions while four other sets full of two-segment lines hand the engine a growing partial write every 3 to 7 cycles, each line written once. Both writes must be answered while the stream runs, and at most 13 writes of the stream may be answered while either waits, which is the set in progress and two rounds of the three other kinds for each of the two writes of one kind
    * - test_fill_reservation_under_pool_stream
-     - Four sets are full of dirty raw lines, and with AW slowed a stream of eight full-line writes to new lines of those sets keeps the engine taking a pool entry for each eviction. One read miss to an empty set then needs only its fill reservation. Its fill must go out within 1,000 cycles of its AR handshake, and the read must return the model's data. One pool grant may pass the waiting fill, so at most six write-backs need their B first
+     - Four sets are full of dirty raw lines, and with AW slowed a stream of eight full-line writes to new lines of those sets keeps the engine taking a pool entry for each eviction. One read miss to an empty set then needs only its fill reservation. Its fill must go out within 1,000 cycles of its AR handshake, and the read must return the model's data. One pool grant may pass the waiting fill, so only a few write-backs beyond five need their B first
 
 Cover points
 ------------

@@ -536,8 +536,9 @@ async def test_engine_two_sets_against_handoff_stream(dut):
 
 # A FILL RESERVATION AGAINST A STREAM OF POOL USERS
 # While a fill waits for its reservation, at most one operation takes pool entries before it, so here
-# the reservation comes after at most six write-backs have had their B. With AW paused in runs of up
-# to 16 cycles, one AW passes in about 77 cycles, so six take about 460, and the bound allows twice that.
+# the reservation comes once five write-backs and the few granted just before have had their B. With
+# AW paused in runs of up to 16 cycles, one AW passes in about 77 cycles, so six or seven take about
+# 500, and the bound allows twice that.
 FILL_RESERVATION_BOUND = 1000  # cycles from the read's AR handshake to its fill's AR
 STREAM_DEPTH = 8  # stream writes outstanding at once, so the request table keeps room for the read
 
