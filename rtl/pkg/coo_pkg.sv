@@ -9,8 +9,13 @@ package coo_pkg;
   localparam int unsigned LINE_ADDR_W = ADDR_W - OFFSET_W;  // 34
   localparam int unsigned SB_LINES = 4;
   localparam int unsigned SB_LINE_W = 2;
-  localparam int unsigned SETS = 1024;
+  // Layout at reduced size defines COO_SET_W, which also sets the sub-array depth below.
+`ifdef COO_SET_W
+  localparam int unsigned SET_W = `COO_SET_W;
+`else
   localparam int unsigned SET_W = 10;
+`endif
+  localparam int unsigned SETS = 1 << SET_W;
   localparam int unsigned TAG_W = LINE_ADDR_W - SB_LINE_W - SET_W;  // 22
   localparam int unsigned WAYS = 8;
   localparam int unsigned WAY_W = 3;
@@ -21,7 +26,7 @@ package coo_pkg;
   localparam int unsigned RAW_SEGS = 4;
   localparam int unsigned BANKS = 4;
   localparam int unsigned SUBARRAYS = 64;
-  localparam int unsigned SUB_ROWS = 256;
+  localparam int unsigned SUB_ROWS = SETS * SEGS / (BANKS * SUBARRAYS);
   localparam int unsigned RRPV_W = 2;
   localparam logic [RRPV_W-1:0] RRPV_MAX = 2'd3;
   localparam logic [RRPV_W-1:0] RRPV_INSERT = 2'd2;
