@@ -39,7 +39,13 @@ if {[info exists ::env(SYNTH_DONT_USE)] && $::env(SYNTH_DONT_USE) ne ""} {
 }
 
 # DESIGN
-read_rtl -top $top -ignore_assertions {*}$sources
+set defines {}
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  foreach define $::env(SYNTH_DEFINES) {
+    lappend defines -define $define
+  }
+}
+read_rtl -top $top -ignore_assertions {*}$defines {*}$sources
 set_design_rules -same_polarity
 if {[info exists ::env(SYNTH_RESET)] && $::env(SYNTH_RESET) ne ""} {
   set_reset_inputs $::env(SYNTH_RESET)
@@ -51,7 +57,12 @@ read_sdc $sdc
 # Left to layout by default, such nets would be timed unbuffered, which layout never sees.
 set_layout_estimate -figures {pin_trees 4}
 
-synthesize
+# The equivalence checker takes the inner stages as hints.
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out/$top.v
 
 # REPORTS
