@@ -32,7 +32,8 @@ synth_summary = grep -E '^Note: \[FLOW-04[0-6]\]' $(2)/$(1).log \
 
 # NETLIST SIMULATION
 # Cell models run without their specify blocks, so the netlist starts from X and runs at zero delay.
-SIM_NETLIST_OPTIONS := -nospecify
+# The flat netlist is large, so it takes two threads.
+SIM_NETLIST_OPTIONS := -nospecify --threads 2
 
 # LAYOUT (laypnr under OpenROAD-flow-scripts, which takes OpenROAD's command line)
 # $(1) flow config, $(2) work folder, $(3) cores, $(4) goals and further make arguments
@@ -44,7 +45,7 @@ layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG
 eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(4)) $(addprefix -D ,$(3)) --ignore-assertions \
 	-o $(5) $(addprefix -f ,$(2))
 # $(1) job file, $(2) top, $(3) reference, $(4) netlist, $(5) Liberty files, $(6) stages folder, $(7) clock,
-# $(8) time limit in seconds. Paths are relative to the folder where the check runs.
+# $(8) time limit in seconds, $(9) threads. Paths are relative to the folder where the check runs.
 eq_job = { echo "input_paths:"; \
 	echo "  - ['$(3)', '$(3).boxes']"; \
 	echo "  - ['$(4)', '$(3).boxes']"; \
@@ -57,6 +58,7 @@ eq_job = { echo "input_paths:"; \
 	echo "clock: ['$(7)']"; \
 	echo "hints: ['$(6)']"; \
 	echo "budget_wall_s: $(8)"; \
+	echo "threads: $(9)"; \
 	echo "report_json: eq_report.json"; \
 	echo "log_file: eq.log"; } > $(1)
 # $(1) folder, $(2) job file in it. Only exit 0 is a proof; 2 is no answer.
