@@ -36,6 +36,8 @@ SUITES := $(notdir $(patsubst %/suite.mk,%,$(SUITE_FILES)))
 ifneq ($(words $(SUITES)),$(words $(sort $(SUITES))))
 $(error two suite folders share a name: $(SUITES))
 endif
+# Suites named gl_ run on the netlist of make pnr and stay out of make test and make coverage.
+CI_SUITES := $(filter-out gl_%,$(SUITES))
 KNOWN_ISSUES := dv/known_issues.txt
 CHECK_RESULTS := $(PYTHON) dv/scripts/check_results.py
 
@@ -50,6 +52,7 @@ help:
 	@echo "  make lint             Verilator -Wall and slang on the shipped build"
 	@echo "  make elab             synthesis reads the design and refuses latches, loops, undriven and multiply driven nets"
 	@echo "  make synth            synthesis at the slow corner and 533 MHz, failing on negative setup slack"
+	@echo "  make pnr              layout at 512 sets, routed-netlist equivalence and the netlist suites (not in ci)"
 	@echo "  make test             every suite in parallel (JOBS=$(JOBS)), with a summary"
 	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
 	@echo "  make coverage         every suite under Verilator, merged line, branch and cover-point coverage"
@@ -105,13 +108,75 @@ synth:
 	@$(call synth_summary,$(TOP),$(SYNTH_DIR))
 	$(PYTHON) syn/check_timing.py $(SYNTH_DIR)/$(TOP).rpt $(addprefix --macro ,$(basename $(notdir $(SYNTH_MACRO_LIBS))))
 
+# LAYOUT AT REDUCED SIZE
+# The slice is laid out with 512 sets, from the same RTL, syn/config.mk and constraints (doc/synthesis.rst).
+# Synthesis and the equivalence check take the macros of SYNTH_MACRO_LIBS, and the router those of the config.
+PNR_SET_W := 9
+PNR_DEFINES := COO_SET_W=$(PNR_SET_W)
+PNR_DIR := $(BUILD)/pnr
+PNR_SYNTH_DIR := $(PNR_DIR)/synth
+PNR_NETLIST := $(PNR_SYNTH_DIR)/$(TOP).v
+PNR_WORK = $(abspath $(PNR_DIR)/flow)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(TOP)/base
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(TOP)/base
+PNR_LOGS = $(PNR_WORK)/logs/asap7/$(TOP)/base
+PNR_EQ_DIR := $(PNR_DIR)/eq
+PNR_CORES ?= 4
+PNR_EQ_SECONDS ?= 3600
+NETLIST_SUITES := $(filter gl_%,$(SUITES))
+
+.PHONY: pnr pnr-synth pnr-layout pnr-report pnr-eq
+
+pnr:
+	@$(MAKE) --no-print-directory pnr-synth
+	@rc=0; \
+		$(MAKE) --no-print-directory pnr-layout && $(MAKE) --no-print-directory pnr-report || rc=1; \
+		$(MAKE) --no-print-directory pnr-eq || rc=1; \
+		for suite in $(NETLIST_SUITES); do $(MAKE) --no-print-directory test-$$suite || rc=1; done; \
+		test -n "$(NETLIST_SUITES)" || { echo "pnr: no netlist suite (gl_*) found"; rc=1; }; \
+		if [ $$rc = 0 ]; then echo "pnr: passed"; else echo "pnr: failed"; fi; exit $$rc
+
+pnr-synth:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
+	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "pnr: missing $$lib"; exit 1; }; done
+	@rm -rf $(PNR_SYNTH_DIR) && mkdir -p $(PNR_SYNTH_DIR)
+	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(PNR_SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(PNR_CORES),rst_n,$(PNR_DEFINES),$(abspath $(PNR_SYNTH_DIR)/stages))
+	@$(call synth_summary,$(TOP),$(PNR_SYNTH_DIR))
+
+# The flow starts from the netlist of pnr-synth, which stands in for its own synthesis step.
+pnr-layout:
+	@test -f $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run make pnr-synth"; exit 1; }
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS) $(PNR_LOGS) $(PNR_REPORTS)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	nice $(call layout_run,$(abspath syn/config.mk),$(PNR_WORK),$(PNR_CORES),\
+		-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish) > $(PNR_DIR)/flow.log 2>&1 \
+		|| { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the layout flow failed, see $(PNR_DIR)/flow.log"; exit 1; }
+
+pnr-report:
+	$(PYTHON) syn/layout_report.py --reports $(PNR_REPORTS) --corners WC BC
+
+pnr-eq:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr: the routed netlist $(PNR_RESULTS)/6_final.v is missing"; exit 1; }
+	@test -d $(PNR_SYNTH_DIR)/stages || { echo "pnr: the synthesis stages are missing, run make pnr-synth"; exit 1; }
+	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/routed.v
+	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
+	$(call eq_reference,$(TOP),$(PRODUCT_LIST),$(PNR_DEFINES),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(PNR_EQ_DIR)/in/reference.v) \
+		> $(PNR_EQ_DIR)/reference.log 2>&1 || { tail -n 20 $(PNR_EQ_DIR)/reference.log; echo "pnr: no reference"; exit 1; }
+	@$(call eq_job,$(PNR_EQ_DIR)/job.yaml,$(TOP),in/reference.v,in/routed.v,$(CELL_LIBS) $(SYNTH_MACRO_LIBS),in/stages,clk,$(PNR_EQ_SECONDS),$(PNR_CORES))
+	@$(call eq_run,$(realpath $(PNR_EQ_DIR)),job.yaml) > $(PNR_EQ_DIR)/check.log 2>&1; rc=$$?; \
+		tail -n 5 $(PNR_EQ_DIR)/check.log; \
+		if [ $$rc = 0 ]; then echo "equivalence: the routed netlist equals the RTL"; \
+		else echo "equivalence: failed with exit $$rc (only 0 is a proof), see $(PNR_EQ_DIR)/check.log"; exit 1; fi
+
 # TESTS
 test:
-	@test -n "$(SUITES)" || { echo "test: no suite.mk found under $(SUITE_ROOTS)"; exit 1; }
-	@rm -rf $(addsuffix $(if $(filter verilator,$(SIM)),/verilator),$(addprefix $(BUILD)/test/,$(SUITES)))
-	@rc=0; $(MAKE) -k -j$(JOBS) -Otarget --no-print-directory $(addprefix test-,$(SUITES)) || rc=1; \
+	@test -n "$(CI_SUITES)" || { echo "test: no suite.mk found under $(SUITE_ROOTS)"; exit 1; }
+	@rm -rf $(addsuffix $(if $(filter verilator,$(SIM)),/verilator),$(addprefix $(BUILD)/test/,$(CI_SUITES)))
+	@rc=0; $(MAKE) -k -j$(JOBS) -Otarget --no-print-directory $(addprefix test-,$(CI_SUITES)) || rc=1; \
 		echo "== summary"; $(CHECK_RESULTS) --dir $(BUILD)/test $(if $(filter verilator,$(SIM)),--subdir verilator) \
-		--summary $(SUITES) || rc=1; exit $$rc
+		--summary $(CI_SUITES) || rc=1; exit $$rc
 
 test-%:
 	@$(MAKE) --no-print-directory suite-run SUITE=$*
@@ -127,6 +192,7 @@ SUITE_PYTHONPATH :=
 SUITE_SEED := 1
 SUITE_TIMEOUT := 900
 SUITE_RANDOM_INIT :=
+SUITE_CELL_MODELS :=
 include $(SUITE_DIR)/suite.mk
 SUITE_SEED := $(or $(SEED),$(SUITE_SEED))
 RUN_DIR := $(BUILD)/test/$(SUITE)$(if $(filter verilator,$(SIM)),/verilator)
@@ -160,7 +226,11 @@ suite-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@for list in $(SUITE_FILELISTS); do test -f $$list || { echo "$(SUITE): missing $$list" >&2; exit 1; }; \
 		$(call absolute_list,$$list); done > $(RUN_DIR)/sources.f
-	@for source in $(SUITE_SOURCES); do echo $(CURDIR)/$$source; done >> $(RUN_DIR)/sources.f
+	@for source in $(SUITE_SOURCES); do test -f $$source || { echo "$(SUITE): missing $$source" >&2; exit 1; }; \
+		echo $(CURDIR)/$$source; done >> $(RUN_DIR)/sources.f
+	@for model in $(SUITE_CELL_MODELS); do test -f $$model || { echo "$(SUITE): missing $$model" >&2; exit 1; }; \
+		echo $$model; done >> $(RUN_DIR)/sources.f
+	$(if $(strip $(SUITE_CELL_MODELS)),@echo "$(SIM_NETLIST_OPTIONS)" >> $(RUN_DIR)/sources.f)
 	@echo "$(SUITE): seed $(SUITE_SEED), logs in $(RUN_DIR)"
 ifeq ($(SIM),verilator)
 	@cd $(RUN_DIR) && { export COMPILE_ARGS="$(VERILATOR_COMPILE)" SIM_ARGS="$(VERILATOR_PLUSARGS)"; \
@@ -182,10 +252,10 @@ endif
 # COVERAGE
 # The runs start from zeros, because a random start also fills the history of the checkers' |=> properties.
 COVERAGE_DIR := $(BUILD)/cov
-COVERAGE_SUITES := $(filter top_%,$(SUITES)) $(filter-out top_%,$(SUITES))
+COVERAGE_SUITES := $(filter top_%,$(CI_SUITES)) $(filter-out top_%,$(CI_SUITES))
 
 coverage:
-	@test -n "$(SUITES)" || { echo "coverage: no suite.mk found under $(SUITE_ROOTS)"; exit 1; }
+	@test -n "$(CI_SUITES)" || { echo "coverage: no suite.mk found under $(SUITE_ROOTS)"; exit 1; }
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
 	@rm -rf $(COVERAGE_DIR)
 	@start=$$(date +%s); \

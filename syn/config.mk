@@ -7,7 +7,7 @@ export PLATFORM = asap7
 # SOURCES
 # Layout starts from the netlist of make synth, so the RTL list is given for reference runs only.
 export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell sed -e 's|//.*||' -e '/^[[:space:]]*$$/d' $(REPO_ROOT)/rtl/coo_llc.f))
-export SYNTH_NETLIST_FILES = $(REPO_ROOT)/build/synth/coo_llc.v
+export SYNTH_NETLIST_FILES = $(REPO_ROOT)/build/pnr/synth/coo_llc.v
 export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc
 
 # RAM MACROS
@@ -23,6 +23,13 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RESET TIMING
+export POST_SYNTH_TCL = $(REPO_ROOT)/syn/reset_untimed.tcl
+export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl
 
 # FLOORPLAN
 # The 336 macros take about 87% of the synthesized area, so the core is sized for them.

@@ -1,0 +1,67 @@
+# Figures of the finished layout, one section per heading, for syn/layout_report.py.
+set checks_file [file join $::env(REPORTS_DIR) 6_layout_checks.rpt]
+set drc_file [file join $::env(REPORTS_DIR) 6_final_drc.rpt]
+set checks [open $checks_file w]
+
+# CELLS
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+set physical 0
+set area 0.0
+set microns [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($microns * $microns)}]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master isFiller] || [$master isEndCap] || [string match TAPCELL* [$master getName]]} {
+    incr physical
+  } else {
+    incr cells
+  }
+}
+puts $checks "== cells"
+puts $checks "standard cells $cells"
+puts $checks "macros $macros"
+puts $checks "fill and tap cells $physical"
+puts $checks "area [format %.1f $area]"
+
+# ROUTING
+# A signal net with two or more pins and no wire is left open by the router.
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL" || [$net isSpecial]} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $checks "== routing"
+puts $checks "signal nets $nets"
+puts $checks "unrouted nets $unrouted"
+puts $checks "wiring faults [check_wiring]"
+drt::check_drc -output_file $drc_file
+puts $checks "drc report $drc_file"
+
+# TIMING
+# Slacks per corner after extraction, in the library time unit (ps).
+foreach corner $::env(CORNERS) {
+  puts $checks "== timing $corner"
+  puts $checks "setup slack [format %.1f [worst_slack -corner $corner -max]]"
+  puts $checks "hold slack [format %.1f [worst_slack -corner $corner -min]]"
+}
+close $checks
+
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -group_path_count 5 -format full_clock_expanded \
+    > [file join $::env(REPORTS_DIR) 6_setup_$corner.rpt]
+  report_checks -path_delay min -corner $corner -group_path_count 5 -format full_clock_expanded \
+    > [file join $::env(REPORTS_DIR) 6_hold_$corner.rpt]
+}
