@@ -32,6 +32,6 @@ export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl
 
 # FLOORPLAN
-# The 336 macros take about 87% of the synthesized area, so the core is sized for them.
+# At 512 sets the 296 macros take about 82% of the cell area, so the core is sized for them.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60

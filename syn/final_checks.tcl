@@ -59,9 +59,11 @@ foreach corner $::env(CORNERS) {
 }
 close $checks
 
+# PATHS
+# The worst path to each of many endpoints, so that every unit with a failing path shows up.
 foreach corner $::env(CORNERS) {
-  report_checks -path_delay max -corner $corner -group_path_count 5 -format full_clock_expanded \
-    > [file join $::env(REPORTS_DIR) 6_setup_$corner.rpt]
-  report_checks -path_delay min -corner $corner -group_path_count 5 -format full_clock_expanded \
-    > [file join $::env(REPORTS_DIR) 6_hold_$corner.rpt]
+  report_checks -path_delay max -corner $corner -group_path_count 300 -endpoint_count 1 \
+    -format full_clock_expanded > [file join $::env(REPORTS_DIR) 6_setup_$corner.rpt]
+  report_checks -path_delay min -corner $corner -group_path_count 300 -endpoint_count 1 \
+    -format full_clock_expanded > [file join $::env(REPORTS_DIR) 6_hold_$corner.rpt]
 }
