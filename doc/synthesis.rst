@@ -234,3 +234,83 @@ Three intermediate versions of the change were worse, and each was changed befor
 * With the compression request taken from the RAM output in its first cycle, the layout estimate's latest path ran from the W buffer into the compressor fit test and met the clock by only 4 ps.
 
 The report slack of the front end moved by up to 80 ps between our runs of nearly the same RTL, so we read only larger differences as caused by a change.
+
+Layout
+------
+
+``make pnr`` lays out the slice with 512 sets. It synthesizes the same RTL with ``COO_SET_W`` defined as 9, which halves the set count and the depth of every data sub-array, and keeps the units, the pipeline, the four banks of 64 sub-arrays and all queue depths. The router then runs the stock OpenROAD flow for ASAP7 on that netlist, from ``syn/config.mk`` and the same constraints as ``make synth``, at the slow (WC) and fast (BC) corners.
+
+The set count is the only size the RTL offers, and 512 is the smallest the register block takes, because MAINT_CMD splits the set field at bit 8. Below 256 sets the sub-arrays would also fall under the macro threshold and turn into flip-flops. The reduction removes 40 of the 80 register-file macros, but it hardly changes the cell count, because the cells are in the request table, the W buffer, the MSHR and write-back data, the compaction buffer and the sub-array selects, none of which scale with the set count. The layout is therefore far past the 40,000 cells at which the requirements ask for a reduced size, and no smaller size exists without changing the RTL.
+
+Before placement, only data pins are timed, because the reset is still one unbuffered net to every register. A hook after synthesis sets a false path from ``rst_n``, and a hook before the repair that follows global placement takes it back, so the reset is timed from then on with the budget of every other input. A hook at the end of the flow (``syn/final_checks.tcl``) writes the figures below after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints per corner. ``syn/layout_report.py`` reads these reports and the router's own DRC report, prints the figures, and fails on a missing report or section, on a line it cannot read, on an unrouted net, on a DRC violation or on negative setup or hold slack at either corner.
+
+The routed netlist is then proved equal to the RTL at the same size by the equivalence checker, with the inner stages of the synthesis run as hints. A difference, an undecided proof and a time-out (``PNR_EQ_SECONDS``, one hour by default) all fail. Last, ``make pnr`` runs the netlist suites (``gl_*``, described in ``doc/verification.rst``) on the synthesized netlist. A step that fails does not stop the later ones that do not need its output, and ``make pnr`` fails if any step failed.
+
+Synthesis and the equivalence check take the macros of ``SYNTH_MACRO_LIBS`` in the Makefile, and the router those of ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` in ``syn/config.mk``, so new macros are added in those two places only. A macro missing from either list stops the run. Every step runs with ``PNR_CORES`` threads (4 by default). The steps can also be run one by one as ``make pnr-synth``, ``pnr-layout``, ``pnr-report`` and ``pnr-eq``.
+
+Layout results
+~~~~~~~~~~~~~~
+
+We ran ``make pnr`` step by step on the RTL before the line buffers moved into RAMs, and the layout failed in detailed routing. The router ended with 4,481 DRC violations and 10 open M1 pins, and the flow stopped on unrouted nets, so no final report, extraction or routed netlist was written. The table gives the synthesis figures, the router's DRC count and the flow's report after global routing and its repairs, which holds the latest timing figures of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells after synthesis, macros included
+     - 615,475
+   * - Macros
+     - 256 ``fakeram_256x128`` and 40 ``fakeregfile_128x64``
+   * - Die
+     - 1,067 um x 1,067 um, 40% of the core in cells
+   * - Instances after global routing, with taps, clock tree and 37,669 hold buffers
+     - 1,053,359
+   * - Cell area after global routing
+     - 484,235 um², of which 370,783 um² in macros
+   * - Global routing overflow
+     - 9 gcell edges with more wires than tracks
+   * - Worst setup slack after global routing
+     - −846.9 ps (WC)
+   * - Worst hold slack after global routing
+     - +16.5 ps (BC)
+   * - Least clock period after global routing
+     - 2,722.9 ps (367 MHz)
+   * - Clock tree insertion delay at the worst path
+     - 966 ps
+   * - DRC violations after detailed routing
+     - 4,481, of which 3,630 on M4 (1,717 metal spacing, 689 end-of-line spacing, 555 end-of-line keep-out, 352 shorts, 317 corner spacing)
+   * - Opens after detailed routing
+     - 10 on M1
+
+``make pnr-report`` therefore fails on the missing figures of the final hook. The router names most of the remaining violations as pins or wires hemmed in by obstructions or supply wires, or as more nets than tracks, at the edges of the sub-array macros, where the 128-bit write and read buses of 256 macros meet the power straps. The macro placement had already warned that about 1,062 more wires must pass between the macros than the channels hold. The layout is not met, and the next round should give the macro channels more room (a lower ``CORE_UTILIZATION`` or a placement of the sub-arrays in columns with wider channels) before it looks at timing again.
+
+Failing paths
+~~~~~~~~~~~~~
+
+The flow's report after global routing lists its worst paths, which end at the two endpoints below. The total negative slack is −1,146.8 ns, so many more endpoints fail, and the final hook that reports 300 endpoints per corner did not run. Slacks are at the slow corner with the propagated clock tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Startpoint
+     - Endpoint
+     - Slack (ps)
+     - Cause in the RTL
+   * - ``u_frontend.u_rret.head``
+     - ``s_axi_rdata``
+     - −846.9
+     - ``coo_fe_rret`` drives R data through the slot select of ``head`` straight to the port. The data path takes 1,194 ps and the launching register's clock arrives 966 ps after the port's, so the path misses the 1,313 ps that the output budget leaves. A register on ``s_axi_rdata`` would leave only the clock delay and one clock-to-output delay before the port.
+   * - ``u_compactor.u_port.row``
+     - ``fakeram_256x128`` ``wd_in`` in ``u_data_ctrl.g_bank[1]``
+     - −549.4
+     - The background row of the compaction port goes through the sub-array sum, the conflict compare and the grant of ``coo_data_ctrl`` into the write-data select of every sub-array of ``coo_data_bank`` in one cycle, and the 64 macros of a bank are spread over the die. The data path alone takes 2,356 ps.
+
+What was run
+~~~~~~~~~~~~
+
+* ``make pnr-synth`` and ``make pnr-layout`` as above, one round. The layout ran with 4 threads on a machine shared with other jobs and took about 100 minutes, of which 11 in macro placement, 29 in global placement, 13 in global routing and 12 in detailed routing.
+* ``make pnr-report``, which failed on the missing final figures. Its DRC count reads the router's report as 4,481, the router's own figure.
+* The equivalence checker proved the synthesized netlist of ``make pnr-synth`` equal to the RTL at 512 sets (mode ``replace``, 296 macros compared at their pins) in 820 s with 2 threads and 10.5 GB. ``make pnr-eq`` has no routed netlist to check.
+* ``make test-gl_smoke`` passed on the same synthesized netlist, and again on the netlist of the RTL with the line buffers in RAMs (476,080 cells, 256 + 40 + 84 macros), which we synthesized at 512 sets with no change to the scripts but did not lay out.
+* Not run: a second layout round, the flow's KLayout DRC and LVS, IR drop and power.

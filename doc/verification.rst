@@ -444,3 +444,17 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
 Every cover point bin is hit except 16 write-backs outstanding, because no test holds more than 12 write-backs open, so the target fails on that bin. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline, the MSHRs, the front end and the compaction engine, which the tests never reach for the same reason.
 
 The whole run took 18 minutes on 8 cores shared with other jobs. The nine top-level suites each build the full slice, which took about 9 minutes with eight builds running at once, and the simulation of top_capacity alone took 9 minutes.
+
+Netlist simulation
+------------------
+
+The suite ``gl_smoke`` runs one top-level test on the netlist that ``make pnr`` synthesizes at 512 sets, with the platform's ASAP7 cell models and our own models of the RAM macros. Suites named ``gl_`` stay out of ``make test`` and ``make coverage``, and ``make pnr`` runs them after the layout. Once ``make pnr-synth`` has written the netlist, ``make test-gl_smoke`` runs the suite alone.
+
+- The netlist starts from unknown values in four-state simulation, with the specify blocks of the cell models off, so it runs at zero delay. The clock starts low, so that its first edge already samples the reset.
+- From the second edge of reset on, every control output must be known at every edge: VALID and READY of the ten AXI channels, PREADY, PSLVERR and irq. The environment's own checks of the READY outputs during reset and initialization also hold.
+- The test reads lines that miss and then hit, writes full and partial lines, and reads back a compressible line as a compressed hit, with both hit latencies checked against the specification's limits. It then fills one set with 16 dirty raw lines and misses in it, so that a dirty line must be written back, and grows a line in a fragmented set, so that the set must compact. Data and responses are checked against the reference model, the compaction count against the first-fit layout of the compaction suite, and every touched line is read back at the end.
+- The environment waits one cycle per set for the initialization walk, so the test takes its set count from ``COO_SET_W``, which the suite sets from the Makefile.
+
+The checker modules are not bound, because the netlist is flat.
+
+We ran ``make test-gl_smoke`` (seed 7) on the netlist of ``make pnr-synth``, 615,475 cells. The test passed after 1,977 cycles in 753 s of run time, of which about six minutes went to settling the unknown values at time zero. Every control output was known from the second edge of reset on, and the raw and compressed hits took 9 and 11 cycles, the same as in RTL simulation.

@@ -47,7 +47,9 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 
 ## Running
 
-`make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants`, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make coverage`, `make synth` and `make model` run outside CI.
+`make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants`, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make coverage`, `make synth`, `make pnr` and `make model` run outside CI.
+
+`make pnr` lays the slice out at 512 sets, the smallest set count the RTL takes, because a block past 40,000 cells is laid out at a reduced size. The set count moves few cells, so the layout still has about 615,000 cells and 296 macros. `make pnr` also proves the routed netlist equal to the RTL and runs the netlist test on the synthesized netlist. `doc/synthesis.rst` gives the reasons for the size and what it leaves unchanged, and `tools/README.rst` names the tool behind each step.
 
 ## Measured results
 
@@ -62,6 +64,10 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,768 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner | at least 0 | -219.6 ps (report), +13 ps (layout estimate) | `make synth` |
 | Cells, full size | none | 619,445 with 256 + 80 macros | `make synth` |
+| Layout at 512 sets: unrouted nets and DRC violations | none | the router stopped with 10 open M1 pins and 4,481 DRC violations | `make pnr` |
+| Layout at 512 sets: setup and hold slack at 533 MHz, WC and BC | at least 0 | after global routing -846.9 ps setup (WC), +16.5 ps hold (BC); no final figures | `make pnr` |
+| Routed netlist against the RTL | proved equal | no routed netlist; the synthesized netlist at 512 sets is proved equal | `make pnr` |
+| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits | `make pnr` (`make test-gl_smoke`) |
 | Line and branch coverage | at least 90% | 95.6% lines, 95.2% branches | `make coverage` |
 
 ## Known issues
@@ -69,7 +75,8 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Item | Reason |
 |---|---|
 | 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-94.8 ps), decompressor stage 2 (-71.8 ps) and the compressor's arbiter into its fit test (-64.0 ps) also short. The compaction engine's worst endpoint meets the clock by 8.5 ps (`make synth`). Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
-| Layout, equivalence and gate-level simulation not run | `make pnr`, the equivalence check of a routed netlist and the netlist test from unknown state are not built yet |
+| Layout not met | `make pnr` fails. At 512 sets the router leaves 4,481 DRC violations and 10 opens at the edges of the sub-array macros, where the macro channels are short of tracks. After global routing the worst setup slack is -846.9 ps, a register-to-port path of the R data that carries the 966 ps clock tree delay, and the compaction port's row into the sub-array write data misses by -549.4 ps. doc/synthesis.rst (Layout) gives the causes in the RTL. One layout round was run |
+| Routed netlist not proved | The flow stopped before it wrote a routed netlist, so the equivalence check of `make pnr` has nothing to prove. The synthesized netlist at 512 sets is proved equal to the RTL |
 | Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
 | Open mutant survivors | m008, m027, m028 and m033 are listed in `dv/known_issues.txt`, and each needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
 | Compaction wait behind woken COMMITs | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind COMMITs of the same set woken with it, which take T0 first. By reasoning, four such COMMITs bring the read's wait to about 50 cycles. No test builds the case |
