@@ -35,5 +35,6 @@ export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl
 
 # FLOORPLAN
 # At 512 sets the 296 macros take about 82% of the cell area, so the core is sized for them.
-export CORE_UTILIZATION = 40
+# At 40% the macro channels ran short of tracks, and detailed routing did not close.
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.60
