@@ -18,6 +18,7 @@ from regs_model import (
 )
 
 OP_MAINT = 8
+SRC_ENGINE = 1
 SRC_MAINT = 4
 SRC_MSHR = 3
 RES_DONE = 0
@@ -26,7 +27,6 @@ RSN_MSHR_FULL = 1
 RSN_WB_POOL = 3
 RSN_ENGINE_BUSY = 4
 RSN_SET_LOCKED = 5
-RSN_INIT = 8
 WB_POOL = 4
 SB_LINE_W = 2
 LINES_DELTA_W = 7
@@ -67,6 +67,8 @@ class Bench:
         dut.pool_avail.value = WB_POOL
         dut.engine_busy.value = 0
         dut.engine_pool_wait.value = 0
+        dut.pool_turn_valid.value = 1
+        dut.pool_turn_src.value = SRC_MAINT
         dut.lock_valid.value = 0
         dut.lock_set.value = 0
         dut.resv_valid.value = 0
@@ -565,27 +567,25 @@ async def test_maint(dut):
     dut.resv_set.value = set_index ^ 0x200
     await pipe.accept(set_index, way, 1)
 
-    # Pool short, then claimed by the engine, then free
+    # Pool short, then the turn held by the engine, then no turn, then its own turn
     dut.pool_avail.value = WB_POOL - 1
     await pipe.resolve(RES_REPLAY, RSN_WB_POOL)
     await pipe.quiet(10)
     dut.pool_avail.value = WB_POOL
-    dut.engine_pool_wait.value = 1
+    dut.pool_turn_src.value = SRC_ENGINE
     await pipe.quiet(10)
-    dut.engine_pool_wait.value = 0
+    dut.pool_turn_valid.value = 0
+    dut.pool_turn_src.value = SRC_MAINT
+    await pipe.quiet(10)
+    dut.pool_turn_valid.value = 1
     await pipe.accept(set_index, way, 1)
     assert await bench.read(status) == 1
 
-    # Engine busy and initialization, then a reason with no condition
+    # Engine busy, then a reason with no condition
     dut.engine_busy.value = 1
     await pipe.resolve(RES_REPLAY, RSN_ENGINE_BUSY)
     await pipe.quiet(6)
     dut.engine_busy.value = 0
-    await pipe.accept(set_index, way, 1)
-    dut.init_done.value = 0
-    await pipe.resolve(RES_REPLAY, RSN_INIT)
-    await pipe.quiet(6)
-    dut.init_done.value = 1
     await pipe.accept(set_index, way, 1)
     await pipe.resolve(RES_REPLAY, RSN_MSHR_FULL)
     await pipe.accept(set_index, way, 1, within=2)
