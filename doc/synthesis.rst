@@ -263,7 +263,7 @@ Layout
 
 ``make pnr`` lays out the slice with 512 sets. It synthesizes the same RTL with ``COO_SET_W`` defined as 9, which halves the set count and the depth of every data sub-array, and keeps the units, the pipeline, the four banks of 64 sub-arrays and all queue depths. The router then runs the stock OpenROAD flow for ASAP7 on that netlist, from ``syn/config.mk`` and the same constraints as ``make synth``, at the slow (WC) and fast (BC) corners.
 
-The set count is the only size the RTL offers, and 512 is the smallest the register block takes, because MAINT_CMD splits the set field at bit 8. Below 256 sets the sub-arrays would also fall under the macro threshold and turn into flip-flops. The reduction removes 40 of the 80 register-file macros, but it hardly changes the cell count, because the cells are in the request table, the W buffer, the MSHR and write-back data, the compaction buffer and the sub-array selects, none of which scale with the set count. The layout is therefore far past the 40,000 cells at which the requirements ask for a reduced size, and no smaller size exists without changing the RTL.
+The set count is the only size the RTL offers, and 512 is the smallest the register block takes, because it writes the set field of MAINT_CMD in two byte lanes split at bit 8. Below 256 sets the sub-arrays would also fall under the macro threshold and turn into flip-flops. The reduction removes 40 of the 80 register-file macros, but it hardly changes the cell count, because the cells are in the request table, the W buffer, the MSHR and write-back data, the compaction buffer and the sub-array selects, none of which scale with the set count. The layout is therefore far past the 40,000 cells above which a block is laid out at a reduced size, and no smaller size exists without changing the RTL.
 
 Before placement, only data pins are timed, because the reset is still one unbuffered net to every register. A hook after synthesis sets a false path from ``rst_n``, and a hook before the repair that follows global placement takes it back, so the reset is timed from then on with the budget of every other input. A hook at the end of the flow (``syn/final_checks.tcl``) writes the figures below after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints per corner. ``syn/layout_report.py`` reads these reports and the router's own DRC report, prints the figures, and fails on a missing report or section, on a line it cannot read, on an unrouted net, on a DRC violation or on negative setup or hold slack at either corner.
 
