@@ -269,7 +269,7 @@ Before placement, only data pins are timed, because the reset is still one unbuf
 
 The routed netlist is then proved equal to the RTL at the same size by the equivalence checker, with the inner stages of the synthesis run as hints. A difference, an undecided proof and a time-out (``PNR_EQ_SECONDS``, one hour by default) all fail. Last, ``make pnr`` runs the netlist suites (``gl_*``, described in ``doc/verification.rst``) on the synthesized netlist. A step that fails does not stop the later ones that do not need its output, and ``make pnr`` fails if any step failed.
 
-Synthesis and the equivalence check take the macros of ``SYNTH_MACRO_LIBS`` in the Makefile, and the router those of ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` in ``syn/config.mk``, so new macros are added in those two places only. A macro missing from either list stops the run. Every step runs with ``PNR_CORES`` threads (4 by default). The steps can also be run one by one as ``make pnr-synth``, ``pnr-layout``, ``pnr-report`` and ``pnr-eq``.
+Synthesis and the equivalence check take the macros of ``SYNTH_MACRO_LIBS`` in the Makefile, and the router those of ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` in ``syn/config.mk``, so new macros are added in those two places only. Every step runs with ``PNR_CORES`` threads (4 by default). The steps can also be run one by one as ``make pnr-synth``, ``pnr-layout``, ``pnr-report`` and ``pnr-eq``.
 
 Layout results
 ~~~~~~~~~~~~~~
