@@ -335,6 +335,6 @@ What was run
 * ``make pnr-synth`` and ``make pnr-layout`` as above, one round. The layout ran with 4 threads on a machine shared with other jobs and took about 100 minutes, of which 11 in macro placement, 29 in global placement, 13 in global routing and 12 in detailed routing.
 * ``make pnr-report``, which failed on the missing final figures. Its DRC count reads the router's report as 4,481, the router's own figure.
 * The equivalence checker proved the synthesized netlist of ``make pnr-synth`` equal to the RTL at 512 sets (mode ``replace``, 296 macros compared at their pins) in 820 s with 2 threads and 10.5 GB. ``make pnr-eq`` has no routed netlist to check, so we wrote the netlist of the layout after global routing and its repairs by hand, without tap cells, and ran the same job on it. It holds every logic change of the layout (sizing, buffers, the clock tree, hold buffers and the cones that the repair rebuilt), since detailed routing changes no logic. It was proved equal in 454 s with 4 threads and 11.3 GB.
-* ``make test-gl_smoke`` passed on the same synthesized netlist, and again on the netlist of the RTL with the line buffers in RAMs (476,080 cells, 256 + 40 + 84 macros), which we synthesized at 512 sets with no change to the scripts but did not lay out.
+* ``make test-gl_smoke`` passed on the same synthesized netlist, and again on the netlists of two later versions of the RTL with the line buffers in RAMs (476,080 and 486,136 cells, 256 + 40 + 84 macros), which we synthesized at 512 sets with no change to the scripts but did not lay out.
 * A floorplan with ``CORE_UTILIZATION`` at 30 instead of 40 (a die of 1,232 um), through macro placement only. The macro placement then finished in 39 s without the warning on wires between the macros. ``syn/config.mk`` now holds 30 for the next round, and every figure above comes from the run at 40.
 * Not run: a second full layout round, the flow's KLayout DRC and LVS, IR drop and power.
