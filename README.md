@@ -78,7 +78,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Layout not met | `make pnr` fails. At 512 sets the router leaves 4,481 DRC violations and 10 opens at the edges of the sub-array macros, where the macro channels are short of tracks. After global routing the worst setup slack is -846.9 ps, a register-to-port path of the R data that carries the 966 ps clock tree delay, and the compaction port's row into the sub-array write data misses by -549.4 ps. doc/synthesis.rst (Layout) gives the causes in the RTL. One layout round was run |
 | Routed netlist not proved | The flow stopped before it wrote a routed netlist, so the equivalence check of `make pnr` has nothing to prove. The synthesized netlist and the layout's netlist after global routing, written by hand, are proved equal to the RTL at 512 sets |
 | Coverage outside CI | `make coverage` takes about 18 minutes and fails on one cover point of the test plan (16 write-backs outstanding), which no test reaches. Under Verilator the top-level suites run from zeros, because a reset assertion fires at the first edge from a random start |
-| Open mutant survivors | m008, m027, m028 and m033 are listed in `dv/known_issues.txt`, and each needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
+| Open mutant survivors | m008 and m027 are listed in `dv/known_issues.txt`, and each needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
 | Compaction wait behind woken COMMITs | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind COMMITs of the same set woken with it, which take T0 first. By reasoning, four such COMMITs bring the read's wait to about 50 cycles. No test builds the case |
 | Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
