@@ -590,3 +590,17 @@ We timed every step on the 8-core build machine while other jobs kept its load a
      - 29 min
 
 The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures above come from a later run on the current design with all 21 suites, which passed in 5.3 min with the top-level model already built. In the timed run ``coverage`` failed on two stale exclusions of ``RSN_INIT`` lines, after every suite had passed. Those exclusions have since been removed.
+
+Netlist simulation
+------------------
+
+The suite ``gl_smoke`` runs one top-level test on the netlist that ``make pnr`` synthesizes at 512 sets, with the platform's ASAP7 cell models and our own models of the RAM macros. Suites named ``gl_`` stay out of ``make test`` and ``make coverage``, and ``make pnr`` runs them after the layout. Once ``make pnr-synth`` has written the netlist, ``make test-gl_smoke`` runs the suite alone.
+
+- The netlist starts from unknown values in four-state simulation, with the specify blocks of the cell models off, so it runs at zero delay. The clock starts low, so that its first edge already samples the reset.
+- From the second edge of reset on, every control output must be known at every edge: VALID and READY of the ten AXI channels, PREADY, PSLVERR and irq. The environment's own checks of the READY outputs during reset and initialization also hold.
+- The test reads lines that miss and then hit, writes full and partial lines, and reads back a compressible line as a compressed hit, with both hit latencies checked against the specification's limits. It then fills one set with 16 dirty raw lines and misses in it, so that a dirty line must be written back, and grows a line in a fragmented set, so that the set must compact. Data and responses are checked against the reference model, the compaction count against the first-fit layout of the compaction suite, and every touched line is read back at the end.
+- The environment waits one cycle per set for the initialization walk, so the test takes its set count from ``COO_SET_W``, which the suite sets from the Makefile.
+
+The checker modules are not bound, because the netlist is flat.
+
+We ran ``make test-gl_smoke`` (seed 7) on the netlist of ``make pnr-synth``, 615,475 cells. The test passed after 1,977 cycles in 753 s of run time, of which about six minutes went to settling the unknown values at time zero. Every control output was known from the second edge of reset on, and the raw and compressed hits took 9 and 11 cycles, the same as in RTL simulation. The test also passed on the netlists of two later versions of the RTL, with the line buffers in RAMs (476,080 and 486,136 cells).

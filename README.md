@@ -47,7 +47,9 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 
 ## Running
 
-`make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make synth` and `make model` run outside CI.
+`make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` and prints the time of each step, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur).
+
+`make pnr` lays the slice out at 512 sets, the smallest set count the RTL takes, because a block past 40,000 cells is laid out at a reduced size. The set count moves few cells, so the layout still has about 615,000 cells and 296 macros. `make pnr` also proves the routed netlist equal to the RTL and runs the netlist test on the synthesized netlist. `doc/synthesis.rst` gives the reasons for the size and what it leaves unchanged, and `tools/README.rst` names the tool behind each step.
 
 ## Measured results
 
@@ -57,21 +59,25 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Read hit latency, compressed line | at most 12 cycles, identical | 11 cycles on every compressed hit | `make test-top_perf` |
 | Request acceptance with hits | one per cycle | 1.000 per cycle, one ID and many | `make test-top_perf` |
 | Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
-| Compaction, wait in its own set | at most 48 cycles | 44 cycles, and 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays | `make test-top_compaction`, `make test-top_bounds` |
-| Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with a hit every 4 cycles, 1 cycle with hits every cycle sweeping the set's sub-arrays, 3 cycles with hits every cycle holding one shared sub-array (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
+| Compaction, wait in its own set | at most 48 cycles | 44 cycles, 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays, and 54 with four growing partial writes of the same set waiting behind the lock (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
+| Compaction, added to hits in other sets | at most 2 cycles | 1 cycle with hits every cycle sweeping the set's sub-arrays, 3 cycles with hits every cycle holding one shared sub-array (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
-| Setup slack at 533 MHz, slow corner | at least 0 | -219.6 ps (report), +13 ps (layout estimate) | `make synth` |
-| Cells, full size | none | 619,445 with 256 + 80 macros | `make synth` |
-| Line and branch coverage | at least 90% | 98.5% lines, 96.3% branches | `make coverage` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | SETUP_FIGURE | `make synth` |
+| Cells, full size | none | CELLS_FIGURE | `make synth` |
+| Layout at 512 sets: unrouted nets and DRC violations | none | the router stopped with 10 open M1 pins and 4,481 DRC violations | `make pnr` |
+| Layout at 512 sets: setup and hold slack at 533 MHz, WC and BC | at least 0 | after global routing -846.9 ps setup (WC), +16.5 ps hold (BC); no final figures | `make pnr` |
+| Routed netlist against the RTL | proved equal | no routed netlist; the synthesized netlist and the layout's netlist after global routing, at 512 sets, are proved equal | `make pnr` |
+| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits | `make pnr` (`make test-gl_smoke`) |
+| Line and branch coverage | at least 90% | 98.5% lines, 96.3% branches, every cover point hit | `make coverage` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| 533 MHz not met in synthesis | After two rounds of fixes the report's worst setup slack is -219.6 ps (front-end R slot count), with the tag pipeline's T2 plan (-74.0 ps after its rework, 32 cells instead of 44, and +0.5 ps in another run of the same logic), its T3 first fit (-51.7 ps), decompressor stage 2 (-71.8 ps) and the compressor's arbiter into its fit test (-64.0 ps) also short. The compaction engine's worst endpoint meets the clock by 8.5 ps (`make synth`). Synthesis's layout estimate meets the clock by 13 ps. `make synth` fails |
-| Layout, equivalence and gate-level simulation not run | `make pnr`, the equivalence check of a routed netlist and the netlist test from unknown state are not built yet |
-| Open mutant survivors | m027 is listed in `dv/known_issues.txt` and needs a new test. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
-| Compaction wait behind woken COMMITs | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind COMMITs of the same set woken with it, which take T0 first. By reasoning, four such COMMITs bring the read's wait to about 50 cycles. No test builds the case |
+| Layout not met | `make pnr` fails. At 512 sets the router leaves 4,481 DRC violations and 10 opens at the edges of the sub-array macros, where the macro channels are short of tracks. After global routing the worst setup slack is -846.9 ps, a register-to-port path of the R data that carries the 966 ps clock tree delay, and the compaction port's row into the sub-array write data misses by -549.4 ps. doc/synthesis.rst (Layout) gives the causes in the RTL. One layout round was run |
+| Routed netlist not proved | The flow stopped before it wrote a routed netlist, so the equivalence check of `make pnr` has nothing to prove. The synthesized netlist and the layout's netlist after global routing, written by hand, are proved equal to the RTL at 512 sets |
+| Compaction wait behind woken partial writes | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind the second passes of partial writes to the same set woken with it, which take the pipeline first. With four of them the read waits 54 cycles over its unloaded latency against the limit of 48, and 40 without them (`top_review::test_review_lock_wait_with_commits_behind`) |
+| Compaction delay of hits in other sets | Hits to other sets offered at one per cycle while one of them holds a sub-array the compacting set shares take up to 3 cycles more than the same stream without compaction, once the hits replayed on the lock retry at the unlock, against the limit of 2 (`top_bounds::test_lock_shared_subarray_other_sets`) |
+| Open mutant survivor | m027 is listed in `dv/known_issues.txt`. Since the pool check moved to T3 its fault changes only the claim count that the fill reservation check sees for one cycle, and no test has shown a difference at the ports. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
 | Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
-| Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time |
-| No-allocate reads | With allocation disabled, reads of one absent line are not merged onto one fill (26 fills for 112 reads in one test). Data are correct |
+| Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time. Proofs over all entries did not finish (doc/verification.rst, Formal proofs) |
