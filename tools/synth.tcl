@@ -57,11 +57,17 @@ read_sdc $sdc
 # Left to layout by default, such nets would be timed unbuffered, which layout never sees.
 set_layout_estimate -figures {pin_trees 4}
 
+# EFFORT
+# High effort with the speed goal keeps the SDC clock and searches the sized cells longer. At the
+# default effort the report slack of the tag pipeline's T2 decision moved by up to 100 ps between
+# builds of unchanged logic and stayed negative, so the build time is spent here instead.
+set effort {-effort high -goal speed}
+
 # The equivalence checker takes the inner stages as hints.
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
-  synthesize -stages $::env(SYNTH_STAGES)
+  synthesize {*}$effort -stages $::env(SYNTH_STAGES)
 } else {
-  synthesize
+  synthesize {*}$effort
 }
 write_netlist $out/$top.v
 
