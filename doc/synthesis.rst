@@ -33,7 +33,7 @@ The reset ``rst_n`` is synchronous and is timed like any other input. Hold is no
 Results
 -------
 
-We measured the figures below with ``make synth`` on the RTL that carries the bit-wise fit test of the compressor.
+We measured the figures below with ``make synth`` on the released RTL, with the line buffers in register-file macros, at high effort with the speed goal.
 
 .. list-table::
    :header-rows: 1
@@ -41,23 +41,27 @@ We measured the figures below with ``make synth`` on the RTL that carries the bi
    * - Figure
      - Value
    * - Cells, macros included
-     - 619,445
+     - 485,284
    * - Registers
-     - 95,379
+     - 64,918
    * - Cell area
-     - 457,530 um²
+     - 447,169 um²
    * - ``fakeram_256x128`` instances
      - 256
    * - ``fakeregfile_128x64`` instances
      - 80
+   * - ``fakeregfile_32x46`` instances
+     - 84
    * - Worst setup slack in the report
-     - −219.6 ps
-   * - Worst setup slack against the layout estimate
-     - +13 ps
+     - +15.6 ps
+   * - Period by the layout estimate
+     - 1,189 ps
 
-The clock is not met. ``make synth`` fails on the report slack, which is the figure the check reads. The layout estimate meets the clock by 13 ps, which is well inside the spread between the estimate and a real layout.
+The clock is met in the report, and ``make synth`` passes. The worst report path runs from the input ``s_axi_arid`` through the ID match of the request table into the error blocks of ``coo_fe_deps``, and takes its input delay of 563 ps from the constraints. The layout estimate puts its latest path from T3 of the tag pipeline (``u_tag_pipe.t3_op``) through the predicted foreground access into the compaction port's row register.
 
-Compression is now enabled by a register, so the encoders of ``coo_compressor`` stay in the slice and are timed with it. The buffer trees and the fan-out limit added about 51,000 cells over a run without them.
+Synthesis runs at high effort with the speed goal, which also builds at the default effort and keeps the better netlist. At the default effort the same RTL gave −208.1 ps in the report, on the T2 decision of the tag pipeline into ``t3_plan``, and results of unchanged logic moved by up to 100 ps from build to build. The rows of the next section were timed at the default effort, each on the RTL of its own change, so they show where each unit stood before the effort change. The tool notes in ``tools/README.rst`` give the run time.
+
+Compression is enabled by a register, so the encoders of ``coo_compressor`` stay in the slice and are timed with it. The buffer trees and the fan-out limit added about 51,000 cells over a run without them.
 
 Critical paths
 --------------
@@ -226,7 +230,7 @@ The compaction set buffer of ``coo_compact_buf`` (64 segments of 128 bits, 8,192
 
 Each consumer issues its read a cycle ahead or takes the data a cycle later, as the section Memories of the microarchitecture describes. No cycle was added to a hit.
 
-The table compares ``make synth`` on the commit before this change with the change. We ran both on the same day, and the first column also gives the figures of the Results section where they differ.
+The table compares ``make synth`` on the commit before this change with the change. We ran both on the same day at the default effort.
 
 .. list-table::
    :header-rows: 1
@@ -238,10 +242,10 @@ The table compares ``make synth`` on the commit before this change with the chan
      - 95,379
      - 64,152
    * - Cells, macros included
-     - 619,526 (619,445 in Results)
+     - 619,526
      - 476,734
    * - Cell area
-     - 457,589 um² (457,530 in Results)
+     - 457,589 um²
      - 443,393 um²
    * - ``fakeram_256x128`` instances
      - 256
@@ -253,7 +257,7 @@ The table compares ``make synth`` on the commit before this change with the chan
      - 0
      - 84
    * - Worst setup slack in the report
-     - −178.4 ps (−219.6 in Results)
+     - −178.4 ps
      - −170.3 ps
    * - Worst setup slack against the layout estimate
      - +17 ps
