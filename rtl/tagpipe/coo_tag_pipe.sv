@@ -217,7 +217,8 @@ module coo_tag_pipe
     end
   end
 
-  assign pool_claims = (t3_valid ? {1'b0, t3_plan.pool_need} : '0)
+  // Only an op that takes pool entries claims them, so a hit or a dropped fill holds no reservation back.
+  assign pool_claims = (t3_valid ? {1'b0, t3_retire.pool_need} : '0)
       + (t4_valid ? {1'b0, t4_ret.pool_need} : '0);
   assign wb.pool_claims = pool_claims;
   assign wb.pool_claims_t4 = t4_valid ? t4_ret.pool_need : '0;

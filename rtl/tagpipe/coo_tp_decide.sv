@@ -279,8 +279,6 @@ module coo_tp_decide
     plan.pool_need = WB_CNT_W'(victim_need);
     if (miss_pass) begin
       plan.pool_need = WB_CNT_W'(op.kind != OP_INSTALL);
-    end else if (miss_drop) begin
-      plan.pool_need = '0;
     end
   end
 
