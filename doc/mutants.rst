@@ -41,6 +41,10 @@ m031   Its line forced a background row request after the foreground had
        away from the next foreground access, so that fallback and its
        line are gone. m034 and m035 were drawn from the data unit in
        its place.
+m027   Its line set the pool need of a clean fill dropped with
+       allocation disabled. Pool claims now count only operations that
+       take pool entries, so nothing read that value and the line was
+       removed. m036 was drawn from the tag pipeline in its place.
 =====  ================================================================
 
 .. code-block:: sh

@@ -78,6 +78,5 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Routed netlist not proved | The flow stopped before it wrote a routed netlist, so the equivalence check of `make pnr` has nothing to prove. The synthesized netlist and the layout's netlist after global routing, written by hand, are proved equal to the RTL at 512 sets |
 | Compaction wait behind woken partial writes | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind the second passes of partial writes to the same set woken with it, which take the pipeline first. With four of them the read waits 54 cycles over its unloaded latency against the limit of 48, and 40 without them (`top_review::test_review_lock_wait_with_commits_behind`) |
 | Compaction delay of hits in other sets | Hits to other sets offered at one per cycle while one of them holds a sub-array the compacting set shares take up to 3 cycles more than the same stream without compaction, once the hits replayed on the lock retry at the unlock, against the limit of 2 (`top_bounds::test_lock_shared_subarray_other_sets`) |
-| Open mutant survivor | m027 is listed in `dv/known_issues.txt`. Since the pool check moved to T3 its fault changes only the claim count that the fill reservation check sees for one cycle, and no test has shown a difference at the ports. m010 and m029 are proved equivalent to their source by eqy (see doc/mutants.rst) |
 | Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time. Proofs over all entries did not finish (doc/verification.rst, Formal proofs) |
