@@ -200,7 +200,7 @@ A third review checked the row steering of the compaction engine and its hand-of
      - The limit of 48 cycles is on a request's wait, not on the lock. A read replayed on the lock is re-issued after the unlock behind up to four COMMITs of the same set that the unlock wakes too, which take T0 first and hold it in T1 behind their allocations, for about 51 cycles
      - target missed
      - Partly fixed. The lock ends in the cycle of the engine's last row requests, one cycle earlier. The order in which the unlock wakes the set's waiting requests is not changed, so the case stays open and is listed as a known issue
-     - top_review::test_review_lock_wait_with_commits_behind builds the case with four growing partial writes behind the lock and a read at several offsets from it. It fails the limit and is listed as a known issue. top_compaction::test_grow_one_to_four_fragmented measures the wait without the waiting COMMITs
+     - top_review::test_review_lock_wait_with_commits_behind builds the case with four growing partial writes behind the lock and a read at several offsets from it. It fails the limit with a wait of 54 cycles and is listed as a known issue. top_compaction::test_grow_one_to_four_fragmented measures the wait without the waiting COMMITs
    * - C3
      - An INSTALL that needs pool entries at T2 and the engine at T3 loses the engine turn after 32 cycles while it waits for the pool, and the pool turn on its engine-busy replay, and alternates between the two for ever
      - hang
