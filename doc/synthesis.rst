@@ -41,11 +41,11 @@ We measured the figures below with ``make synth`` on the released RTL, with the 
    * - Figure
      - Value
    * - Cells, macros included
-     - 485,284
+     - 489,605
    * - Registers
      - 64,918
    * - Cell area
-     - 447,169 um²
+     - 447,699 um²
    * - ``fakeram_256x128`` instances
      - 256
    * - ``fakeregfile_128x64`` instances
@@ -53,9 +53,9 @@ We measured the figures below with ``make synth`` on the released RTL, with the 
    * - ``fakeregfile_32x46`` instances
      - 84
    * - Worst setup slack in the report
-     - +15.6 ps
+     - +92.2 ps
    * - Period by the layout estimate
-     - 1,189 ps
+     - 1,162 ps
 
 The clock is met in the report, and ``make synth`` passes. The worst report path runs from the input ``s_axi_arid`` through the ID match of the request table into the error blocks of ``coo_fe_deps``, and takes its input delay of 563 ps from the constraints. The layout estimate puts its latest path from T3 of the tag pipeline (``u_tag_pipe.t3_op``) through the predicted foreground access into the compaction port's row register.
 
