@@ -59,7 +59,7 @@ We measured the figures below with ``make synth`` on the released RTL, with the 
 
 The clock is met in the report, and ``make synth`` passes. The worst report path runs from the input ``s_axi_arid`` through the ID match of the request table into the error blocks of ``coo_fe_deps``, and takes its input delay of 563 ps from the constraints. The layout estimate puts its latest path from T3 of the tag pipeline (``u_tag_pipe.t3_op``) through the predicted foreground access into the compaction port's row register.
 
-Synthesis runs at high effort with the speed goal, which also builds at the default effort and keeps the better netlist. At the default effort the same RTL gave −208.1 ps in the report, on the T2 decision of the tag pipeline into ``t3_plan``, and results of unchanged logic moved by up to 100 ps from build to build. The rows of the next section were timed at the default effort, each on the RTL of its own change, so they show where each unit stood before the effort change. The tool notes in ``tools/README.rst`` give the run time.
+Synthesis runs at high effort with the speed goal, which also builds at the default effort and keeps the better netlist. At the default effort the RTL before its last change (which only narrows the pool claims of the tag pipeline) gave −208.1 ps in the report, on the T2 decision of the tag pipeline into ``t3_plan``, and results of unchanged logic moved by up to 100 ps from build to build. The rows of the next section were timed at the default effort, each on the RTL of its own change, so they show where each unit stood before the effort change. The tool notes in ``tools/README.rst`` give the run time.
 
 Compression is enabled by a register, so the encoders of ``coo_compressor`` stay in the slice and are timed with it. The buffer trees and the fan-out limit added about 51,000 cells over a run without them.
 
