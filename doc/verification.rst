@@ -521,11 +521,11 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 230/230 (100%)
      - 161/163 (98.8%)
    * - frontend
-     - 310/311 (99.7%)
-     - 255/258 (98.8%)
+     - 317/318 (99.7%)
+     - 259/262 (98.9%)
    * - mshr
-     - 217/217 (100%)
-     - 154/155 (99.4%)
+     - 219/219 (100%)
+     - 158/159 (99.4%)
    * - pkg
      - 6/6 (100%)
      - none
@@ -536,11 +536,11 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 75/90 (83.3%)
      - 73/88 (83.0%)
    * - tagpipe
-     - 409/413 (99.0%)
-     - 164/175 (93.7%)
+     - 404/411 (98.3%)
+     - 166/177 (93.8%)
    * - total
-     - 1347/1367 (98.5%)
-     - 838/870 (96.3%)
+     - 1351/1374 (98.3%)
+     - 848/880 (96.4%)
 
 Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline and the MSHRs, and a few replays for a locked set in the tag pipeline's decision.
 
@@ -551,45 +551,37 @@ Continuous integration
 
 ``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in that order, stops at the first step that fails and prints the wall-clock time of each. ``.ci/run`` installs the system packages and the Python environment and then calls it.
 
-We timed every step on the 8-core build machine while other jobs kept its load average between 8 and 24, so the times are upper bounds for a quiet machine. In that run the unit models came from an earlier run, and only the top-level model was built. An earlier run at a load of about 36 built every model and took 26 minutes for ``coverage``, 12 of them for the top-level model, with 21 minutes of CPU time. The 2-core figures are estimates from the CPU time of a run that builds every model, not measurements.
+We timed ``.ci/run`` on a fresh clone with an empty HOME on the 8-core build machine, while a full-size synthesis ran beside it for the first minutes, so the times are upper bounds for a quiet machine. The run started with no Verilator model, no simulator build and no Python environment, and took 17 minutes from the package install to the end of ``mutants``. The 2-core figures are estimates from the CPU time of an earlier run that built every model, not measurements.
 
 .. list-table:: Time of each step of ``make ci``
    :header-rows: 1
 
    * - Step
      - Wall clock, 8 cores
-     - CPU time
      - Estimate, 2 cores
    * - lint
-     - 15 s
-     - 15 s
+     - 19 s
      - 15 s
    * - test
-     - 8.2 min
-     - 10.3 min
+     - 4.8 min
      - 6 min
    * - elab
      - 1 s
      - 1 s
-     - 1 s
    * - coverage
-     - 8.6 min
-     - 12.1 min
+     - 4.2 min
      - 13 min
    * - formal
-     - 1.4 min
-     - 2.0 min
+     - 1.1 min
      - 1.5 min
    * - mutants
-     - 6.0 min (30 rows)
-     - 14.9 min
+     - 3.1 min (31 rows)
      - 8 min
    * - total
-     - 24 min
-     - 39 min
+     - 13.5 min, and 17 min with the install
      - 29 min
 
-The longest single jobs are the simulations of top_capacity (8.2 min under the simulator and 6.1 min under Verilator in this run) and the build of the top-level Verilator model (2.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures above come from a later run on the current design with all 21 suites, which passed in 5.3 min with the top-level model already built. In the timed run ``coverage`` failed on two stale exclusions of ``RSN_INIT`` lines, after every suite had passed. Those exclusions have since been removed.
+The longest single jobs are the simulation of top_capacity (4.7 min under the simulator in this run) and the build of the top-level Verilator model (1.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures above come from this run.
 
 Netlist simulation
 ------------------

@@ -68,7 +68,8 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Layout at 512 sets: setup and hold slack at 533 MHz, WC and BC | at least 0 | after global routing -846.9 ps setup (WC), +16.5 ps hold (BC); no final figures | `make pnr` |
 | Routed netlist against the RTL | proved equal | no routed netlist; the synthesized netlist and the layout's netlist after global routing, at 512 sets, are proved equal | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits | `make pnr` (`make test-gl_smoke`) |
-| Line and branch coverage | at least 90% | 98.5% lines, 96.3% branches, every cover point hit | `make coverage` |
+| Line and branch coverage | at least 90% | 98.3% lines, 96.4% branches, every cover point hit | `make coverage` |
+| Planted faults (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
 
