@@ -49,7 +49,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 
 `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` and prints the time of each step, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur).
 
-`make pnr` lays the slice out at 512 sets, the smallest set count the RTL takes, because a block past 40,000 cells is laid out at a reduced size. The set count moves few cells, so the layout still has about 615,000 cells and 296 macros. `make pnr` also proves the routed netlist equal to the RTL and runs the netlist test on the synthesized netlist. `doc/synthesis.rst` gives the reasons for the size and what it leaves unchanged, and `tools/README.rst` names the tool behind each step.
+`make pnr` lays the slice out at 512 sets, the smallest set count the RTL takes, because a block past 40,000 cells is laid out at a reduced size. The set count moves few cells, so the layout still has about 615,000 cells and 296 macros. `make pnr` then runs the equivalence check of the routed netlist against the RTL and the netlist test on the synthesized netlist, and fails today (see Known issues). `doc/synthesis.rst` gives the reasons for the size and what it leaves unchanged, and `tools/README.rst` names the tool behind each step.
 
 ## Measured results
 
@@ -75,7 +75,7 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 
 | Item | Reason |
 |---|---|
-| Layout not met | `make pnr` fails. At 512 sets the router leaves 4,481 DRC violations and 10 opens at the edges of the sub-array macros, where the macro channels are short of tracks. After global routing the worst setup slack is -846.9 ps, a register-to-port path of the R data that carries the 966 ps clock tree delay, and the compaction port's row into the sub-array write data misses by -549.4 ps. doc/synthesis.rst (Layout) gives the causes in the RTL. One layout round was run |
+| Layout not met | `make pnr` fails. At 512 sets the router leaves 4,481 DRC violations and 10 opens at the edges of the sub-array macros, where the macro channels are short of tracks. After global routing the worst setup slack is -846.9 ps, a register-to-port path of the R data that carries the 966 ps clock tree delay, and the compaction port's row into the sub-array write data misses by -549.4 ps. doc/synthesis.rst (Layout) gives the causes in the RTL. One layout round was run, on a netlist synthesized at the default effort before the last RTL changes |
 | Routed netlist not proved | The flow stopped before it wrote a routed netlist, so the equivalence check of `make pnr` has nothing to prove. The synthesized netlist and the layout's netlist after global routing, written by hand, are proved equal to the RTL at 512 sets |
 | Compaction wait behind woken partial writes | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind the second passes of partial writes to the same set woken with it, which take the pipeline first. With four of them the read waits 54 cycles over its unloaded latency against the limit of 48, and 40 without them (`top_review::test_review_lock_wait_with_commits_behind`) |
 | Compaction delay of hits in other sets | Hits to other sets offered at one per cycle while one of them holds a sub-array the compacting set shares take up to 3 cycles more than the same stream without compaction, once the hits replayed on the lock retry at the unlock, against the limit of 2 (`top_bounds::test_lock_shared_subarray_other_sets`) |
