@@ -245,7 +245,7 @@ An operation that reaches T3 without a run while the engine is busy is replayed 
 - MSHR INSTALLs and maintenance do not retry an engine-busy replay while their source holds a claim and the turn is another's (``engine_hold_mshr``, ``engine_hold_maint`` on the status interface), so the many MSHRs cannot fill T0 with refused retries ahead of the turn's source. A source without a claim retries as before, so an operation that waits while its source's claim ended another way still reaches T3 and claims again. The commit queue (4 entries, at least 5 cycles from one T0 pass to the next) leaves at least one T0 slot in five, and the front end has the lowest priority, so both keep the plain engine-idle condition.
 - If the turn is not taken within 32 idle cycles, the rotation start moves past that source and its claim stays. This keeps the engine live when the turn's source cannot reach T3 for reasons of its own. The count stops while the turn's operation was last replayed for the eviction pool, so that such an operation cannot lose the engine turn while it waits for the pool and the pool while it waits for the engine.
 
-Four sources can hand off (the commit queue, the MSHRs, maintenance and the front end), so a claiming source waits for at most the job in progress and one job of each of the other three, provided its retry reaches T3 within 32 cycles of its turn. A turn that waits for the pool is bounded by the pool's own order, not by the engine. The order among the operations of one source is that source's own. The engine keeps its first claim on the eviction pool, and a claim survives a pool replay, so an INSTALL that needs both the pool and the engine cannot lose the turn it waits for to the pool.
+Four sources can hand off (the commit queue, the MSHRs, maintenance and the front end), so a claiming source waits for at most the job in progress and one job of each of the other three, provided its retry reaches T3 within 32 cycles of its turn. A turn that waits for the pool is bounded by the pool's own order, not by the engine. The order among the operations of one source is that source's own. The engine has no first claim on the eviction pool. Its EVICTs wait in the pool's rotation like every other operation (section Eviction pool), and an engine claim survives a pool replay, so an INSTALL that needs both the pool and the engine cannot lose the turn it waits for to the pool.
 
 CCOMMIT operation
 ~~~~~~~~~~~~~~~~~

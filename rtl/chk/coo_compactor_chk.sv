@@ -20,7 +20,6 @@ module coo_compactor_chk
     input op_src_t                                result_src,
     input op_kind_t                               result_kind,
     input logic                                   engine_busy,
-    input logic                                   pool_wait,
     input logic                                   resv_valid,
     input set_idx_t                               resv_set,
     input logic                                   lock_valid,
@@ -140,10 +139,6 @@ module coo_compactor_chk
   a_busy :
   assert property (engine_busy == !idle && resv_valid == !idle)
   else $error("busy or reservation out of step with the engine state");
-
-  a_pool_wait :
-  assert property (pool_wait |-> !idle)
-  else $error("pool claim held while idle");
 
   // LOCK
   a_lock_busy :
@@ -370,7 +365,6 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .result_src      (res.res.src),
     .result_kind     (res.res.kind),
     .engine_busy     (status_out.engine_busy),
-    .pool_wait       (status_out.engine_pool_wait),
     .resv_valid      (status_out.resv_valid),
     .resv_set        (status_out.resv_set),
     .lock_valid      (status_out.lock_valid),

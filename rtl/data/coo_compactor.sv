@@ -53,7 +53,6 @@ module coo_compactor
   logic enough_q;
   logic [WAY_W-1:0] held_way_q;
   logic new_way_q;
-  logic pool_wait_q;
   logic op_valid_q;
   op_t op_q;
 
@@ -245,7 +244,6 @@ module coo_compactor
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= IDLE;
-      pool_wait_q <= 1'b0;
       op_valid_q <= 1'b0;
       lock_q <= 1'b0;
       done_q <= 1'b0;
@@ -284,9 +282,6 @@ module coo_compactor
           end else begin
             state <= ISSUE;
             op_valid_q <= 1'b1;
-            if (!need_tag_q && (fits_q || (cfg.compact_en && enough_q))) begin
-              pool_wait_q <= 1'b0;
-            end
           end
         end
 
@@ -306,12 +301,8 @@ module coo_compactor
               state <= IDLE;
             end else if (result_replay && res.res.reason == RSN_WB_POOL) begin
               state <= POOL_WAIT;
-              pool_wait_q <= 1'b1;
             end else begin
               state <= ANALYZE;
-              if (!result_replay) begin
-                pool_wait_q <= 1'b0;
-              end
             end
           end
         end
@@ -613,7 +604,6 @@ module coo_compactor
   assign engine_op.op = op_q;
 
   assign status_out.engine_busy = state != IDLE;
-  assign status_out.engine_pool_wait = pool_wait_q;
   assign status_out.resv_valid = state != IDLE;
   assign status_out.resv_set = addr_set(held_op.addr);
   assign status_out.lock_valid = lock_q;

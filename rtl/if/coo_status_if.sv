@@ -7,7 +7,6 @@ interface coo_status_if;
   logic     [   MSHRS-1:0] mshr_open;  // lingering without allocation, with a free target
   logic     [WB_CNT_W-1:0] pool_avail;
   logic                    engine_busy;
-  logic                    engine_pool_wait;  // engine waits for the eviction pool
   logic                    engine_hold_mshr;  // MSHRs hold an engine claim and it is not their turn
   logic                    engine_hold_maint;
   logic                    pool_turn_valid;  // the eviction pool is kept for one waiter
@@ -18,12 +17,16 @@ interface coo_status_if;
   logic                    resv_valid;
   set_idx_t                resv_set;
 
-  modport pipe(output init_done, output pool_turn_valid, output pool_turn_src, output pool_turn_tag);
+  modport pipe(
+      output init_done,
+      output pool_turn_valid,
+      output pool_turn_src,
+      output pool_turn_tag
+  );
   modport mshr(output mshr_busy, output mshr_open);
   modport wb(output pool_avail);
   modport engine(
       output engine_busy,
-      output engine_pool_wait,
       output engine_hold_mshr,
       output engine_hold_maint,
       output lock_valid,
@@ -37,7 +40,6 @@ interface coo_status_if;
       input mshr_open,
       input pool_avail,
       input engine_busy,
-      input engine_pool_wait,
       input engine_hold_mshr,
       input engine_hold_maint,
       input pool_turn_valid,

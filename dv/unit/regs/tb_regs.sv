@@ -34,7 +34,6 @@ module tb_regs
     input  logic                        init_done,
     input  logic       [  WB_CNT_W-1:0] pool_avail,
     input  logic                        engine_busy,
-    input  logic                        engine_pool_wait,
     input  logic                        pool_turn_valid,
     input  op_src_t                     pool_turn_src,
     input  logic                        lock_valid,
@@ -102,7 +101,6 @@ module tb_regs
   assign status.mshr_busy = '0;
   assign status.pool_avail = pool_avail;
   assign status.engine_busy = engine_busy;
-  assign status.engine_pool_wait = engine_pool_wait;
   assign status.engine_hold_mshr = 1'b0;
   assign status.engine_hold_maint = 1'b0;
   assign status.pool_turn_valid = pool_turn_valid;

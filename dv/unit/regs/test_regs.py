@@ -66,7 +66,6 @@ class Bench:
         dut.init_done.value = 1
         dut.pool_avail.value = WB_POOL
         dut.engine_busy.value = 0
-        dut.engine_pool_wait.value = 0
         dut.pool_turn_valid.value = 1
         dut.pool_turn_src.value = SRC_MAINT
         dut.lock_valid.value = 0

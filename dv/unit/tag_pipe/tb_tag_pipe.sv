@@ -11,7 +11,6 @@ module tb_tag_pipe
     input  logic                        engine_idle,
     input  logic                        fg_stall,
     input  logic       [  WB_CNT_W-1:0] pool_avail,
-    input  logic                        engine_pool_wait,
     input  logic                        lock_valid,
     input  set_idx_t                    lock_set,
     input  logic                        resv_valid,
@@ -69,7 +68,6 @@ module tb_tag_pipe
   assign status.mshr_busy = ~mshr.free_vec;
   assign status.pool_avail = pool_avail;
   assign status.engine_busy = !engine_idle;
-  assign status.engine_pool_wait = engine_pool_wait;
   assign status.lock_valid = lock_valid;
   assign status.lock_set = lock_set;
   assign status.resv_valid = resv_valid;

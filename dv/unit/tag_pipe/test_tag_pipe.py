@@ -75,7 +75,6 @@ class Bench:
         dut.engine_idle.value = 0
         dut.fg_stall.value = 0
         dut.pool_avail.value = self.pool_avail
-        dut.engine_pool_wait.value = 0
         dut.lock_valid.value = 0
         dut.lock_set.value = 0
         dut.resv_valid.value = 0
