@@ -11,8 +11,6 @@ module coo_first_fit_chk #(
     input logic [IDX_W-1:0] start
 );
 
-  localparam int unsigned MaxRun = 4;
-
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -23,24 +21,16 @@ module coo_first_fit_chk #(
   logic            known;
 
   // REFERENCE FIT
-  always_comb begin
-    fits_at = '0;
-    for (int seg = 0; seg < SEGS; seg++) begin
-      if (seg + int'(size) <= SEGS) begin
-        fits_at[seg] = 1'b1;
-        for (int k = 0; k < int'(size); k++) begin
-          fits_at[seg] &= free_map[seg+k];
-        end
-      end
-    end
-    any_fit   = size <= 3'(MaxRun) && |fits_at;
-    lower_fit = 1'b0;
-    for (int seg = 0; seg < SEGS; seg++) begin
-      if (seg < int'(start)) begin
-        lower_fit |= fits_at[seg];
-      end
-    end
-  end
+  coo_first_fit_ref #(
+      .SEGS(SEGS)
+  ) u_ref (
+      .free_map (free_map),
+      .size     (size),
+      .start    (start),
+      .fits_at  (fits_at),
+      .any_fit  (any_fit),
+      .lower_fit(lower_fit)
+  );
 
   // Data registers in front of the allocator are not reset, so unknown inputs are skipped.
   assign known = !$isunknown({free_map, size});
