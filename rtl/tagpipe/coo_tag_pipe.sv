@@ -67,6 +67,7 @@ module coo_tag_pipe
   logic                         t2_same_id_q;
   logic       [      MSHRS-1:0] mshr_claims;
   logic       [     WB_CNT_W:0] pool_claims;
+  logic       [   WB_CNT_W-1:0] t4_pool_claims;  // still to be allocated by the op in T4
   hist_t      [HIST_STAGES-1:0] hist;
   plan_t                        t2_plan;
   set_state_t                   t2_state_out;
@@ -217,11 +218,12 @@ module coo_tag_pipe
     end
   end
 
-  // Only an op that takes pool entries claims them, so a hit or a dropped fill holds no reservation back.
-  assign pool_claims = (t3_valid ? {1'b0, t3_retire.pool_need} : '0)
-      + (t4_valid ? {1'b0, t4_ret.pool_need} : '0);
+  // Only an op that takes pool entries claims them, so a hit or a dropped fill holds no fill
+  // reservation back.
+  assign t4_pool_claims = t4_valid ? t4_ret.pool_need : '0;
+  assign pool_claims = (t3_valid ? {1'b0, t3_retire.pool_need} : '0) + {1'b0, t4_pool_claims};
   assign wb.pool_claims = pool_claims;
-  assign wb.pool_claims_t4 = t4_valid ? t4_ret.pool_need : '0;
+  assign wb.pool_claims_t4 = t4_pool_claims;
   assign wb.pool_grant = advance && t3_valid && t3_retire.pool_need != '0;
 
   assign hist[0] = '{
@@ -293,7 +295,7 @@ module coo_tag_pipe
       .check_tag   (t3_op.tag_id),
       .check_need  (t3_plan.pool_need),
       .pool_avail  (status.pool_avail),
-      .later_claims(t4_valid ? t4_ret.pool_need : '0),
+      .later_claims(t4_pool_claims),
       .refuse      (pool_refuse),
       .res_valid   (t4_done && t4_op.kind != OP_INIT),
       .res_src     (t4_op.src),
