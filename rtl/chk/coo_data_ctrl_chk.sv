@@ -14,20 +14,29 @@ module coo_data_ctrl_chk
     input data_dst_t                                        fg_dst,
     input logic      [ TAG_ID_W-1:0]                        fg_dst_idx,
     input logic                                             fg_stall,
-    input logic      [    BANKS-1:0]                        fg_en,
-    input logic      [    BANKS-1:0][$clog2(SUBARRAYS)-1:0] fg_sub,
+    input logic      [    BANKS-1:0]                        next_fg_use,
+    input logic      [    BANKS-1:0]                        next_fg_en,
+    input logic                                             next_fg_write,
+    input logic      [    BANKS-1:0][$clog2(SUBARRAYS)-1:0] next_fg_sub,
+    input logic      [    BANKS-1:0][ $clog2(SUB_ROWS)-1:0] next_fg_addr,
+    input logic      [    BANKS-1:0][         SEG_BITS-1:0] next_fg_wdata,
     input logic      [    BANKS-1:0]                        bg_valid,
     input logic      [    BANKS-1:0]                        bg_write,
     input logic      [    BANKS-1:0]                        bg_force,
     input set_idx_t                                         bg_set,
     input logic      [    BANKS-1:0][                  3:0] bg_row,
     input logic      [    BANKS-1:0]                        bg_grant,
+    input logic      [    BANKS-1:0]                        bg_next_valid,
+    input logic      [    BANKS-1:0]                        bg_next_write,
+    input logic      [    BANKS-1:0]                        bg_next_force,
+    input logic      [    BANKS-1:0][                  3:0] bg_next_row,
     input logic      [    BANKS-1:0]                        bg_rvalid,
     input logic                                             ret_valid,
     input rd_ret_t                                          ret
 );
 
   localparam int unsigned SubW = $clog2(SUBARRAYS);
+  localparam int unsigned RowAddrW = $clog2(SUB_ROWS);
   localparam int unsigned ReadLatency = 2;
 
   default clocking @(posedge clk);
@@ -36,14 +45,39 @@ module coo_data_ctrl_chk
 
   logic [BANKS-1:0] expect_use;
   logic [BANKS-1:0][SubW-1:0] expect_sub;
+  logic [BANKS-1:0][RowAddrW-1:0] expect_addr;
+  logic [BANKS-1:0][SEG_BITS-1:0] expect_wdata;
+  logic [BANKS-1:0] use_q;  // decode registered for this cycle
+  logic [BANKS-1:0] en_q;
+  logic write_q;
+  logic [BANKS-1:0][SubW-1:0] sub_q;
+  logic [BANKS-1:0][RowAddrW-1:0] addr_q;
+  logic [BANKS-1:0][SEG_BITS-1:0] wdata_q;
   logic [BANKS-1:0][SubW-1:0] bg_sub;
   logic [BANKS-1:0] conflict;
   logic fg_read;
 
+  // DECODE OF THIS CYCLE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      use_q <= '0;
+      en_q  <= '0;
+    end else begin
+      use_q <= next_fg_use;
+      en_q  <= next_fg_en;
+    end
+    write_q <= next_fg_write;
+    sub_q   <= next_fg_sub;
+    addr_q  <= next_fg_addr;
+    wdata_q <= next_fg_wdata;
+  end
+
   // EXPECTED MAPPING
   always_comb begin
-    expect_use = '0;
-    expect_sub = '0;
+    expect_use   = '0;
+    expect_sub   = '0;
+    expect_addr  = '0;
+    expect_wdata = '0;
     for (int k = 0; k < RAW_SEGS; k++) begin
       int segment;
       int bank;
@@ -52,11 +86,13 @@ module coo_data_ctrl_chk
       if (fg_valid && !fg_pass && k < int'(fg_size)) begin
         expect_use[bank] = 1'b1;
         expect_sub[bank] = SubW'((int'(fg_set) + segment / BANKS) % SUBARRAYS);
+        expect_addr[bank] = RowAddrW'((int'(fg_set) / SUBARRAYS) * (SEGS / BANKS) + segment / BANKS);
+        expect_wdata[bank] = fg_data[k*SEG_BITS+:SEG_BITS];
       end
     end
     for (int bank = 0; bank < BANKS; bank++) begin
       bg_sub[bank]   = SubW'((int'(bg_set) + int'(bg_row[bank])) % SUBARRAYS);
-      conflict[bank] = expect_use[bank] && bg_valid[bank] && expect_sub[bank] == bg_sub[bank];
+      conflict[bank] = use_q[bank] && bg_valid[bank] && sub_q[bank] == bg_sub[bank];
     end
   end
 
@@ -73,20 +109,51 @@ module coo_data_ctrl_chk
 
   // BANKS
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    a_fg_enable :
-    assert property (fg_en[bank] == (expect_use[bank] && !fg_stall))
-    else $error("bank %0d foreground enable wrong", bank);
-
-    a_fg_sub :
-    assert property (fg_en[bank] |-> fg_sub[bank] == expect_sub[bank])
+    a_fg_decode :
+    assert property (expect_use[bank] |-> use_q[bank] && sub_q[bank] == expect_sub[bank]
+        && addr_q[bank] == expect_addr[bank] && write_q == fg_write)
     else
       $error(
-          "bank %0d foreground sub-array %0d, expected %0d", bank, fg_sub[bank], expect_sub[bank]
+          "bank %0d foreground sub-array %0d row %0d, expected %0d row %0d",
+          bank,
+          sub_q[bank],
+          addr_q[bank],
+          expect_sub[bank],
+          expect_addr[bank]
       );
 
+    a_fg_wdata :
+    assert property (expect_use[bank] && fg_write |-> wdata_q[bank] == expect_wdata[bank])
+    else $error("bank %0d foreground write data differ from the request", bank);
+
+    // A victim read may be decoded and then find no write-back entry free.
+    a_fg_unused_read :
+    assert property (use_q[bank] && !expect_use[bank] |-> !fg_valid && !write_q)
+    else $error("bank %0d decoded for an access that did not come", bank);
+
+    a_fg_enable :
+    assert property (en_q[bank] == (use_q[bank] && !fg_stall))
+    else $error("bank %0d foreground enable wrong", bank);
+
     a_one_access :
-    assert property (fg_en[bank] && bg_grant[bank] |-> fg_sub[bank] != bg_sub[bank])
+    assert property (en_q[bank] && bg_grant[bank] |-> sub_q[bank] != bg_sub[bank])
     else $error("bank %0d sub-array %0d taken by both ports", bank, bg_sub[bank]);
+
+    a_bg_ahead :
+    assert property (bg_valid[bank] == $past(bg_next_valid[bank]))
+    else $error("bank %0d background request differs from the one announced", bank);
+
+    a_bg_ahead_fields :
+    assert property (bg_valid[bank] |-> bg_row[bank] == $past(
+        bg_next_row[bank]
+    ) && bg_write[bank] == $past(
+        bg_next_write[bank]
+    ) && bg_force[bank] == $past(
+        bg_next_force[bank]
+    ) && $stable(
+        bg_set
+    ))
+    else $error("bank %0d background row or set differs from the one announced", bank);
 
     a_grant_needs_valid :
     assert property (bg_grant[bank] |-> bg_valid[bank])
@@ -142,27 +209,35 @@ module coo_data_ctrl_chk
 endmodule
 
 bind coo_data_ctrl coo_data_ctrl_chk u_data_ctrl_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .fg_valid  (fg.valid),
-    .fg_write  (fg.req.write),
-    .fg_pass   (fg_pass),
-    .fg_data   (fg.req.data),
-    .fg_set    (fg.req.set),
-    .fg_start  (fg.req.start),
-    .fg_size   (fg.req.size),
-    .fg_dst    (fg.req.dst),
-    .fg_dst_idx(fg.req.dst_idx),
-    .fg_stall  (fg.stall),
-    .fg_en     (fg_en),
-    .fg_sub    (fg_sub),
-    .bg_valid  (bg.valid),
-    .bg_write  (bg.write),
-    .bg_force  (bg.force_grant),
-    .bg_set    (bg.set),
-    .bg_row    (bg.row),
-    .bg_grant  (bg.grant),
-    .bg_rvalid (bg.rvalid),
-    .ret_valid (rd_ret.valid),
-    .ret       (rd_ret.ret)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fg_valid     (fg.valid),
+    .fg_write     (fg.req.write),
+    .fg_pass      (fg_pass),
+    .fg_data      (fg.req.data),
+    .fg_set       (fg.req.set),
+    .fg_start     (fg.req.start),
+    .fg_size      (fg.req.size),
+    .fg_dst       (fg.req.dst),
+    .fg_dst_idx   (fg.req.dst_idx),
+    .fg_stall     (fg.stall),
+    .next_fg_use  (fg_use),
+    .next_fg_en   (fg_en),
+    .next_fg_write(fg.next_req.write),
+    .next_fg_sub  (fg_sub),
+    .next_fg_addr (fg_addr),
+    .next_fg_wdata(fg_wdata),
+    .bg_valid     (bg.valid),
+    .bg_write     (bg.write),
+    .bg_force     (bg.force_grant),
+    .bg_set       (bg.set),
+    .bg_row       (bg.row),
+    .bg_grant     (bg.grant),
+    .bg_next_valid(bg.next_valid),
+    .bg_next_write(bg.next_write),
+    .bg_next_force(bg.next_force_grant),
+    .bg_next_row  (bg.next_row),
+    .bg_rvalid    (bg.rvalid),
+    .ret_valid    (rd_ret.valid),
+    .ret          (rd_ret.ret)
 );

@@ -138,8 +138,18 @@ module coo_compact_buf
   assign packed_rows = packed_q | (pack_2 ? ROWS'(1) << row_2 : '0);
 
   // ROW WRITE DATA
+  // The row is the request of the next cycle, so its segment is taken as it will be after this
+  // edge, with the same priority as the buffer update above.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_write
-    assign wdata[bank] = segs[{write_row[bank], BANK_W'(bank)}];
+    always_comb begin
+      if (rvalid[bank] && read_row_2[bank] == write_row[bank]) begin
+        wdata[bank] = rdata[bank];
+      end else if (pack_2 && row_2 == write_row[bank] && (pay_2[bank] || move_2[bank])) begin
+        wdata[bank] = pack_data[bank];
+      end else begin
+        wdata[bank] = segs[{write_row[bank], BANK_W'(bank)}];
+      end
+    end
   end
 
 endmodule

@@ -5,23 +5,27 @@ module coo_compact_port
     localparam int unsigned ROWS  = SEGS / BANKS,
     localparam int unsigned ROW_W = $clog2(ROWS)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        load,
-    input  logic                        load_first,   // request row 0 of every bank at once
-    input  logic [BANKS-1:0][ ROWS-1:0] load_rows,
-    input  logic [ ROWS-1:0]            eligible,     // rows that may be requested next cycle
-    input  logic [BANKS-1:0]            avoid_valid,  // row taken by the next foreground access
-    input  logic [BANKS-1:0][ROW_W-1:0] avoid_row,
-    input  logic [BANKS-1:0]            grant,
-    output logic [BANKS-1:0]            valid,
+    input logic clk,
+    input logic rst_n,
+    input logic load,
+    input logic load_first,  // request row 0 of every bank at once
+    input logic [BANKS-1:0][ROWS-1:0] load_rows,
+    input logic [ROWS-1:0] eligible,  // rows that may be requested next cycle
+    input logic [BANKS-1:0] avoid_valid,  // row taken by the next foreground access
+    input logic [BANKS-1:0][ROW_W-1:0] avoid_row,
+    input logic [BANKS-1:0] grant,
+    output logic [BANKS-1:0] valid,
     output logic [BANKS-1:0][ROW_W-1:0] row,
-    output logic [BANKS-1:0]            force_grant,
-    output logic                        done,
-    output logic                        last          // every remaining row is requested now
+    output logic [BANKS-1:0] force_grant,
+    output logic [BANKS-1:0] next_valid,  // request of the next cycle
+    output logic [BANKS-1:0][ROW_W-1:0] next_row,
+    output logic [BANKS-1:0] next_force_grant,
+    output logic done,
+    output logic last  // every remaining row is requested now
 );
 
   logic [BANKS-1:0][ ROWS-1:0] pending;
+  logic [BANKS-1:0][ ROWS-1:0] next_pending;
   logic [BANKS-1:0][ ROWS-1:0] others;  // pending less the row requested now
   logic [BANKS-1:0][ ROWS-1:0] candidates;
   logic [BANKS-1:0]            few;  // at most one row left after this cycle
@@ -95,37 +99,45 @@ module coo_compact_port
   // meet it. A bank's last row waits until every bank is down to its last row and every row is
   // packed, and a last row that meets the foreground is forced at once. The forced rows of a
   // pass therefore fall in one cycle, and a foreground access waits at most once per pass.
-  always_ff @(posedge clk) begin
+  // The next request leaves this module as well as its registers, so that the controller can
+  // arbitrate it a cycle ahead.
+  always_comb begin
+    next_pending = pending;
+    next_valid = '0;
+    next_row = row;
+    next_force_grant = '0;
     if (!rst_n) begin
-      pending <= '0;
-      valid <= '0;
-      row <= '0;
-      force_grant <= '0;
+      next_pending = '0;
+      next_row = '0;
     end else if (load) begin
-      pending <= load_rows;
-      force_grant <= '0;
+      next_pending = load_rows;
       for (int bank = 0; bank < BANKS; bank++) begin
-        row[bank]   <= load_first && first_avoided[bank] ? ROW_W'(1) : '0;
-        valid[bank] <= load_first && load_rows[bank][ROW_W'(first_avoided[bank])];
+        next_row[bank]   = load_first && first_avoided[bank] ? ROW_W'(1) : '0;
+        next_valid[bank] = load_first && load_rows[bank][ROW_W'(first_avoided[bank])];
       end
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        pending[bank] <= granted[bank] ? others[bank] : pending[bank];
-        valid[bank] <= 1'b0;
-        force_grant[bank] <= 1'b0;
+        next_pending[bank] = granted[bank] ? others[bank] : pending[bank];
 
         if (!few[bank]) begin
           if (steer_found[bank]) begin
-            valid[bank] <= 1'b1;
-            row[bank]   <= steer[bank];
+            next_valid[bank] = 1'b1;
+            next_row[bank]   = steer[bank];
           end
         end else if (pick_found[bank] && last_rows) begin
-          valid[bank] <= 1'b1;
-          row[bank] <= pick[bank];
-          force_grant[bank] <= pick_avoided[bank];
+          next_valid[bank] = 1'b1;
+          next_row[bank] = pick[bank];
+          next_force_grant[bank] = pick_avoided[bank];
         end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    pending <= next_pending;
+    valid <= next_valid;
+    row <= next_row;
+    force_grant <= next_force_grant;
   end
 
   assign done = pending == '0 && valid == '0;

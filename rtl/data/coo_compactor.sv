@@ -117,6 +117,10 @@ module coo_compactor
   logic [BANKS-1:0] port_valid;
   logic [BANKS-1:0][$clog2(ROWS)-1:0] port_row;
   logic [BANKS-1:0] port_force;
+  logic [BANKS-1:0] port_next_valid;
+  logic [BANKS-1:0][$clog2(ROWS)-1:0] port_next_row;
+  logic [BANKS-1:0] port_next_force;
+  logic writing_next;
   logic [BANKS-1:0] avoid_valid;
   logic [BANKS-1:0][ROW_W-1:0] avoid_row;
 
@@ -239,6 +243,8 @@ module coo_compactor
   // Requests are never refused, so the lock ends in the cycle of the last row requests.
   assign finish = state == COMPACT && writing_q && port_last && (port_valid & ~bg.grant) == '0
       && commit_done_q;
+
+  assign writing_next = rst_n && !finish && (start_pack || writing_q);
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -464,20 +470,23 @@ module coo_compactor
   assign port_load = lock_result || abort || start_pack;
 
   coo_compact_port u_port (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load       (port_load),
-      .load_first (lock_result),
-      .load_rows  (start_pack ? write_rows : read_rows),
-      .eligible   (writing_q ? packed_rows : '1),
-      .avoid_valid(avoid_valid),
-      .avoid_row  (avoid_row),
-      .grant      (bg.grant),
-      .valid      (port_valid),
-      .row        (port_row),
-      .force_grant(port_force),
-      .done       (port_done),
-      .last       (port_last)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .load            (port_load),
+      .load_first      (lock_result),
+      .load_rows       (start_pack ? write_rows : read_rows),
+      .eligible        (writing_q ? packed_rows : '1),
+      .avoid_valid     (avoid_valid),
+      .avoid_row       (avoid_row),
+      .grant           (bg.grant),
+      .valid           (port_valid),
+      .row             (port_row),
+      .force_grant     (port_force),
+      .next_valid      (port_next_valid),
+      .next_row        (port_next_row),
+      .next_force_grant(port_next_force),
+      .done            (port_done),
+      .last            (port_last)
   );
 
   coo_compact_buf u_buf (
@@ -497,8 +506,8 @@ module coo_compactor
       .held_size  (held_op.size),
       .payload    (held_op.data),
       .packed_rows(packed_rows),
-      .write_row  (port_row),
-      .wdata      (bg.wdata)
+      .write_row  (port_next_row),
+      .wdata      (bg.next_wdata)
   );
 
   assign bg.valid = port_valid;
@@ -506,6 +515,10 @@ module coo_compactor
   assign bg.force_grant = port_force;
   assign bg.set = addr_set(held_op.addr);
   assign bg.row = port_row;
+  assign bg.next_valid = port_next_valid;
+  assign bg.next_write = {BANKS{writing_next}};
+  assign bg.next_force_grant = port_next_force;
+  assign bg.next_row = port_next_row;
 
   // HAND-OFF ORDER
   // A source whose operation was replayed as engine busy holds a claim, and while claims are

@@ -7,44 +7,76 @@ module coo_data_bank
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
-    input  logic                  fg_en,
-    input  logic                  fg_write,
-    input  logic [     SUB_W-1:0] fg_sub,
-    input  logic [ROW_ADDR_W-1:0] fg_addr,
-    input  logic [  SEG_BITS-1:0] fg_wdata,
-    output logic [  SEG_BITS-1:0] fg_rdata,   // loaded two edges after a foreground read
-    input  logic                  bg_en,
-    input  logic                  bg_write,
-    input  logic [     SUB_W-1:0] bg_sub,
-    input  logic [ROW_ADDR_W-1:0] bg_addr,
-    input  logic [  SEG_BITS-1:0] bg_wdata,
+    input  logic                  next_fg_en,     // access of the next cycle
+    input  logic                  next_fg_write,
+    input  logic [     SUB_W-1:0] next_fg_sub,
+    input  logic [ROW_ADDR_W-1:0] next_fg_addr,
+    input  logic [  SEG_BITS-1:0] next_fg_wdata,
+    output logic [  SEG_BITS-1:0] fg_rdata,       // loaded two edges after a foreground read
+    input  logic                  next_bg_en,
+    input  logic                  next_bg_write,
+    input  logic [     SUB_W-1:0] next_bg_sub,
+    input  logic [ROW_ADDR_W-1:0] next_bg_addr,
+    input  logic [  SEG_BITS-1:0] next_bg_wdata,
     output logic                  bg_rvalid,
     output logic [  SEG_BITS-1:0] bg_rdata
 );
 
-  logic [SUBARRAYS-1:0] fg_hit;
-  logic [SUBARRAYS-1:0] bg_hit;
+  logic [SUBARRAYS-1:0] sub_en_q;
+  logic [SUBARRAYS-1:0] bg_sel_q;  // sub-array taken by the background port
+  logic fg_write_q;
+  logic [ROW_ADDR_W-1:0] fg_addr_q;
+  logic [SEG_BITS-1:0] fg_wdata_q;
+  logic bg_write_q;
+  logic [ROW_ADDR_W-1:0] bg_addr_q;
+  logic [SEG_BITS-1:0] bg_wdata_q;
   logic [SUBARRAYS-1:0][SEG_BITS-1:0] sub_rdata;
+  logic fg_access_q;
+  logic bg_access_q;
+  logic [SUB_W-1:0] fg_access_sub_q;
+  logic [SUB_W-1:0] bg_access_sub_q;
   logic fg_read_q;
   logic bg_read_q;
   logic [SUB_W-1:0] fg_sub_q;
   logic [SUB_W-1:0] bg_sub_q;
 
-  // SUB-ARRAYS
+  // SUB-ARRAY DECODE
+  // The decode is registered so that every macro input is a flop behind at most one 2:1
+  // select, because the macros of a bank are spread too far to decode in the access cycle.
   // The controller never lets both ports address one sub-array in a cycle.
-  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_sub
-    assign fg_hit[sub] = fg_en && fg_sub == SUB_W'(sub);
-    assign bg_hit[sub] = bg_en && bg_sub == SUB_W'(sub);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sub_en_q <= '0;
+      bg_sel_q <= '0;
+    end else begin
+      for (int sub = 0; sub < SUBARRAYS; sub++) begin
+        sub_en_q[sub] <= (next_fg_en && next_fg_sub == SUB_W'(sub))
+            || (next_bg_en && next_bg_sub == SUB_W'(sub));
+        bg_sel_q[sub] <= next_bg_en && next_bg_sub == SUB_W'(sub);
+      end
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    fg_write_q <= next_fg_write;
+    fg_addr_q  <= next_fg_addr;
+    fg_wdata_q <= next_fg_wdata;
+    bg_write_q <= next_bg_write;
+    bg_addr_q  <= next_bg_addr;
+    bg_wdata_q <= next_bg_wdata;
+  end
+
+  // SUB-ARRAYS
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_sub
     coo_ram_1p #(
         .DEPTH(SUB_ROWS),
         .WIDTH(SEG_BITS)
     ) u_ram (
         .clk    (clk),
-        .en     (fg_hit[sub] || bg_hit[sub]),
-        .wr     (bg_hit[sub] ? bg_write : fg_write),
-        .addr   (bg_hit[sub] ? bg_addr : fg_addr),
-        .wr_data(bg_hit[sub] ? bg_wdata : fg_wdata),
+        .en     (sub_en_q[sub]),
+        .wr     (bg_sel_q[sub] ? bg_write_q : fg_write_q),
+        .addr   (bg_sel_q[sub] ? bg_addr_q : fg_addr_q),
+        .wr_data(bg_sel_q[sub] ? bg_wdata_q : fg_wdata_q),
         .rd_data(sub_rdata[sub])
     );
   end
@@ -52,22 +84,28 @@ module coo_data_bank
   // READ SELECT
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fg_read_q <= 1'b0;
-      bg_read_q <= 1'b0;
-      bg_rvalid <= 1'b0;
+      fg_access_q <= 1'b0;
+      bg_access_q <= 1'b0;
+      fg_read_q   <= 1'b0;
+      bg_read_q   <= 1'b0;
+      bg_rvalid   <= 1'b0;
     end else begin
-      fg_read_q <= fg_en && !fg_write;
-      bg_read_q <= bg_en && !bg_write;
-      bg_rvalid <= bg_read_q;
+      fg_access_q <= next_fg_en && !next_fg_write;
+      bg_access_q <= next_bg_en && !next_bg_write;
+      fg_read_q   <= fg_access_q;
+      bg_read_q   <= bg_access_q;
+      bg_rvalid   <= bg_read_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fg_en && !fg_write) begin
-      fg_sub_q <= fg_sub;
+    fg_access_sub_q <= next_fg_sub;
+    bg_access_sub_q <= next_bg_sub;
+    if (fg_access_q) begin
+      fg_sub_q <= fg_access_sub_q;
     end
-    if (bg_en && !bg_write) begin
-      bg_sub_q <= bg_sub;
+    if (bg_access_q) begin
+      bg_sub_q <= bg_access_sub_q;
     end
   end
 

@@ -22,7 +22,7 @@ module coo_data_ctrl
     logic [BANK_W-1:0] rotation;
   } read_info_t;
 
-  logic [BANKS-1:0][BANK_W-1:0] fg_seg_k;  // segment of the access held by the bank
+  logic [BANKS-1:0][BANK_W-1:0] fg_seg_k;  // segment of the next access held by the bank
   logic [BANKS-1:0] fg_use;
   logic [BANKS-1:0][SET_ROW_W-1:0] fg_row;
   logic [BANKS-1:0][SUB_W-1:0] fg_sub;
@@ -34,6 +34,9 @@ module coo_data_ctrl
   logic [BANKS-1:0] conflict;
   logic [BANKS-1:0] grant;
   logic stall;
+  logic next_pass;
+  logic [BANKS-1:0] grant_q;
+  logic stall_q;
   logic fg_pass;
   logic fg_read;
   logic [BANKS-1:0][SEG_BITS-1:0] bank_rdata;
@@ -48,57 +51,75 @@ module coo_data_ctrl
   read_info_t ret_info_q;
 
   // FOREGROUND DECODE
-  assign fg_pass = fg.valid && fg.req.pass && fg.req.write && fg.req.dst == DST_WB;
+  // Both ports are decoded and arbitrated a cycle ahead, from the requests of the next cycle.
+  assign next_pass = fg.next_valid && fg.next_req.pass && fg.next_req.write
+      && fg.next_req.dst == DST_WB;
 
   // Segment k of the run lands in bank (start + k) mod 4, so each bank serves at most one segment.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_decode
     logic row_carry;
 
-    assign fg_seg_k[bank] = BANK_W'(bank) - fg.req.start[BANK_W-1:0];
-    assign fg_use[bank] = fg.valid && !fg_pass && SIZE_W'(fg_seg_k[bank]) < fg.req.size;
-    assign row_carry = fg_seg_k[bank] > ~fg.req.start[BANK_W-1:0];
-    assign fg_row[bank] = fg.req.start[SEG_IDX_W-1:BANK_W] + SET_ROW_W'(row_carry);
-    assign fg_sub[bank] = fg.req.set[SUB_W-1:0] + SUB_W'(fg_row[bank]);
-    assign fg_addr[bank] = {fg.req.set[SET_W-1-:SET_HIGH_W], fg_row[bank]};
-    assign fg_wdata[bank] = fg.req.data[fg_seg_k[bank]*SEG_BITS+:SEG_BITS];
+    assign fg_seg_k[bank] = BANK_W'(bank) - fg.next_req.start[BANK_W-1:0];
+    assign fg_use[bank] = fg.next_valid && !next_pass && SIZE_W'(fg_seg_k[bank]) < fg.next_req.size;
+    assign row_carry = fg_seg_k[bank] > ~fg.next_req.start[BANK_W-1:0];
+    assign fg_row[bank] = fg.next_req.start[SEG_IDX_W-1:BANK_W] + SET_ROW_W'(row_carry);
+    assign fg_sub[bank] = fg.next_req.set[SUB_W-1:0] + SUB_W'(fg_row[bank]);
+    assign fg_addr[bank] = {fg.next_req.set[SET_W-1-:SET_HIGH_W], fg_row[bank]};
+    assign fg_wdata[bank] = fg.next_req.data[fg_seg_k[bank]*SEG_BITS+:SEG_BITS];
   end
 
   // BACKGROUND ARBITRATION
+  // The set of the background port holds for the whole pass, so it serves the next request too.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_background
-    assign bg_sub[bank] = bg.set[SUB_W-1:0] + SUB_W'(bg.row[bank]);
-    assign bg_addr[bank] = {bg.set[SET_W-1-:SET_HIGH_W], bg.row[bank]};
-    assign conflict[bank] = fg_use[bank] && bg.valid[bank] && fg_sub[bank] == bg_sub[bank];
-    assign grant[bank] = bg.valid[bank] && (!conflict[bank] || bg.force_grant[bank]);
+    assign bg_sub[bank] = bg.set[SUB_W-1:0] + SUB_W'(bg.next_row[bank]);
+    assign bg_addr[bank] = {bg.set[SET_W-1-:SET_HIGH_W], bg.next_row[bank]};
+    assign conflict[bank] = fg_use[bank] && bg.next_valid[bank] && fg_sub[bank] == bg_sub[bank];
+    assign grant[bank] = bg.next_valid[bank] && (!conflict[bank] || bg.next_force_grant[bank]);
   end
 
   // A forced grant holds back the whole foreground access, which the tag pipeline repeats.
-  assign stall = |(conflict & bg.force_grant);
+  assign stall = |(conflict & bg.next_force_grant);
   assign fg_en = stall ? '0 : fg_use;
-  assign fg_read = fg.valid && (!fg.req.write || fg_pass) && !stall;
 
-  assign fg.stall = stall;
-  assign bg.grant = grant;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_q <= '0;
+      stall_q <= 1'b0;
+    end else begin
+      grant_q <= grant;
+      stall_q <= stall;
+    end
+  end
+
+  assign fg.stall = stall_q;
+  assign bg.grant = grant_q;
 
   // BANKS
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     coo_data_bank u_bank (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .fg_en    (fg_en[bank]),
-        .fg_write (fg.req.write),
-        .fg_sub   (fg_sub[bank]),
-        .fg_addr  (fg_addr[bank]),
-        .fg_wdata (fg_wdata[bank]),
-        .fg_rdata (bank_rdata[bank]),
-        .bg_en    (grant[bank]),
-        .bg_write (bg.write[bank]),
-        .bg_sub   (bg_sub[bank]),
-        .bg_addr  (bg_addr[bank]),
-        .bg_wdata (bg.wdata[bank]),
-        .bg_rvalid(bg.rvalid[bank]),
-        .bg_rdata (bg.rdata[bank])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .next_fg_en   (fg_en[bank]),
+        .next_fg_write(fg.next_req.write),
+        .next_fg_sub  (fg_sub[bank]),
+        .next_fg_addr (fg_addr[bank]),
+        .next_fg_wdata(fg_wdata[bank]),
+        .fg_rdata     (bank_rdata[bank]),
+        .next_bg_en   (grant[bank]),
+        .next_bg_write(bg.next_write[bank]),
+        .next_bg_sub  (bg_sub[bank]),
+        .next_bg_addr (bg_addr[bank]),
+        .next_bg_wdata(bg.next_wdata[bank]),
+        .bg_rvalid    (bg.rvalid[bank]),
+        .bg_rdata     (bg.rdata[bank])
     );
   end
+
+  // READ RETURN PIPELINE
+  // A victim read is decoded before the tag pipeline knows it has a write-back entry. If it
+  // has none, the sub-arrays are read anyway and nothing returns.
+  assign fg_pass = fg.valid && fg.req.pass && fg.req.write && fg.req.dst == DST_WB;
+  assign fg_read = fg.valid && (!fg.req.write || fg_pass) && !stall_q;
 
   // READ RETURN PIPELINE
   assign read_info = '{

@@ -9,7 +9,11 @@ interface coo_bg_if;
   logic     [BANKS-1:0]                 force_grant;  // last remaining row was refused
   set_idx_t                             set;
   logic     [BANKS-1:0][SET_ROW_W-1:0]  row;
-  logic     [BANKS-1:0][SEG_BITS-1:0]   wdata;
+  logic     [BANKS-1:0]                 next_valid;   // request of the next cycle
+  logic     [BANKS-1:0]                 next_write;
+  logic     [BANKS-1:0]                 next_force_grant;
+  logic     [BANKS-1:0][SET_ROW_W-1:0]  next_row;
+  logic     [BANKS-1:0][SEG_BITS-1:0]   next_wdata;
   logic     [BANKS-1:0]                 grant;
   logic     [BANKS-1:0]                 rvalid;       // two cycles after a granted read
   logic     [BANKS-1:0][SEG_BITS-1:0]   rdata;
@@ -20,7 +24,11 @@ interface coo_bg_if;
       output force_grant,
       output set,
       output row,
-      output wdata,
+      output next_valid,
+      output next_write,
+      output next_force_grant,
+      output next_row,
+      output next_wdata,
       input grant,
       input rvalid,
       input rdata
@@ -31,7 +39,11 @@ interface coo_bg_if;
       input force_grant,
       input set,
       input row,
-      input wdata,
+      input next_valid,
+      input next_write,
+      input next_force_grant,
+      input next_row,
+      input next_wdata,
       output grant,
       output rvalid,
       output rdata

@@ -5,7 +5,9 @@ interface coo_fg_if;
   logic    valid;
   fg_req_t req;
   logic    stall;  // background took the bank this cycle, repeat next cycle
+  logic    next_valid;  // access of the next cycle, a victim read even if no entry is free
+  fg_req_t next_req;
 
-  modport pipe(output valid, output req, input stall);
-  modport data(input valid, input req, output stall);
+  modport pipe(output valid, output req, output next_valid, output next_req, input stall);
+  modport data(input valid, input req, input next_valid, input next_req, output stall);
 endinterface

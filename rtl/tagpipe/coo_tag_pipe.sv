@@ -361,6 +361,51 @@ module coo_tag_pipe
     end
   end
 
+  // DATA ARRAY ACCESS OF THE NEXT CYCLE
+  // The data array decodes its sub-arrays a cycle ahead, so T4 announces the access it will
+  // present next, which is T3's unless T4 holds. A victim read is announced before it is known
+  // whether a write-back entry will be free, and then comes only if one is.
+  always_comb begin
+    logic next_t4_valid;
+    logic [VICTIMS-1:0] next_victims;
+    logic [VICTIMS-1:0][SEG_IDX_W-1:0] next_victim_start;
+    logic [VICTIMS-1:0][SIZE_W-1:0] next_victim_size;
+    logic next_access;
+    set_idx_t next_set;
+
+    next_t4_valid = t4_valid;
+    next_victims = t4_ret.victims;
+    next_victim_start = t4_ret.victim_start;
+    next_victim_size = t4_ret.victim_size;
+    next_access = t4_ret.access;
+    next_set = t4_set;
+    fg.next_req = t4_ret.access_req;
+    if (advance) begin
+      next_t4_valid = t3_valid;
+      next_victims = t3_retire.victims;
+      next_victim_start = t3_retire.victim_start;
+      next_victim_size = t3_retire.victim_size;
+      next_access = t3_retire.access;
+      next_set = addr_set(t3_op.addr);
+      fg.next_req = t3_retire.access_req;
+    end else if (victim_done) begin
+      next_victims[victim_sel] = 1'b0;
+    end
+
+    fg.next_valid = next_t4_valid && (next_victims != '0 || next_access);
+    if (next_victims != '0) begin
+      fg.next_req = '0;
+      fg.next_req.set = next_set;
+      fg.next_req.dst = DST_WB;
+      for (int sub = VICTIMS - 1; sub >= 0; sub--) begin
+        if (next_victims[sub]) begin
+          fg.next_req.start = next_victim_start[sub];
+          fg.next_req.size  = next_victim_size[sub];
+        end
+      end
+    end
+  end
+
   // NEXT FOREGROUND ACCESS
   // The compaction engine steers its row requests around this access. It is formed as if this
   // cycle had no stall, because only a forced row stalls, and that ends the engine's pass.

@@ -59,9 +59,11 @@ module tb_compactor
     input  logic       [             SIZE_W-1:0] fg_size,
     input  line_t                                fg_data,
     input  logic                                 fg_next_valid,
+    input  logic                                 fg_next_write,
     input  set_idx_t                             fg_next_set,
     input  logic       [          SEG_IDX_W-1:0] fg_next_start,
     input  logic       [             SIZE_W-1:0] fg_next_size,
+    input  line_t                                fg_next_data,
     output logic                                 fg_stall,
     output logic                                 ret_valid,
     output line_t                                ret_data,
@@ -163,14 +165,25 @@ module tb_compactor
     fg.req.dst = fg_write ? DST_NONE : DST_R;
   end
 
-  assign fg.valid  = fg_valid;
-  assign fg_stall  = fg.stall;
+  always_comb begin
+    fg.next_req = '0;
+    fg.next_req.write = fg_next_write;
+    fg.next_req.set = fg_next_set;
+    fg.next_req.start = fg_next_start;
+    fg.next_req.size = fg_next_size;
+    fg.next_req.data = fg_next_data;
+    fg.next_req.dst = fg_next_write ? DST_NONE : DST_R;
+  end
+
+  assign fg.next_valid = fg_next_valid;
+  assign fg.valid = fg_valid;
+  assign fg_stall = fg.stall;
   assign ret_valid = rd_ret.valid;
-  assign ret_data  = rd_ret.ret.data;
-  assign bg_valid  = bg.valid;
-  assign bg_write  = bg.write;
-  assign bg_force  = bg.force_grant;
-  assign bg_grant  = bg.grant;
+  assign ret_data = rd_ret.ret.data;
+  assign bg_valid = bg.valid;
+  assign bg_write = bg.write;
+  assign bg_force = bg.force_grant;
+  assign bg_grant = bg.grant;
 
   // UNITS
   coo_compactor u_dut (

@@ -168,8 +168,8 @@ class Bench:
                      "handoff_addr", "handoff_size", "handoff_data", "handoff_dirty", "handoff_tags",
                      "handoff_free", "op_ready", "res_valid", "res_src", "res_kind", "res_res",
                      "res_reason", "res_addr", "res_tags", "res_free", "res_tag_id", "fg_valid", "fg_write",
-                     "fg_set", "fg_start", "fg_size", "fg_data", "fg_next_valid", "fg_next_set",
-                     "fg_next_start", "fg_next_size", "small_calc", "small_valid", "small_start",
+                     "fg_set", "fg_start", "fg_size", "fg_data", "fg_next_valid", "fg_next_write", "fg_next_set",
+                     "fg_next_start", "fg_next_size", "fg_next_data", "small_calc", "small_valid", "small_start",
                      "small_size", "small_held", "small_held_size"):
             getattr(dut, name).value = 0
         dut.compact_en.value = 1
@@ -240,8 +240,8 @@ class Bench:
         }
 
     # FOREGROUND PORT
-    # Like T3 and T4 of the tag pipeline, the port knows the access of the next cycle, which
-    # takes its place unless the current one is stalled.
+    # Like T3 and T4 of the tag pipeline, the port announces the access of the next cycle, which
+    # is the current one again while that is stalled.
     def drive_foreground(self):
         dut = self.dut
         if self.fg_following is None:
@@ -257,12 +257,16 @@ class Bench:
             dut.fg_start.value = access["start"]
             dut.fg_size.value = access["size"]
             dut.fg_data.value = join_segments(access["data"]) if access["write"] else 0
-        following = self.fg_following
+        # The stall is registered, so it is known here and a stalled access is announced again.
+        stalled = access is not None and int(dut.fg_stall.value)
+        following = access if stalled else self.fg_following
         dut.fg_next_valid.value = int(following is not None)
         if following is not None:
+            dut.fg_next_write.value = int(following["write"])
             dut.fg_next_set.value = following["set"]
             dut.fg_next_start.value = following["start"]
             dut.fg_next_size.value = following["size"]
+            dut.fg_next_data.value = join_segments(following["data"]) if following["write"] else 0
 
     def advance_foreground(self):
         self.fg_current = self.fg_following

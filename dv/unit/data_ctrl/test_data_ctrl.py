@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 SETS = 1024
 SEGS = 64
@@ -70,7 +70,7 @@ class Bench:
         dut.bg_force_grant.value = 0
         dut.bg_set.value = 0
         dut.bg_row.value = 0
-        dut.bg_wdata.value = 0
+        self.drive_next(None, {})
 
     async def reset(self, cycles=3):
         self.dut.rst_n.value = 0
@@ -96,12 +96,43 @@ class Bench:
             self.storage[(set_index, start + k)] = (data >> (k * SEG_BITS)) & SEG_MASK
 
     # ONE CYCLE
+    def drive_next(self, fg, bg):
+        """Announce the requests of the next cycle, which the controller decodes a cycle ahead."""
+        dut = self.dut
+        dut.fg_next_valid.value = int(fg is not None)
+        dut.fg_next_write.value = int(fg["write"]) if fg is not None else 0
+        dut.fg_next_set.value = fg["set"] if fg is not None else 0
+        dut.fg_next_start.value = fg["start"] if fg is not None else 0
+        dut.fg_next_size.value = fg["size"] if fg is not None else 0
+        dut.fg_next_data.value = fg.get("data", 0) if fg is not None else 0
+        valid = write = force = row = wdata = 0
+        for bank, request in bg.items():
+            valid |= 1 << bank
+            write |= int(request["write"]) << bank
+            force |= int(request.get("force", False)) << bank
+            row |= request["row"] << (4 * bank)
+            wdata |= request.get("data", 0) << (SEG_BITS * bank)
+        dut.bg_next_valid.value = valid
+        dut.bg_next_write.value = write
+        dut.bg_next_force_grant.value = force
+        dut.bg_next_row.value = row
+        dut.bg_next_wdata.value = wdata
+        if bg:
+            dut.bg_set.value = next(iter(bg.values()))["set"]
+
     async def step(self, fg=None, bg=None):
         """Drive one cycle. fg is a dict or None, bg a dict of bank -> request. Returns stall."""
         dut = self.dut
-        await FallingEdge(dut.clk)
-        self.cycle += 1
         bg = bg or {}
+        bg_set = next(iter(bg.values()))["set"] if bg else 0
+        for request in bg.values():
+            assert request["set"] == bg_set
+
+        # The requests are announced in the second half of the cycle before their own.
+        await FallingEdge(dut.clk)
+        self.drive_next(fg, bg)
+        await RisingEdge(dut.clk)
+        self.cycle += 1
 
         dut.fg_valid.value = int(fg is not None)
         if fg is not None:
@@ -113,21 +144,16 @@ class Bench:
             dut.fg_dst.value = fg.get("dst", DST_R)
             dut.fg_dst_idx.value = fg.get("dst_idx", 0)
 
-        valid = write = force = row = wdata = 0
-        bg_set = next(iter(bg.values()))["set"] if bg else 0
+        valid = write = force = row = 0
         for bank, request in bg.items():
-            assert request["set"] == bg_set
             valid |= 1 << bank
             write |= int(request["write"]) << bank
             force |= int(request.get("force", False)) << bank
             row |= request["row"] << (4 * bank)
-            wdata |= request.get("data", 0) << (SEG_BITS * bank)
         dut.bg_valid.value = valid
         dut.bg_write.value = write
         dut.bg_force_grant.value = force
-        dut.bg_set.value = bg_set
         dut.bg_row.value = row
-        dut.bg_wdata.value = wdata
 
         await ReadOnly()
 
@@ -320,7 +346,12 @@ async def test_background_mixed(dut):
     sets = [300, 301, 315, 364]
     for set_index in sets:
         await bench.fill_set(set_index)
-    for _ in range(3000):
+    bg_set = bench.rng.choice(sets)
+    for cycle in range(3000):
+        # The background set holds through a pass, and a pass ends before the next starts.
+        if cycle % 16 == 0:
+            bg_set = bench.rng.choice(sets)
+            await bench.step()
         fg = None
         if bench.rng.random() < 0.8:
             set_index = bench.rng.choice(sets)
@@ -330,7 +361,6 @@ async def test_background_mixed(dut):
             else:
                 fg = bench.fg_read(set_index, start, size)
         bg = {}
-        bg_set = bench.rng.choice(sets)
         for bank in range(BANKS):
             if bench.rng.random() < 0.5:
                 bg[bank] = {
@@ -358,6 +388,7 @@ async def test_reset_drops_returns(dut):
     await bench.step(fg=bench.fg_read(9, 0, 4))
     await bench.step(fg=bench.fg_read(9, 4, 4))
     bench.pending_fg.clear()
+    await RisingEdge(dut.clk)
     # The reset is synchronous, so the first reset cycle still shows the older read's return.
     for cycle in range(3):
         await FallingEdge(dut.clk)
