@@ -51,7 +51,7 @@ Read hit timing
    * - 2
      - T0, arbitration and tag and free-map read address
    * - 3 to 6
-     - T1 to T4, data array address driven from the T4 register
+     - T1 to T4. The data array decodes the T4 access in T3 and drives the macros from its own registers in T4
    * - 7
      - macro read and 64:1 sub-array output mux, registered
    * - 8
@@ -206,6 +206,22 @@ A read gives its data in the next cycle, and every consumer issues it one cycle 
 - The write-back buffer reads the offered line when the offer is loaded, and the output holds until the next load.
 
 The write strobes, sizes and flags of these buffers stay in flip-flops. Hits use none of these buffers, so their latency and throughput do not depend on them.
+
+Data array
+----------
+
+``coo_data_ctrl`` serves a foreground port from T4 of the tag pipeline and a background port from the compaction engine. Each of the four banks holds 64 one-port sub-arrays, and a foreground run of up to four segments takes at most one sub-array per bank.
+
+The 64 macros of a bank are spread over about 1.2 mm in layout, so nothing is decoded in the cycle of an access. Both ports announce their request a cycle ahead (``next_valid`` and ``next_req`` on ``coo_fg_if``, ``next_valid``, ``next_row``, ``next_write``, ``next_force_grant`` and ``next_wdata`` on ``coo_bg_if``). In that earlier cycle the controller forms the sub-array sums, compares the two ports, decides the grant and the stall, and registers the result in each bank:
+
+- an enable and a port select for each sub-array,
+- the address, write flag and write data of each port.
+
+In the access cycle every macro input is one of these registers, behind a 2:1 select whose select is itself a register. The grant (``bg.grant``) and the stall (``fg.stall``) are registers too, and each belongs to the request of its own cycle.
+
+The foreground request of the next cycle is the current T4 access while T4 holds (stall, write-back wait or further victims, with the victim read in this cycle taken off), and the T3 access when T4 advances. A victim read is announced before the tag pipeline knows that a write-back entry will be free. If none is free, the sub-arrays are read and nothing returns. Every other access reaches the macros as announced, which the checker asserts.
+
+The background set does not change during a pass, so the controller uses ``bg.set`` for the next request as well. The set buffer gives the write data of the next row as the row will hold it after the current cycle, including a segment packed or read in this cycle.
 
 Compaction
 ----------

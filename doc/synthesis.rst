@@ -184,6 +184,7 @@ Timing changes
 * The commit queue credit only decides whether a partial write may issue. The age matrix now makes the oldest-request pick and the oldest-write pick both with and without the credit, six picks instead of four, and the credit selects between them afterwards. Its buffer tree no longer sits in front of the request bits.
 * Eligibility reads a waiting flag that is registered beside each entry's state. The decoded state has many readers, and its fan-out had taken four cells in front of the request bits.
 * The ID block registers choose the AR row per entry before the OR. Before, one ORed AR block behind the grant was buffered out to all 64 registers.
+* The data array decodes its sub-arrays a cycle ahead. T4 and the compaction port announce the request of the next cycle, and ``coo_data_ctrl`` forms the sub-array sums, the conflict compare, the grant and the stall from those requests. Each bank registers an enable and a port select per sub-array and the address, write flag and write data of each port, so every macro input is a register behind at most one 2:1 select whose select is a register too. This removes the path from ``u_compactor.u_port.row`` to ``wd_in`` of the sub-array macros that failed the first layout round by 549.4 ps. The decode cycle now begins in T3. In one ``make synth`` run it is the worst report path (``u_tag_pipe.t3_op`` to ``sub_en_q`` of ``coo_data_bank``, +111.0 ps over 41 cells) and the latest path of the layout estimate, which puts the period at 1,508 ps. The run gave 484,886 cells and 66,578 registers. The compaction engine and sub-array write data rows of the critical path table come from earlier runs and were not timed again. ``make test-top_perf`` still measures 9 cycles on every raw hit and 11 on every compressed hit.
 
 We ran ``make synth`` twice on these changes. With the credit split alone, the path from ``u_commit.avail`` was gone and the ID blocks stood at −82.9 ps, while the write pick into the issue register's ``issue_wbuf`` had −113.5 ps. With all three changes the issue selection meets the clock in the report, with +144.2 ps at the ID blocks and +93.7 ps on the worst endpoint behind it that we timed, the write pick's fields into the commit queue. That run gave 490,281 cells, 64,812 registers and 445,314 um² of cell area. Its worst report slack was −123.5 ps, on the front end's W beat path in the table, and its layout estimate met the clock by 112 ps.
 
