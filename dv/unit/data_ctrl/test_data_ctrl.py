@@ -120,9 +120,14 @@ class Bench:
         if bg:
             dut.bg_set.value = next(iter(bg.values()))["set"]
 
-    async def step(self, fg=None, bg=None):
-        """Drive one cycle. fg is a dict or None, bg a dict of bank -> request. Returns stall."""
+    async def step(self, fg=None, bg=None, withdrawn=False):
+        """Drive one cycle. fg is a dict or None, bg a dict of bank -> request. Returns stall.
+
+        A withdrawn fg is announced and then not presented, like a victim read that finds no
+        write-back entry free. It still takes its sub-arrays and may stall, but returns nothing.
+        """
         dut = self.dut
+        assert not withdrawn or (fg is not None and not fg["write"])
         bg = bg or {}
         bg_set = next(iter(bg.values()))["set"] if bg else 0
         for request in bg.values():
@@ -134,7 +139,7 @@ class Bench:
         await RisingEdge(dut.clk)
         self.cycle += 1
 
-        dut.fg_valid.value = int(fg is not None)
+        dut.fg_valid.value = int(fg is not None and not withdrawn)
         if fg is not None:
             dut.fg_write.value = int(fg["write"])
             dut.fg_set.value = fg["set"]
@@ -172,7 +177,7 @@ class Bench:
         self.check_returns()
 
         # READS SEE THE STATE BEFORE THIS CYCLE'S WRITES
-        if fg is not None and not expect_stall and not fg["write"]:
+        if fg is not None and not expect_stall and not fg["write"] and not withdrawn:
             expected = self.read_segments(fg["set"], fg["start"], fg["size"])
             self.pending_fg.append((self.cycle + READ_LATENCY, expected, fg))
             self.fg_reads += 1
@@ -377,6 +382,29 @@ async def test_background_mixed(dut):
     await bench.drain()
     dut._log.info("%d foreground and %d background reads, %d stalls", bench.fg_reads, bench.bg_reads, bench.stalls)
     assert bench.stalls > 0 and bench.bg_reads > 0
+
+
+@cocotb.test()
+async def test_withdrawn_read(dut):
+    """An announced read that does not come refuses or yields to background rows as a read would, and returns nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.fill_set(11)
+    for start in range(SEGS - 3):
+        bank = bench.rng.randrange(BANKS)
+        row = (start + ((bank - start) % BANKS)) // BANKS
+        other = (bank + 1) % BANKS
+        other_row = (row + 8) % ROWS_PER_SET
+        bg = {
+            bank: {"set": 11, "row": row, "write": True, "force": bench.rng.random() < 0.5,
+                   "data": bench.rng.getrandbits(SEG_BITS)},
+            other: {"set": 11, "row": other_row, "write": False},
+        }
+        await bench.step(fg=bench.fg_read(11, start, 4), bg=bg, withdrawn=True)
+        await bench.step(fg=bench.fg_read(11, start, 4))
+    await bench.drain()
+    dut._log.info("%d reads checked, %d stalls", bench.fg_reads, bench.stalls)
+    assert bench.stalls > 0
 
 
 @cocotb.test()
