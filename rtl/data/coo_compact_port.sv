@@ -99,8 +99,7 @@ module coo_compact_port
   // meet it. A bank's last row waits until every bank is down to its last row and every row is
   // packed, and a last row that meets the foreground is forced at once. The forced rows of a
   // pass therefore fall in one cycle, and a foreground access waits at most once per pass.
-  // The next request leaves this module as well as its registers, so that the controller can
-  // arbitrate it a cycle ahead.
+  // The next request is an output as well, because the controller arbitrates it a cycle ahead.
   always_comb begin
     next_pending = pending;
     next_valid = '0;

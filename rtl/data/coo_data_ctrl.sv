@@ -121,7 +121,6 @@ module coo_data_ctrl
   assign fg_pass = fg.valid && fg.req.pass && fg.req.write && fg.req.dst == DST_WB;
   assign fg_read = fg.valid && (!fg.req.write || fg_pass) && !stall_q;
 
-  // READ RETURN PIPELINE
   assign read_info = '{
           size: fg.req.size,
           dst: fg.req.dst,
