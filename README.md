@@ -2,28 +2,48 @@
 
 Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a many-core research chip. It has 1,024 sets of 64-byte lines. Each set has 8 super-block tags covering 4 lines each and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16. Lines are stored in runs of 0 to 4 segments, and a set is compacted in place when its free segments suffice but no run fits. The slice faces the L2 crossbar with an AXI4 slave port and the memory controller with an AXI4 master port, both 256 bits wide, and has an APB register port.
 
+Release 1.0. The VERSION register reads major 1, minor 0 (0x00010000).
+
+## Block diagram
+
+```text
+                    AXI4 slave, 256 bits (L2 crossbar)
+                                     |
+   +---------------+      +----------v----------+
+   | compressor    |<-----| front end           |    R data
+   | 2 stages      |----->| request table (64), |<-------------------------------+
+   +---------------+      | W buffer (16),      |                                |
+       ^      |      +--->| merge, R and B      |                                |
+       |      |      |    +---------------------+                                |
+ fills |      |      |          |           ^ results                            |
+       |      v      |          v ops       |                                    |
+   +---------------+ |    +---------------------+            +-----------------+ |
+   | MSHRs (32)    |-+    | tag pipeline        | foreground | data controller | |
+ +-| fill buffers  |<---->| T0 to T4, tags,     |----------->| 4 banks x 64    | |
+ | |               |   +--| RRIP, first fit     |       +--->| sub-arrays      | |
+ | +---------------+   |  +---------------------+       |    +-----------------+ |
+ |        ^            |        |           ^           |             |          |
+ |        v            |        v           |           |             v          |
+ | +---------------+   |  +---------------------+       |    +-----------------+ |
+ | | write-back    |<--+  | compaction engine   |-------+    | decompressor    | |
+ | | buffer (16),  |      | set lock, evictions | background | 2 stages,       |-+
+ | | eviction pool |<+    +---------------------+            | raw bypass      |
+ | +---------------+ |                                       +-----------------+
+ |        |          |                                                |
+ |        |          +------------------------------------------------+
+ v        v                             victim lines
++-------------------------+                                  +-----------------+
+| AXI master              |                                  | registers       |
++-------------------------+                                  | enables, clean, |
+             |                                               | flush, error    |
+             v                                               | log, counters   |
+    AXI4 master, 256 bits (memory)                           +-----------------+
+                                                                 ^        |
+                                                                 |        v
+                                                                APB      irq
 ```
-            AXI4 slave (L2 crossbar)                      APB
-                     |                                     |
-            +--------v---------+                    +------v-----+
-            |    front end     |<-- R data ------+  |  registers |--> irq
-            | request table,   |                 |  +------------+
-            | W buffer, merge  |--+              |
-            +--------+---------+  | compress     |
-                     | ops        v              |
-  +-----------+ +----v---------------+   +-------+--------+
-  | compaction|>|   tag pipeline     |-->|  data array    |
-  |  engine   |<| T0..T4, tags, RRIP |   | 4 banks x 64   |
-  +-----------+ +----+-----------+---+   | sub-arrays     |
-                     |           |       +-------+--------+
-                +----v----+ +----v------+        | decompress
-                |  MSHRs  | | write-back|<-------+
-                |   (32)  | | buffer(16)|
-                +----+----+ +----+------+
-                     +-----+-----+
-                           v
-                 AXI4 master (memory)
-```
+
+Every operation that reads or changes a set passes through the tag pipeline in order, one per cycle. Write data are compressed before their commit enters the pipeline, and a filled line is compressed from its MSHR fill buffer before its INSTALL does. One compressor serves both. The pipeline drives the foreground port of the data controller and the compaction engine drives the background port. Read data and victim lines leave the data array through the decompressor. The register block sends clean and flush commands into the tag pipeline and receives the error and counter events of the units.
 
 ## Features
 
@@ -32,24 +52,50 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 - First-fit placement of variable runs, eviction for space under a set reservation, and in-place compaction under a set lock.
 - 32 MSHRs with merging, a 16-entry write-back buffer with fill reservations and an eviction pool granted in rotation, and a downstream AXI4 master.
 - Same-ID ordering, same-line hazards, partial-write merging, SLVERR for unsupported bursts, and fill and write-back error handling.
-- Registers for the enables, clean and flush by set and way, an error log with an interrupt, and occupancy and compaction counters. The C header is `include/coo_llc_regs.h`.
+- Registers for the enables, clean and flush by set and way, an error log with an interrupt, and occupancy and compaction counters.
+- One clock and one synchronous active-low reset, after which the slice empties every set before it accepts requests.
+- Checker modules with concurrent assertions on the handshakes, queues and set invariants of every unit, bound in simulation.
 
-## Documents
+## Using the block
 
-- `doc/interface.rst`: the specification of everything visible at the ports and registers.
-- `doc/microarchitecture.rst`: units, pipeline, timing and compaction.
-- `doc/design_review.rst`: the review findings and the tests that cover them.
-- `doc/verification.rst`: the test plan, coverage and formal proofs, and how to run them.
-- `doc/models.rst`: the protocol models.
-- `doc/synthesis.rst`: constraints and synthesis results.
-- `doc/mutants.rst`: the planted-fault table and how it is run.
-- `tools/README.rst`: the tools behind each make target, with their versions.
+The top level is `coo_llc` in `rtl/top/coo_llc.sv`, with flat ports. `doc/interface.rst` is the specification of everything visible at the ports and registers, and the table below only summarizes the ports.
 
-## Running
+| Group | Signals | Use |
+|---|---|---|
+| Clock and reset | `clk`, `rst_n` | 533 MHz, reset synchronous and active low |
+| Upstream AXI4 slave | `s_axi_aw*`, `s_axi_w*`, `s_axi_b*`, `s_axi_ar*`, `s_axi_r*` | requests from the L2 crossbar, 256-bit data, 8-bit IDs |
+| Downstream AXI4 master | `m_axi_aw*`, `m_axi_w*`, `m_axi_b*`, `m_axi_ar*`, `m_axi_r*` | line fills and write-backs to memory, 256-bit data, 5-bit IDs |
+| APB4 slave | `s_apb_*` | register access, 12-bit address |
+| Interrupt | `irq` | error interrupt, level, active high |
 
-`make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` and prints the time of each step, and `.ci/run` installs what they need before calling it. `make help` lists the other targets. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur).
+The files an integrator needs are listed below.
 
-`make pnr` lays the slice out at 512 sets, the smallest set count the RTL takes, because a block past 40,000 cells is laid out at a reduced size. The set count moves few cells, so the layout still has about 615,000 cells and 296 macros. `make pnr` then runs the equivalence check of the routed netlist against the RTL and the netlist test on the synthesized netlist, and fails today (see Known issues). `doc/synthesis.rst` gives the reasons for the size and what it leaves unchanged, and `tools/README.rst` names the tool behind each step.
+- `rtl/coo_llc.f` lists the product sources in compile order.
+- Every RAM sits behind a wrapper in `rtl/ram`, which maps arrays over 4,096 bits to the ASAP7 `fakeram_256x128`, `fakeregfile_128x64` and `fakeregfile_32x46` macros. `rtl/ram/models.f` adds simulation models of those macros and is not part of the netlist.
+- `rtl/coo_llc_chk.f` lists the checker modules, which are bound for simulation only.
+- `include/coo_llc_regs.h` gives the register offsets and field masks for software.
+- `syn/constraints.sdc` holds the clock and the port budgets that synthesis and layout use.
+
+The shipped slice has 1,024 sets. The define `COO_SET_W` changes the set count and is used only for the layout at reduced size.
+
+## Getting started
+
+The flow needs the simulator, synthesis and equivalence tools named in `tools/README.rst`, together with Verilator, slang, Yosys, SymbiYosys with its solvers, and Python 3 with `venv`. `FLOW_HOME` must point to OpenROAD-flow-scripts, because `make elab`, `make synth` and `make pnr` read the ASAP7 cell and macro libraries from its platform folder. On a fresh clone, run these steps in order:
+
+```sh
+make venv                # Python packages for the testbenches, in build/venv
+make help                # targets and suites
+make lint
+make elab
+make test-top_basic      # one short suite
+make formal
+```
+
+`make venv` installs the packages of `dv/scripts/requirements.txt` from the Python package index, and every simulation target needs them. Each of these steps took under two minutes on a fresh clone on the 8-core build machine.
+
+`make test` runs every suite but the netlist suite. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
+
+`make pnr` lays the slice out at 512 sets, the smallest set count the RTL takes, because a block past 40,000 cells is laid out at a reduced size. The set count moves few cells. The one layout round was run on a netlist of about 615,000 cells and 296 macros, synthesized from the RTL before the line buffers moved into register-file macros. `make pnr` then runs the equivalence check of the routed netlist against the RTL and the netlist test on the synthesized netlist, and fails today (see Known issues). `doc/synthesis.rst` gives the reasons for the size and what it leaves unchanged.
 
 ## Measured results
 
@@ -70,6 +116,30 @@ Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a ma
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits | `make pnr` (`make test-gl_smoke`) |
 | Line and branch coverage | at least 90% | 98.3% lines, 96.4% branches, every cover point hit | `make coverage` |
 | Planted faults (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
+
+## Verification
+
+The testbenches are written in cocotb from the interface specification, and expected values come from the reference model in `dv/model`. Details are in `doc/verification.rst`.
+
+- 14 top-level suites (`dv/tests/top_*`) run the whole slice under the simulator with the checker modules bound, from a random initial state with a fixed seed.
+- 7 unit suites (`dv/unit`) test the tag pipeline, the data controller, the compaction engine, the segment allocator, the compressor, the decompressor and the register block on their own.
+- The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`.
+- `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, and the compaction layout on four of its 32 line entries at a time.
+- `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`).
+- `make coverage` runs every suite under Verilator for line, branch and cover-point coverage.
+- `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
+- Tests that fail on a known issue are listed in `dv/known_issues.txt` and are reported, not counted as failures.
+
+## Documents
+
+- `doc/interface.rst`: the specification of everything visible at the ports and registers.
+- `doc/microarchitecture.rst`: units, pipeline, timing and compaction.
+- `doc/design_review.rst`: the review findings and the tests that cover them.
+- `doc/verification.rst`: the test plan, coverage and formal proofs, and how to run them.
+- `doc/models.rst`: the protocol models.
+- `doc/synthesis.rst`: constraints, synthesis and layout results.
+- `doc/mutants.rst`: the planted-fault table and how it is run.
+- `tools/README.rst`: the tools behind each make target, with their versions.
 
 ## Known issues
 
