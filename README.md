@@ -76,7 +76,7 @@ The files an integrator needs are listed below.
 - `include/coo_llc_regs.h` gives the register offsets and field masks for software.
 - `syn/constraints.sdc` holds the clock and the port budgets that synthesis and layout use.
 
-The shipped slice has 1,024 sets. The define `COO_SET_W` changes the set count and is used only for the layout at reduced size.
+The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the set index (9 gives 512 sets) and is used only for the layout at reduced size.
 
 ## Getting started
 
