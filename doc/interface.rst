@@ -326,7 +326,7 @@ The register block is an APB4 slave with a 12-bit address and 32-bit registers a
      - VERSION
      - RO
      - 0x00010000
-     - [31:16] major, [15:0] minor
+     - [31:16] MAJOR, [15:0] MINOR
    * - 0x010
      - CTRL
      - RW
@@ -379,12 +379,12 @@ The register block is an APB4 slave with a 12-bit address and 32-bit registers a
      - [16:0] segments in use, 0 to 65,536
    * - 0x058
      - CNT_COMPACTIONS
-     - RW
+     - WC
      - 0x00000000
      - [31:0] compactions finished
    * - 0x05C
      - CNT_COMPACT_STALL
-     - RW
+     - WC
      - 0x00000000
      - [31:0] cycles in which a request to a locked set is replayed or waits
 
@@ -399,7 +399,7 @@ Writes honour PSTRB, so a byte lane whose strobe is low keeps its old bits, and 
 - a write to a register that is RO;
 - a write to MAINT_CMD while MAINT_STATUS.BUSY is 1.
 
-A write to CNT_COMPACTIONS or CNT_COMPACT_STALL with at least one strobe set clears the whole counter to zero, whatever the data. A write with no strobe set changes nothing.
+CNT_COMPACTIONS and CNT_COMPACT_STALL are write-to-clear (WC). A write with at least one strobe set clears the whole counter to zero, whatever the data, and a write with no strobe set changes nothing.
 
 A written value takes effect from the cycle after the write's access phase, for the enables and the counters alike. When an event arrives in the same cycle as a write that clears the register it feeds, the clear is applied first and the event is kept. The counter then reads 1, the IRQ_STATUS bit stays set, and the error log holds the new event.
 

@@ -62,7 +62,9 @@
 #define COO_LLC_ERR_ADDR_HI_MASK       0x000000FFu
 
 /* Counters */
+#define COO_LLC_CNT_LINES_SHIFT        0u
 #define COO_LLC_CNT_LINES_MASK         0x0000FFFFu
+#define COO_LLC_CNT_SEGS_SHIFT         0u
 #define COO_LLC_CNT_SEGS_MASK          0x0001FFFFu
 
 #endif
