@@ -78,6 +78,7 @@ lint:
 		$(addprefix -f ,$(MODEL_LIST) $(CHECKER_LIST))
 	slang --quiet --top $(TOP) -Wextra -Werror $(addprefix -f ,$(SLANG_OPTIONS)) -f $(PRODUCT_LIST) \
 		$(addprefix -f ,$(MODEL_LIST) $(CHECKER_LIST))
+	$(PYTHON) dv/scripts/check_regs_header.py --doc doc/interface.rst --header include/coo_llc_regs.h
 	@echo "lint: clean"
 
 # ELABORATION

@@ -1,0 +1,524 @@
+#!/usr/bin/env python3
+"""Compare the C register header with the register map tables of the interface document."""
+
+import argparse
+import re
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+REGISTER_BITS = 32
+ADDRESS_SPACE = 1 << 12
+ACCESS_TYPES = ("RO", "RW", "WO", "RW1C", "WC")
+WRITABLE = ("RW", "WO", "RW1C", "WC")
+SECTION = "Registers"
+TABLE_TITLE = "Register map"
+COLUMNS = ("Offset", "Name", "Access", "Reset", "Fields")
+PREFIX = "COO_LLC_"
+
+
+class MapError(Exception):
+    pass
+
+
+@dataclass
+class Field:
+    name: str  # empty for a field the table gives only a description
+    msb: int
+    lsb: int
+    access: str
+    values: dict = field(default_factory=dict)  # meaning -> value, from "(0 fill, 1 write-back)"
+
+    @property
+    def width(self):
+        return self.msb - self.lsb + 1
+
+    @property
+    def mask(self):
+        return ((1 << self.width) - 1) << self.lsb
+
+
+@dataclass
+class Register:
+    offset: int
+    name: str
+    access: str
+    reset: int
+    fields: list
+    line: int
+
+    @property
+    def mask(self):
+        return sum(item.mask for item in self.fields)
+
+    def writable_fields(self):
+        return [item for item in self.fields if item.access in WRITABLE]
+
+
+# DOCUMENT
+def section_lines(lines, title):
+    """Lines of the section with the given title, up to the next heading of the same level."""
+    for index in range(len(lines) - 1):
+        underline = lines[index + 1]
+        if lines[index].strip() == title and re.fullmatch(r"([=\-~^\"'`#*+])\1{2,}", underline.strip()):
+            level = underline.strip()[0]
+            end = len(lines)
+            for after in range(index + 2, len(lines) - 1):
+                mark = lines[after + 1].strip()
+                if lines[after].strip() and re.fullmatch(re.escape(level) + r"{3,}", mark):
+                    end = after
+                    break
+            return index + 2, lines[index + 2:end]
+    raise MapError(f"no section titled {title!r}")
+
+
+def list_tables(lines, first_line):
+    """Yield (title, first line number, rows) for every list-table, each row a list of (line, cell)."""
+    index = 0
+    while index < len(lines):
+        match = re.match(r"(\s*)\.\. list-table::\s*(.*)$", lines[index])
+        if not match:
+            index += 1
+            continue
+        indent = len(match.group(1))
+        title = match.group(2).strip()
+        start = first_line + index
+        index += 1
+        rows = []
+        cell = None
+        while index < len(lines):
+            text = lines[index]
+            stripped = text.strip()
+            depth = len(text) - len(text.lstrip())
+            if stripped and depth <= indent:
+                break
+            if not stripped or (stripped.startswith(":") and not rows):
+                index += 1
+                continue
+            row_match = re.match(r"\*\s+-\s*(.*)$", stripped)
+            cell_match = re.match(r"-\s*(.*)$", stripped)
+            if row_match:
+                cell = [first_line + index, row_match.group(1)]
+                rows.append([cell])
+            elif cell_match and rows:
+                cell = [first_line + index, cell_match.group(1)]
+                rows[-1].append(cell)
+            elif cell is not None:
+                cell[1] = f"{cell[1]} {stripped}".strip()
+            else:
+                raise MapError(f"line {first_line + index}: unparsed table line {stripped!r}")
+            index += 1
+        yield title, start, [[(line, text) for line, text in row] for row in rows]
+
+
+def number(text):
+    if not re.fullmatch(r"0x[0-9A-Fa-f]+|[0-9]+", text):
+        raise ValueError(text)
+    return int(text, 0)
+
+
+def split_top_level(text):
+    """Split a fields cell at commas outside parentheses that start a new bit range."""
+    parts = []
+    depth = 0
+    start = 0
+    for index, char in enumerate(text):
+        if char == "(":
+            depth += 1
+        elif char == ")":
+            depth -= 1
+        elif char == "," and depth == 0 and re.match(r",\s*\[", text[index:]):
+            parts.append(text[start:index].strip())
+            start = index + 1
+    parts.append(text[start:].strip())
+    return parts
+
+
+def parse_values(text):
+    """Named values of a field, from '0 fill, 1 write-back'."""
+    values = {}
+    for item in text.split(","):
+        match = re.fullmatch(r"\s*([0-9]+|0x[0-9A-Fa-f]+)\s+([A-Za-z][\w\- ]*?)\s*", item)
+        if not match:
+            raise ValueError(item)
+        values[match.group(2)] = int(match.group(1), 0)
+    return values
+
+
+def parse_fields(text, access):
+    fields = []
+    for part in split_top_level(text):
+        match = re.fullmatch(r"\[(\d+)(?::(\d+))?\]\s*(.*)", part)
+        if not match:
+            raise ValueError(f"field {part!r}")
+        msb = int(match.group(1))
+        lsb = int(match.group(2)) if match.group(2) is not None else msb
+        rest = match.group(3)
+        name_match = re.fullmatch(r"([A-Z][A-Z0-9_]*)(?:\s+\((.*)\))?", rest)
+        if name_match:
+            try:
+                values = parse_values(name_match.group(2)) if name_match.group(2) else {}
+            except ValueError:
+                raise ValueError(f"values of {name_match.group(1)}: {name_match.group(2)!r}") from None
+            fields.append(Field(name_match.group(1), msb, lsb, access, values))
+        elif re.match(r"[A-Z][A-Z0-9_]*(\s|$)", rest):
+            raise ValueError(f"text after field {rest.split()[0]}: {rest!r}")
+        elif rest:
+            fields.append(Field("", msb, lsb, access))
+        else:
+            raise ValueError(f"field {part!r} has neither a name nor a description")
+    return fields
+
+
+def parse_access(text, fields):
+    """Apply 'RO, RW1C on bit 0' to the fields and return the register's own access."""
+    parts = [part.strip() for part in text.split(",")]
+    if parts[0] not in ACCESS_TYPES:
+        raise ValueError(f"access {parts[0]!r}")
+    for item in fields:
+        item.access = parts[0]
+    for part in parts[1:]:
+        match = re.fullmatch(r"(\w+) on bits? (\d+|\[(\d+):(\d+)\])", part)
+        if not match or match.group(1) not in ACCESS_TYPES:
+            raise ValueError(f"access {part!r}")
+        if match.group(3) is None:
+            msb = lsb = int(match.group(2))
+        else:
+            msb, lsb = int(match.group(3)), int(match.group(4))
+        covered = [item for item in fields if lsb <= item.lsb and item.msb <= msb]
+        if sum(item.width for item in covered) != msb - lsb + 1:
+            raise ValueError(f"access {part!r} does not cover whole fields")
+        for item in covered:
+            item.access = match.group(1)
+    return parts[0]
+
+
+def read_register_map(path):
+    """Registers of the register map tables, or MapError with one line per problem."""
+    registers, problems, _ = parse_register_map(path)
+    if problems:
+        raise MapError("\n".join(problems))
+    return registers
+
+
+def parse_register_map(path):
+    """Registers that parsed and the problems of the tables, or MapError when there is no table."""
+    path = Path(path)
+    if not path.is_file():
+        raise MapError(f"{path}: missing")
+    lines = path.read_text().splitlines()
+    try:
+        first, body = section_lines(lines, SECTION)
+    except MapError as error:
+        raise MapError(f"{path}: {error}") from None
+    tables = [table for table in list_tables(body, first + 1) if table[0].startswith(TABLE_TITLE)]
+    if not tables:
+        raise MapError(f"{path}: no list-table titled {TABLE_TITLE!r} in section {SECTION}")
+    problems = []
+    registers = []
+    unparsed = []  # names of rows that did not parse
+    for title, start, rows in tables:
+        if not rows or tuple(text for _, text in rows[0]) != COLUMNS:
+            problems.append(f"{path}:{start}: table {title!r} does not have the columns {', '.join(COLUMNS)}")
+            continue
+        if len(rows) == 1:
+            problems.append(f"{path}:{start}: table {title!r} has no rows")
+        for row in rows[1:]:
+            line = row[0][0]
+            cells = [text for _, text in row]
+            if len(cells) != len(COLUMNS):
+                problems.append(f"{path}:{line}: row has {len(cells)} cells, expected {len(COLUMNS)}")
+                unparsed.append(cells[1] if len(cells) > 1 else cells[0])
+                continue
+            offset_text, name, access_text, reset_text, fields_text = cells
+            try:
+                offset = number(offset_text)
+                reset = number(reset_text)
+                if not re.fullmatch(r"[A-Z][A-Z0-9_]*", name):
+                    raise ValueError(f"name {name!r}")
+                fields = parse_fields(fields_text, "")
+                access = parse_access(access_text, fields)
+            except ValueError as error:
+                problems.append(f"{path}:{line}: unparsed row: {error}")
+                unparsed.append(name)
+                continue
+            registers.append(Register(offset, name, access, reset, fields, line))
+    for register in registers:
+        problems += [f"{path}:{register.line}: {text}" for text in check_register(register)]
+    problems += duplicates(registers, "the document", lambda text: f"{path}: {text}")
+    return registers, problems, unparsed
+
+
+def check_register(register):
+    name = register.name
+    if register.offset % 4 or register.offset >= ADDRESS_SPACE:
+        yield f"{name}: offset {register.offset:#05x} is not a word-aligned APB offset"
+    used = 0
+    for item in register.fields:
+        label = f"{name}.{item.name or f'[{item.msb}:{item.lsb}]'}"
+        if item.msb < item.lsb or item.msb >= REGISTER_BITS:
+            yield f"{label}: bits [{item.msb}:{item.lsb}] are outside the register"
+            continue
+        if used & item.mask:
+            yield f"{label}: overlaps another field"
+        used |= item.mask
+        for meaning, value in item.values.items():
+            if value >> item.width:
+                yield f"{label}: value {value} ({meaning}) does not fit {item.width} bits"
+    names = [item.name for item in register.fields if item.name]
+    for item in sorted({item for item in names if names.count(item) > 1}):
+        yield f"{name}.{item}: named twice"
+    unnamed = [item for item in register.fields if not item.name]
+    if len(unnamed) > 1:
+        yield f"{name}: {len(unnamed)} fields have no name, so the header cannot name them"
+    if register.reset >> REGISTER_BITS or register.reset & ~used:
+        yield f"{name}: reset value {register.reset:#010x} sets bits outside its fields"
+
+
+def duplicates(registers, where, describe):
+    problems = []
+    by_offset = {}
+    by_name = {}
+    for register in registers:
+        by_offset.setdefault(register.offset, []).append(register.name)
+        by_name.setdefault(register.name, []).append(register.offset)
+    for offset, names in sorted(by_offset.items()):
+        if len(names) > 1:
+            problems.append(describe(f"{' and '.join(names)} share offset {offset:#05x} in {where}"))
+    for name, offsets in sorted(by_name.items()):
+        if len(offsets) > 1:
+            problems.append(describe(f"{name} is listed {len(offsets)} times in {where}"))
+    return problems
+
+
+# HEADER
+def read_header(path):
+    """Defines of the header as {name: (value, line)}, or MapError naming every unparsed line."""
+    path = Path(path)
+    if not path.is_file():
+        raise MapError(f"{path}: missing")
+    defines = {}
+    problems = []
+    guard = None
+    in_comment = False
+    for number_, raw in enumerate(path.read_text().splitlines(), 1):
+        text = raw
+        if in_comment:
+            if "*/" not in text:
+                continue
+            text = text.split("*/", 1)[1]
+            in_comment = False
+        text = re.sub(r"/\*.*?\*/", "", text)
+        if "/*" in text:
+            text, in_comment = text.split("/*", 1)[0], True
+        text = re.sub(r"//.*", "", text).strip()
+        if not text:
+            continue
+        if re.fullmatch(r"#ifndef\s+\w+", text) and guard is None:
+            guard = text.split()[1]
+            continue
+        if text == f"#define {guard}" or text == "#endif":
+            continue
+        match = re.fullmatch(r"#define\s+(\w+)\s+(0x[0-9A-Fa-f]+|[0-9]+)[uU]?", text)
+        if not match or not match.group(1).startswith(PREFIX):
+            problems.append(f"{path}:{number_}: unparsed line {raw.strip()!r}")
+            continue
+        name = match.group(1)[len(PREFIX):]
+        if name in defines:
+            problems.append(f"{path}:{number_}: {PREFIX}{name} is defined again (first on line {defines[name][1]})")
+            continue
+        defines[name] = (int(match.group(2), 0), number_)
+    if in_comment:
+        problems.append(f"{path}: comment not closed")
+    if guard is None:
+        problems.append(f"{path}: no include guard")
+    if problems:
+        raise MapError("\n".join(problems))
+    return defines
+
+
+# COMPARISON
+def register_prefix(base, registers):
+    """Longest register name that base equals or starts with, then the rest after it."""
+    for name in sorted(registers, key=len, reverse=True):
+        if base == name:
+            return name, ""
+        if base.startswith(name + "_"):
+            return name, base[len(name) + 1:]
+    return None, base
+
+
+def group_prefix(base, registers):
+    """Registers named by a shared prefix (IRQ for IRQ_STATUS and IRQ_ENABLE), then the field."""
+    words = base.split("_")
+    for cut in range(len(words) - 1, 0, -1):
+        prefix = "_".join(words[:cut]) + "_"
+        group = [name for name in registers if name.startswith(prefix)]
+        if len(group) > 1:
+            return group, "_".join(words[cut:])
+    return [], base
+
+
+def spelled(word, meaning):
+    """True when a constant suffix names a meaning, in full or by its initials."""
+    words = re.split(r"[\s\-]+", meaning.upper())
+    return word in ("_".join(words), "".join(words), "".join(item[0] for item in words))
+
+
+def compare(registers, defines, header="header", unparsed=()):
+    """Mismatches between the registers and the defines, leaving out registers whose row did not parse."""
+    by_name = {register.name: register for register in registers}
+    problems = []
+    found = set()  # (register, field) pairs the header gives
+    positions = {}  # (register, field) -> {"SHIFT": (value, line), "MASK": ...}
+
+    def fail(line, text):
+        problems.append(f"{header}:{line}: {text}")
+
+    unmatched = []  # defines that may belong to a row that did not parse
+
+    header_offsets = {}
+    for name, (value, line) in sorted(defines.items(), key=lambda item: item[1][1]):
+        full = PREFIX + name
+        if any(name == skip or name.startswith(skip + "_") for skip in unparsed):
+            continue
+        if name in by_name:
+            header_offsets.setdefault(value, []).append(name)
+            if value != by_name[name].offset:
+                fail(line, f"{full} is {value:#05x}, the document gives offset {by_name[name].offset:#05x}")
+            found.add((name, None))
+            continue
+
+        suffix_match = re.fullmatch(r"(\w+)_(SHIFT|MASK)", name)
+        if suffix_match:
+            base, kind = suffix_match.groups()
+            register, rest = register_prefix(base, by_name)
+            targets = [register] if register else []
+            if not targets:
+                targets, rest = group_prefix(base, by_name)
+            if not targets:
+                unmatched.append(f"{header}:{line}: {full} names no register of the document")
+                continue
+            for target in targets:
+                positions.setdefault((target, rest), {})[kind] = (value, line, full)
+            continue
+
+        if name.endswith("_RESET") and name[:-len("_RESET")] in by_name:
+            register = by_name[name[:-len("_RESET")]]
+            if value != register.reset:
+                fail(line, f"{full} is {value:#010x}, the document gives reset {register.reset:#010x}")
+            continue
+        if name.endswith("_VALUE") and name[:-len("_VALUE")] in by_name:
+            register = by_name[name[:-len("_VALUE")]]
+            if register.access != "RO" or any(item.access != "RO" for item in register.fields):
+                fail(line, f"{full} gives a constant value of {register.name}, which is not RO")
+            elif value != register.reset:
+                fail(line, f"{full} is {value:#010x}, the document gives {register.reset:#010x}")
+            continue
+
+        register, rest = register_prefix(name, by_name)
+        matched = False
+        if register:
+            for item in by_name[register].fields:
+                if item.name and rest.startswith(item.name + "_"):
+                    word = rest[len(item.name) + 1:]
+                    meanings = [meaning for meaning in item.values if spelled(word, meaning)]
+                    if not meanings:
+                        fail(line, f"{full}: {register}.{item.name} has no value named {word} in the document")
+                    elif value != item.values[meanings[0]]:
+                        fail(line, f"{full} is {value}, the document gives {item.values[meanings[0]]}"
+                                   f" for {meanings[0]}")
+                    matched = True
+                    break
+        if not matched:
+            unmatched.append(f"{header}:{line}: {full} is not an offset, field position, reset or field value"
+                             " of the document")
+
+    for offset, names in sorted(header_offsets.items()):
+        if len(names) > 1:
+            problems.append(f"{header}: {' and '.join(names)} share offset {offset:#05x}")
+
+    for (register, rest), pair in sorted(positions.items()):
+        label = f"{register}.{rest}" if rest else register
+        fields = by_name[register].fields
+        target = next((item for item in fields if item.name == rest), None) if rest else None
+        if not rest:
+            unnamed = [item for item in fields if not item.name]
+            target = unnamed[0] if len(unnamed) == 1 else None
+        any_line = min(entry[1] for entry in pair.values())
+        if target is None:
+            unmatched.append(f"{header}:{any_line}: {label} is not a field of the document")
+            continue
+        found.add((register, target.name))
+        missing = {"SHIFT", "MASK"} - set(pair)
+        if missing:
+            given = next(iter(pair.values()))[2]
+            problem = f"{header}:{any_line}: {given} has no matching _{missing.pop()}"
+            if problem not in problems:
+                problems.append(problem)
+        if "MASK" in pair:
+            mask, line, full = pair["MASK"]
+            low = (mask & -mask).bit_length() - 1
+            if mask == 0 or mask >> REGISTER_BITS:
+                problems.append(f"{header}:{line}: {full} {mask:#010x} is not a mask of a 32-bit register")
+            elif (mask >> low) & ((mask >> low) + 1):
+                problems.append(f"{header}:{line}: {full} {mask:#010x} is not contiguous")
+            elif mask != target.mask:
+                problems.append(f"{header}:{line}: {full} is {mask:#010x}, the document gives {label}"
+                                f" [{target.msb}:{target.lsb}] ({target.mask:#010x})")
+            if "SHIFT" in pair and mask and pair["SHIFT"][0] != low:
+                problems.append(f"{header}:{pair['SHIFT'][1]}: {pair['SHIFT'][2]} is {pair['SHIFT'][0]},"
+                                f" but its mask starts at bit {low}")
+        if "SHIFT" in pair and pair["SHIFT"][0] != target.lsb:
+            shift, line, full = pair["SHIFT"]
+            problems.append(f"{header}:{line}: {full} is {shift}, the document gives {label} from bit {target.lsb}")
+
+    if unparsed and unmatched:
+        problems.append(f"{header}: {len(unmatched)} defines that match no register are not listed, because"
+                        f" the document has rows that did not parse ({', '.join(unparsed)})")
+    else:
+        problems += unmatched
+    for register in registers:
+        if (register.name, None) not in found:
+            problems.append(f"{header}: no offset for {register.name} ({PREFIX}{register.name})")
+        for item in register.fields:
+            if item.name and (register.name, item.name) not in found:
+                problems.append(f"{header}: no _SHIFT and _MASK for field {register.name}.{item.name}")
+            elif not item.name and item.width < REGISTER_BITS and (register.name, "") not in found:
+                problems.append(f"{header}: no _SHIFT and _MASK for the [{item.msb}:{item.lsb}] field"
+                                f" of {register.name}")
+    return problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--doc", default="doc/interface.rst")
+    parser.add_argument("--header", default="include/coo_llc_regs.h")
+    args = parser.parse_args()
+    problems = []
+    registers = defines = None
+    unparsed = []
+    try:
+        registers, problems, unparsed = parse_register_map(args.doc)
+    except MapError as error:
+        problems += str(error).splitlines()
+    try:
+        defines = read_header(args.header)
+    except MapError as error:
+        problems += str(error).splitlines()
+    if registers is not None and defines is not None:
+        problems += compare(registers, defines, args.header, unparsed)
+    problems = list(dict.fromkeys(problems))
+    for problem in problems:
+        print(f"registers: {problem}")
+    if problems:
+        print(f"registers: {len(problems)} mismatches between {args.header} and {args.doc}")
+        return 1
+    fields = sum(len(register.fields) for register in registers)
+    print(f"registers: {args.header} matches {args.doc} ({len(registers)} registers, {fields} fields,"
+          f" {len(defines)} defines)")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
