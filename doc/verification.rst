@@ -551,6 +551,8 @@ Continuous integration
 
 ``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in that order, stops at the first step that fails and prints the wall-clock time of each. ``.ci/run`` installs the system packages and the Python environment and then calls it.
 
+``make lint`` ends with ``dv/scripts/check_regs_header.py``, which compares the C header ``include/coo_llc_regs.h`` with the register map table in the section Registers of the interface specification. It reads offsets, field positions, access types and reset values from the table, and offsets, ``_SHIFT`` and ``_MASK`` pairs and value constants from the header. The step fails on every difference, on a mask that is not contiguous, on two registers at one offset and on a table row or ``#define`` that it cannot parse. A header field named by a prefix that several registers share (``COO_LLC_IRQ_FILL_ERR_MASK`` for IRQ_STATUS and IRQ_ENABLE) must match the field in each of them. The unit test ``test_register_table`` of the regs suite reads the same table through the script, checks the reset value of every register and writes and reads back every writable field of the register block.
+
 We timed ``.ci/run`` on a fresh clone with an empty HOME on the 8-core build machine, while a full-size synthesis ran beside it for the first minutes, so the times are upper bounds for a quiet machine. The run started with no Verilator model, no simulator build and no Python environment, and took 17 minutes from the package install to the end of ``mutants``. The 2-core figures are estimates from the CPU time of an earlier run that built every model, not measurements.
 
 .. list-table:: Time of each step of ``make ci``

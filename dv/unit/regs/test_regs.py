@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 from cocotbext.apb import ApbBus, ApbMaster
 
+import check_regs_header
 from regs_model import (
     ID_VALUE,
     READ_ONLY,
@@ -35,6 +36,8 @@ MAX_LINES = 32768
 MAX_SEGS = 65536
 UNMAPPED = [0x008, 0x00C, 0x014, 0x01C, 0x028, 0x02C, 0x038, 0x03C, 0x04C, 0x060, 0x100, 0xFFC]
 UNALIGNED = [0x001, 0x002, 0x013, 0x05E]
+ROOT = Path(__file__).resolve().parents[3]
+WORD = (1 << 32) - 1
 
 
 def sample(signal):
@@ -642,7 +645,7 @@ async def test_access_after_reset(dut):
 @cocotb.test()
 async def test_header(dut):
     """The C header gives the same offsets and field positions as the register table."""
-    header = Path(__file__).resolve().parents[3] / "include" / "coo_llc_regs.h"
+    header = ROOT / "include" / "coo_llc_regs.h"
     defines = {}
     for line in header.read_text().splitlines():
         match = re.match(r"#define\s+COO_LLC_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)u\b", line)
@@ -662,3 +665,69 @@ async def test_header(dut):
     for field, (shift, width) in fields.items():
         assert defines[f"{field}_SHIFT"] == shift, f"{field} shift"
         assert defines[f"{field}_MASK"] == ((1 << width) - 1) << shift, f"{field} mask"
+
+
+def field_patterns(field):
+    """Ones, zeros and both alternating patterns that fit the field."""
+    ones = (1 << field.width) - 1
+    patterns = [ones, 0]
+    if field.width > 1:
+        patterns += [0x5555_5555 & ones, 0xAAAA_AAAA & ones]
+    return patterns
+
+
+@cocotb.test()
+async def test_register_table(dut):
+    """Reset values and write-back of every writable field as the interface document's register table gives them."""
+    table = check_regs_header.read_register_map(ROOT / "doc" / "interface.rst")
+    bench = await start(dut)
+    pipe = Responder(bench)
+    failures = []
+
+    async def expect(register, expected, when):
+        value = await bench.read(register.offset)
+        if value != expected:
+            failures.append(f"{register.name} reads {value:#010x} {when}, expected {expected:#010x}")
+        return value
+
+    # Reset values
+    for register in table:
+        await expect(register, register.reset, "after reset")
+
+    for register in table:
+        current = await bench.read(register.offset)
+        writable = register.writable_fields()
+        if not writable:
+            await bench.write(register.offset, WORD, error=True)
+            await expect(register, current, "after a refused write of ones")
+            continue
+
+        kept = sum(item.mask for item in register.fields if item.access == "RW")
+        for field in writable:
+            for pattern in field_patterns(field) if field.access in ("RW", "WO") else [(1 << field.width) - 1]:
+                value = pattern << field.lsb
+                data = current & kept & ~field.mask | value
+                await bench.write(register.offset, data)
+                when = f"after writing {data:#010x} to {field.name or 'the register'}"
+                if field.access == "RW":
+                    current = await expect(register, current & ~field.mask | value, when)
+                elif field.access == "RW1C":
+                    current = await expect(register, current & ~value, when)
+                elif field.access == "WC":
+                    current = await expect(register, 0, when)
+                else:
+                    # A write-only field reads zero and is seen in the operation it starts.
+                    command = {item.name: (data & item.mask) >> item.lsb for item in register.fields}
+                    await pipe.accept(command["SET"], command["WAY"], command["FLUSH"])
+                    await pipe.resolve(RES_DONE)
+                    current = await expect(register, 0, when)
+
+        # Ones to the whole register set only its RW fields
+        if kept:
+            await bench.write(register.offset, WORD)
+            await expect(register, current | kept, "after writing ones")
+            await bench.write(register.offset, register.reset)
+            await expect(register, register.reset, "after writing its reset value back")
+
+    assert not failures, f"{len(failures)} mismatches with the register table, first: {failures[0]}"
+    bench.check()
