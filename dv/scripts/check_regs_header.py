@@ -301,7 +301,7 @@ def read_header(path):
     problems = []
     guard = None
     in_comment = False
-    for number_, raw in enumerate(path.read_text().splitlines(), 1):
+    for line_number, raw in enumerate(path.read_text().splitlines(), 1):
         text = raw
         if in_comment:
             if "*/" not in text:
@@ -321,13 +321,14 @@ def read_header(path):
             continue
         match = re.fullmatch(r"#define\s+(\w+)\s+(0x[0-9A-Fa-f]+|[0-9]+)[uU]?", text)
         if not match or not match.group(1).startswith(PREFIX):
-            problems.append(f"{path}:{number_}: unparsed line {raw.strip()!r}")
+            problems.append(f"{path}:{line_number}: unparsed line {raw.strip()!r}")
             continue
         name = match.group(1)[len(PREFIX):]
         if name in defines:
-            problems.append(f"{path}:{number_}: {PREFIX}{name} is defined again (first on line {defines[name][1]})")
+            problems.append(f"{path}:{line_number}: {PREFIX}{name} is defined again"
+                            f" (first on line {defines[name][1]})")
             continue
-        defines[name] = (int(match.group(2), 0), number_)
+        defines[name] = (int(match.group(2), 0), line_number)
     if in_comment:
         problems.append(f"{path}: comment not closed")
     if guard is None:
