@@ -73,7 +73,7 @@ The files an integrator needs are listed below.
 - `rtl/coo_llc.f` lists the product sources in compile order.
 - Every RAM sits behind a wrapper in `rtl/ram`, which maps arrays over 4,096 bits to the ASAP7 `fakeram_256x128`, `fakeregfile_128x64` and `fakeregfile_32x46` macros. `rtl/ram/models.f` adds simulation models of those macros and is not part of the netlist.
 - `rtl/coo_llc_chk.f` lists the checker modules, which are bound for simulation only.
-- `include/coo_llc_regs.h` gives the register offsets and field masks for software.
+- `include/coo_llc_regs.h` gives the register offsets and field masks for software. `make lint` checks it against the register map of `doc/interface.rst`.
 - `syn/constraints.sdc` holds the clock and the port budgets that synthesis and layout use.
 
 The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the set index (9 gives 512 sets) and is used only for the layout at reduced size.
