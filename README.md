@@ -20,7 +20,7 @@ Release 1.0. The VERSION register reads major 1, minor 0 (0x00010000).
    +---------------+ |    +---------------------+            +-----------------+ |
    | MSHRs (32)    |-+    | tag pipeline        | foreground | data controller | |
  +-| fill buffers  |<---->| T0 to T4, tags,     |----------->| 4 banks x 64    | |
- | |               |   +--| RRIP, first fit     |       +--->| sub-arrays      | |
+ ^ |               |   +--| RRIP, first fit     |       +--->| sub-arrays      | |
  | +---------------+   |  +---------------------+       |    +-----------------+ |
  |        ^            |        |           ^           |             |          |
  |        v            |        v           |           |             v          |
@@ -29,7 +29,7 @@ Release 1.0. The VERSION register reads major 1, minor 0 (0x00010000).
  | | buffer (16),  |      | set lock, evictions | background | 2 stages,       |-+
  | | eviction pool |<+    +---------------------+            | raw bypass      |
  | +---------------+ |                                       +-----------------+
- |        |          |                                                |
+ |        ^          |                                                |
  |        |          +------------------------------------------------+
  v        v                             victim lines
 +-------------------------+                                  +-----------------+
