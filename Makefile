@@ -237,7 +237,7 @@ suite-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@for list in $(SUITE_FILELISTS); do test -f $$list || { echo "$(SUITE): missing $$list" >&2; exit 1; }; \
 		$(call absolute_list,$$list); done > $(RUN_DIR)/sources.f
-	@for source in $(SUITE_SOURCES); do test -f $$source || { echo "$(SUITE): missing $$source" >&2; exit 1; }; \
+	@for source in $(SUITE_SOURCES); do test -f $$source || { echo "$(SUITE): missing $$source$(if $(filter gl_%,$(SUITE)), (run make pnr-synth first))" >&2; exit 1; }; \
 		echo $(CURDIR)/$$source; done >> $(RUN_DIR)/sources.f
 	@for model in $(SUITE_CELL_MODELS); do test -f $$model || { echo "$(SUITE): missing $$model" >&2; exit 1; }; \
 		echo $$model; done >> $(RUN_DIR)/sources.f
