@@ -28,7 +28,7 @@ Ports
      - ``irq``
      - level, active high
 
-``cache`` and ``prot`` are accepted and ignored upstream. Downstream they are driven 0, as are ``lock`` and ``qos``.
+``cache`` and ``prot`` are accepted and ignored upstream. Downstream they are driven 0, as is ``lock``. Neither port has QOS, REGION or USER signals.
 
 Organization
 ------------
@@ -121,7 +121,7 @@ The slice reads a whole line from memory on a miss (a fill) and writes a whole l
 
 ARID values are unique among outstanding fills, and AWID values among outstanding write-backs. RREADY and BREADY are always high. The slice never issues a fill of a line while a write-back of that line has not received its B response, and never issues a second write-back of a line before the first one's B, so memory always returns the newest data. At most 12 fills and 16 write-backs are outstanding downstream at once. Each fill holds a write-back reservation for the victim it may evict, which limits fills to 12, while up to 32 misses wait inside the slice.
 
-The other 4 write-back entries form an eviction pool, which fill reservations never take. Pool entries are used by a write or a fill that evicts a super-block with dirty lines (a fill pays for the first of them with its reservation), by the compaction engine's evictions, by a clean or flush, and by a write that misses with allocation disabled. An operation takes pool entries only when the pool holds its whole need. An operation that is refused for lack of pool entries waits in a rotation of 98 places, one each for the engine, the maintenance port, every MSHR and every request table entry. While any operation waits, only the one whose turn it is takes pool entries, and the turn passes in rotation order. The bound that tests check is this one:
+The other 4 write-back entries form an eviction pool, which fill reservations never take. Pool entries are used by a write or a fill that evicts a super-block with dirty lines (a fill pays for the first of them with its reservation), by the compaction engine's evictions, by a clean or flush, and by a write that misses with allocation disabled. A partial write that missed pays for that write-back with its fill reservation instead. An operation takes pool entries only when the pool holds its whole need. An operation that is refused for lack of pool entries waits in a rotation of 98 places, one each for the engine, the maintenance port, every MSHR and every request table entry. While any operation waits, only the one whose turn it is takes pool entries, and the turn passes in rotation order. The bound that tests check is this one:
 
 - From the cycle after an operation's replay for the pool is resolved to its source, at most 97 other operations take pool entries before it does.
 
@@ -422,7 +422,7 @@ A command acts on the super-block as it is when the command reaches the tag pipe
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A fill or a write-back answered with SLVERR or DECERR sets FILL_ERR or WB_ERR in IRQ_STATUS. ``irq`` is a registered level equal to the OR of IRQ_STATUS AND IRQ_ENABLE in the previous cycle, so it is asserted two cycles after the error and falls two cycles after the write that clears the last enabled bit.
+A fill or a write-back answered with SLVERR or DECERR sets FILL_ERR or WB_ERR in IRQ_STATUS. ``irq`` is a registered level equal to the OR of IRQ_STATUS AND IRQ_ENABLE in the previous cycle. The status bit is set three cycles after the handshake of the fill's last R beat or of the failing B response, so ``irq`` is asserted four cycles after it. ``irq`` falls two cycles after the write that clears the last enabled bit.
 
 The error log holds the first error since it was last cleared. VALID is set by that error, TYPE and ERR_ADDR give its kind and byte address (the line address shifted left by 6), and COUNT counts every error since the clear and saturates at 255. When a fill error and a write-back error arrive in the same cycle, the fill error is logged first and both are counted. A write with bit 0 set (lane 0 strobed) to ERR_INFO clears VALID, TYPE, COUNT and the address, and other bits of that write are ignored. Clearing the log does not clear IRQ_STATUS.
 
