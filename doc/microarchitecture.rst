@@ -13,22 +13,22 @@ Units
      - Modules
      - Job
    * - Request front end
-     - ``coo_frontend``
+     - ``coo_frontend`` and its parts ``coo_fe_*``
      - AXI4 slave, 64-entry request table, 16-line W buffer, issue selection, partial-write merge and commit queue, R and B return
    * - Tag pipeline
-     - ``coo_tag_pipe``
+     - ``coo_tag_pipe``, ``coo_tp_arb``, ``coo_tp_lookup``, ``coo_tp_decide``, ``coo_tp_place``, ``coo_tp_pool``
      - arbiter, initialization walk, tag and free-map arrays, forwarding, hit and miss decision, RRIP, placement, replay
    * - Segment allocator and data array
-     - ``coo_seg_alloc``, ``coo_data_ctrl``
+     - ``coo_seg_alloc``, ``coo_data_ctrl``, ``coo_data_bank``
      - single-cycle first-fit over the free map, 4 banks of 64 sub-arrays with a foreground and a background port
    * - Compaction engine
-     - ``coo_compactor``
+     - ``coo_compactor``, ``coo_compact_layout``, ``coo_compact_port``, ``coo_compact_buf``
      - eviction for space under a set reservation, in-place compaction under a set lock, placement of the held operation
    * - Compressor and decompressor
-     - ``coo_compress_unit``, ``coo_compressor``, ``coo_decompressor``
+     - ``coo_compress_unit``, ``coo_compressor``, ``coo_comp_bdi``, ``coo_decompressor``, ``coo_decomp_bdi``, ``coo_prefix_add``
      - two fixed stages each, one shared compressor, a decompressor bypass for raw lines
    * - Misses and write-backs
-     - ``coo_mshr``, ``coo_wb_buf``, ``coo_axi_master``
+     - ``coo_mshr``, ``coo_mshr_install``, ``coo_mshr_arb``, ``coo_wb_buf``, ``coo_axi_master``
      - 32 MSHRs with fill buffers, 16-entry write-back buffer with fill reservations and an eviction pool, downstream AXI4 master
    * - Registers
      - ``coo_regs``
@@ -80,16 +80,16 @@ Tag pipeline
    * - T2
      - hit or miss, merge, RRIP victim and dirty victim count, MSHR index, lock checks, same-ID check
    * - T3
-     - runs and dirty lines freed by an eviction, first-fit on the free map forwarded again from T4 and T5, eviction pool check and turn, new set state
+     - runs and dirty lines freed by an eviction, first fit on the free map, eviction pool check and turn, new set state
    * - T4
-     - whole-row write of tags and free map, data access, MSHR and write-back allocation, resolution to the source
+     - placed run cleared from the free map, whole-row write of tags and free map, data access, MSHR and write-back allocation, resolution to the source
 
 Forwarding follows these rules:
 
 - An operation in T1 takes its set state from the youngest older operation to the same set in T4 or T5, or from the arrays.
 - An older operation in T2 or T3 that only changes RRPV values and line entries in place (a read hit, a write that does not grow its line, a replay) is forwarded too.
 - Behind an older operation in T2 or T3 that allocates (takes a tag or a run, evicts), the operation waits in T1 until that one reaches T4. This costs at most 2 cycles and only hits operations to the same set directly behind an allocation. Read hits never allocate, so a stream of hits to one set runs at one per cycle.
-- An operation waits in T1 while an older miss, INSTALL or RELEASE of the same line is in T2 to T4. A second miss to a line therefore always finds the first one's MSHR.
+- An operation waits in T1 while an older miss, INSTALL or RELEASE of the same line, or the engine's PLACE or CCOMMIT of an INSTALL, is in T2 to T4. A second miss to a line therefore always finds the first one's MSHR.
 
 An operation that cannot complete is replayed. It returns to its source with a reason, and the source retries when a condition it re-checks every cycle holds (a free MSHR, a given MSHR freed, its own turn of the eviction pool with the pool full, the engine idle, the set neither locked nor reserved). No retry waits on a one-cycle event, so no wake-up is lost. A read that misses or replays is decided in T2, and a younger read with the same ID that reaches T2 while such an older read is in T3 to T7 is replayed too, which keeps per-ID response order without ever holding a hit behind a miss.
 
@@ -130,9 +130,9 @@ Operations
    * - EVICT, PLACE
      - engine
      - evicts lines or a super-block for space, then places the held operation
-   * - LOCK, COMPACT_COMMIT
+   * - LOCK, CCOMMIT
      - engine
-     - LOCK returns the set's final state before compaction. COMPACT_COMMIT writes every start pointer, the free map and the held line's entry in one tag write
+     - LOCK returns the set's final state before compaction. CCOMMIT writes every start pointer, the free map and the held line's entry in one tag write
    * - MAINT
      - registers
      - cleans or flushes one super-block, each dirty line taking a victim cycle and a write-back entry from the pool
@@ -281,6 +281,8 @@ Events
    * - ``compaction_stall``
      - high in every cycle of a lock that follows the first RES_REPLAY with reason RSN_SET_LOCKED for the locked set
 
+The register block counts ``compaction_stall`` ORed with the front end's ``lock_wait``. That flag follows, one cycle late, whether a waiting request table entry or commit queue entry has its set locked. Such a request is held in the front end and is never replayed by the pipeline, so the engine alone would not count it.
+
 Lock timing
 ~~~~~~~~~~~
 
@@ -332,4 +334,4 @@ The engine leaves COMPACT in the cycle of its last row requests, because a reque
    * - Total
      - 40
 
-A hit in another set loses at most one cycle to a compaction. The LOCK and the CCOMMIT each take one T0 slot, and each pass has at most one forced cycle. These four events lie at least 5 cycles apart, which is longer than a hit spends between T0 and T4, so no single hit meets two of them.
+A hit in another set loses at most one cycle to a compaction. The LOCK and the CCOMMIT each take one T0 slot, and each pass has at most one forced cycle. These four events lie at least 5 cycles apart, which is longer than a hit spends between T0 and T4, so no single hit meets two of them. This counts the engine's own slots only. Requests to the locked set that were replayed retry at the unlock and take T0 slots as well, and with hits offered at one per cycle a hit to another set was measured up to 3 cycles later than in the same stream without the compaction (``make test-top_bounds``, a known issue).
