@@ -14,14 +14,14 @@ The testbench runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_llc`
 - The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses. The master expects PSLVERR exactly where the register model predicts it.
 - Back-pressure comes from pause generators on all five upstream channels (VALID gaps on AW, W and AR, READY gaps on R and B) and on all five channels of the memory model. A test can also hold a downstream channel completely and release it later.
 - A watchdog fails the test when any request has been presented for longer than its bound (4,000 cycles unless the test sets another) without its last response. It is checked every 16 cycles and stops the test at the next cycle the test waits, so a hang fails within the bound plus 16 cycles.
-- Every suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed.
+- Every top-level suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed.
 
 Reference model
 ---------------
 
 The model lives in ``dv/model/coo_model`` and has no simulator dependency.
 
-- ``compression`` encodes and decodes a line bit-exactly as the section Compression encodings defines, and gives the latency class of a stored size. Another unit testbench imports it.
+- ``compression`` encodes and decodes a line bit-exactly as the section Compression encodings defines, and gives the latency class of a stored size. The compressor and decompressor unit testbenches import it too.
 - ``registers`` holds the register map with reset values, access types and field masks, and predicts which APB accesses answer PSLVERR.
 - ``llc`` holds memory contents as the truth. A request takes effect at its address handshake, in handshake order, and a write takes effect at its AW handshake with the data the testbench will send. It gives the beats and response of every read, the BRESP of every write, the SLVERR rules for unsupported bursts and the fill-error rules.
 - ``scoreboard`` keeps one queue per ID and direction. It checks that R bursts per ID and B responses per ID return in request order, that bursts are never interleaved, RLAST, the response codes, the full 256-bit data of every beat and that B follows the last W beat. When data arrive that belong to a younger read of the same ID, it names the order violation.
@@ -115,6 +115,8 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - test_hit_every_two_cycles
      - 1,000 full-line read hits with RREADY high return one line every two cycles
 
+We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
+
 .. list-table:: top_regs
    :header-rows: 1
 
@@ -172,6 +174,8 @@ Most tests end by reading back the lines they touched and comparing them with th
      - With ALLOC_EN 0, two reads of one absent line with different IDs one and two cycles apart are both answered, with data and with a failing fill
    * - test_review_release_under_read_stream
      - With ALLOC_EN 0, reads of one absent line aim at the moment the slice lets the line go, 15 cycles after the last read it took on or 255 cycles after the fill's last beat. Each episode offers reads of the line every cycle for 8 to 16 cycles while its fill data are held, releases them, and holds fill data again from the fill's last beat, so a read that starts a new fill stays unanswered. Probe episodes then read the line every 8 cycles, leave a gap of 6 to 28 cycles and read it twice more, 3 and 6 cycles after the probe. Limit episodes read it every 5 to 9 cycles until 300 cycles after the fill, with one read offered 255 cycles after it. Hits to other lines run in between. Reads taken while a fill is open share it, reads inside the bounds share the kept fill, reads past them start exactly one new fill that the later reads share, and no two fills of the line are open at once. At least one probe must land within 2 cycles of the 15-cycle bound and one probe must be followed by a new fill. Lines whose fill fails are run as well, with responses checked only. Every read is answered with the model's data and response
+   * - test_review_engine_turn_under_install_stream
+     - Nine sets each hold 21 lines of 3 segments with one of them zeroed, so 4 segments are free in runs of 3 and 1. Reads miss on an absent raw line in eight of them while fill data are held, the data are released together so that the INSTALLs reach the engine one behind the other, and 12 cycles later a full-line write of a raw line arrives for the ninth set. Each of the nine lines must cause one compaction, and the write's B may follow at most two of the fills' compactions
    * - test_review_lock_wait_with_commits_behind
      - A partial write grows a line from 1 segment to 4 in a set with 21 free segments in runs of 3, so the set compacts. Four partial writes that grow other lines of the set to 4 segments follow it 1 to 8 cycles later, and their second passes wait for the lock. A read of another line of the set follows 8 to 32 cycles after the first write. Its first R beat less its AR handshake and less its unloaded latency must be at most 48 cycles, and the set must compact exactly once. Four more trials leave out the four writes, so the two waits can be compared
 
@@ -213,7 +217,7 @@ The capacity runs read their lines instead of writing them, and the run without 
    * - Test
      - Checks
    * - test_sixteen_writebacks_slow_b
-     - With the downstream B channel held, read misses to new super-blocks of 16 sets evict super-blocks with one dirty line each, and a full-line write evicts a super-block of four dirty lines. The 16 write-backs must all be outstanding at once without breaking a downstream rule, and after B is released every request is answered and every line reads back
+     - With the downstream B channel held, read misses to new super-blocks of 16 sets evict super-blocks with one dirty line each, and a full-line write evicts a super-block of four dirty lines. The largest number of write-backs outstanding at once is reported, and no downstream rule may break. After B is released every request is answered and every line reads back
    * - test_grow_waits_for_busy_engine
      - Sixteen times, a growing write to one fragmented set starts a compaction and a growing write to a second one follows 8 to 23 cycles later, so it finds the engine busy. The offsets cover every phase of its retries against the end of the first compaction. Both writes must be answered within a watchdog of 1,500 cycles, and CNT_COMPACTIONS must advance by two
    * - test_lock_with_shared_subarray_held
@@ -259,7 +263,32 @@ The tag pipeline's unit testbench drives the five sources directly, with stubs f
    * - test_pool_rotation_and_reset
      - The turn goes to the waiters in rotation order after the last holder, and a reset in the middle leaves no turn
 
-We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
+The other unit suites each drive one unit with its checker bound.
+
+.. list-table:: Other unit suites
+   :header-rows: 1
+
+   * - Suite
+     - Tests
+     - Checks
+   * - compactor
+     - test_compact_quiet, test_compact_traffic, test_compact_full, test_compact_aimed, test_compact_worst_traffic, test_place_when_run_fits, test_evict_when_disabled, test_lock_check_fails, test_layout_small, test_handoff_rotation
+     - The engine on the data array controller, against a layout model. Random sets are compacted without traffic, beside traffic to sets that share their sub-arrays, full after compaction, with every foreground access on one row of the set, and with every foreground access on the row the engine needs most, where the lock must end within 40 cycles of the LOCK's T2. A held operation that finds a run is placed without a lock, COMPACT_EN 0 evicts a line, a LOCK that returns too few free segments goes back to eviction, the layout at 8 segments matches the model, and engine-busy sources are served in rotation
+   * - compressor
+     - every_class_back_to_back, compression_disabled, comp_en_per_line, random_three_requesters, request_taken_at_grant, reset_drops_lines_in_flight
+     - The shared compressor and its arbiter against the reference model, with lines of every class, ``comp_en`` low and changing per line, random lines from all three requesters, and a reset in the middle of the pipeline
+   * - decompressor
+     - model_payloads_back_to_back, raw_lines_every_destination, crafted_payloads, base_carry_runs, bypass_beside_full_path, rtl_round_trip, reset_drops_lines_in_flight
+     - Payloads of the model and random legal payloads of every size decoded against the model, carries of every length in adding the base, raw lines on the bypass and the full path in the same cycle, round trips through the RTL compressor, and a reset in the middle of the pipeline
+   * - data_ctrl
+     - test_every_start_and_size, test_size_zero, test_back_to_back, test_forced_grant_stall, test_background_mixed, test_reset_drops_returns
+     - The data array controller against a model of segment storage, with every run of every start and size, size 0, random accesses every cycle over sets that share sub-arrays, a forced background grant that stalls the foreground for one cycle, background rows beside foreground traffic, and reads in flight at reset
+   * - regs
+     - test_reset_values, test_access_types, test_unmapped, test_interrupt, test_error_log, test_counters, test_counter_wrap, test_random_mix, test_maint, test_access_after_reset, test_header
+     - The register block against a cycle model of the map, with reset values, PSTRB and access types, unmapped offsets, the interrupt, the error log, both ends of the occupancy counters, the wrap of the event counters, random APB traffic against random events, the maintenance command and its retries, an access in the first cycle after reset, and the C header against the table
+   * - seg_alloc
+     - test_exhaustive_8, test_edges_64, test_random_64
+     - The allocator against a plain first-fit search, with every free map and size at 8 segments and edge and random maps at 64 segments
 
 .. list-table:: top_random
    :header-rows: 1
@@ -335,7 +364,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace`` and ``top_pool``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace`` and ``top_pool``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
@@ -345,6 +374,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``init_cycles`` after every reset, and the largest numbers of outstanding fills and write-backs from the stress tests
 - ``capacity_lines_compressed``, ``capacity_lines_raw`` and ``capacity_ratio`` from test_capacity_mix
 - ``occupancy_lines``, ``flush_under_miss_stream`` and ``review_grow_compactions`` from the register and review suites
+- ``review_engine_turn_compactions_ahead_of_write`` and ``review_engine_turn_compactions`` from test_review_engine_turn_under_install_stream
 - ``review_release_near_bound_probes``, ``review_release_longest_kept_gap``, ``review_release_shortest_released_gap`` and ``review_release_kept_after_fill`` from test_review_release_under_read_stream, and ``review_lock_wait`` and ``review_lock_wait_without_commits`` (the longest wait of the read beyond its unloaded latency, with and without the four writes) from test_review_lock_wait_with_commits_behind
 - ``buffers_writebacks_open_max`` and ``buffers_no_allocate_fills`` from the buffer suite
 - ``compaction_own_set_wait`` (the longest wait beyond the unloaded latency of a hit to a compacting set), ``compaction_first_hit_wait`` and ``compaction_grow_write_response`` from test_grow_one_to_four_fragmented, ``compaction_fill_outstanding_wait`` from test_compaction_with_fill_outstanding
@@ -482,7 +512,7 @@ A line of size 0 holds no segment, so ``a_layout_order`` and ``a_layout_no_rise`
 The proofs leave out the following:
 
 - The compaction proofs cover four of the 32 line entries each, so sets of more than four lines are not proved (see above).
-- The layout is checked only in the cycle of ``ready``. The engine reads it later, which is correct only while the engine holds the set inputs unchanged, and that is not proved.
+- The layout is checked only in the cycle of ``ready``. The engine reads it later, which is correct only while the engine holds the set inputs unchanged. That is not proved, and ``a_layout_inputs_held`` in ``coo_compactor_chk`` asserts it in simulation.
 - The set proof checks the allocator inside a model of the set update. The tag pipeline's own update, which forms the free map in T3 and clears the placed run in T4, is checked only by ``coo_tag_pipe_chk`` in simulation.
 
 Coverage
@@ -499,7 +529,7 @@ The target fails when total line or branch coverage after exclusions is below 90
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line with the file and line, the metrics left out, the text of the line and the reason. Only code that cannot be reached by design is excluded. An entry whose line text has changed, or whose code was run, fails the target, so a stale or wrong exclusion cannot hide code.
 
-Every suite runs from random initial state under Verilator too, built with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2`` and the suite's seed. Two effects of Verilator's random start had kept the top-level suites at zeros:
+Every suite that sets ``SUITE_RANDOM_INIT`` (the top-level suites and data_ctrl) runs from random initial state under Verilator too, built with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2`` and the suite's seed. Two effects of Verilator's random start had kept the top-level suites at zeros:
 
 - A clock that starts high counts as a rising edge at time 0, and the testbench drove reset only after that edge, so the checkers could see random state at it. The environment now drives ``rst_n`` low before the simulator first evaluates the design.
 - The same edge entered the history of ``a_not_ready_in_reset`` in ``coo_regs_chk`` as a reset edge, while PREADY kept its random value through it, so the property failed at the first real edge. The property now samples PREADY at the falling edge after a reset edge, and counts a rising edge only once a falling edge has been seen.
