@@ -18,57 +18,57 @@ Serious findings
    * - R1
      - Every victim super-block has 4 dirty lines and 16 misses to new super-blocks hold all 16 write-back slots, so no INSTALL can place its extra victims and all are replayed for ever
      - deadlock
-     - At most 12 slots are fill reservations. The other 4 are an eviction pool, checked at T3 against the claims of the operation in T4 and never held across a replay
+     - Fixed. At most 12 slots are fill reservations. The other 4 are an eviction pool, checked at T3 against the claims of the operation in T4 and never held across a replay
      - top_stress::test_r1_dirty_superblocks_wb_stalled, model A
    * - R2
      - The compaction engine locks a set and then waits for a write-back slot, while the fills for that set hold every slot and are replayed on the lock
      - deadlock
-     - Evictions for space run before the lock under a set reservation that refuses only allocating operations. The engine takes the pool in its turn of the rotation, and a waiter that is refused by the reservation or needs the engine leaves the rotation
+     - Fixed. Evictions for space run before the lock under a set reservation that refuses only allocating operations. The engine takes the pool in its turn of the rotation, and a waiter that is refused by the reservation or needs the engine leaves the rotation
      - top_stress::test_r2_misses_to_growing_set
    * - R3
      - A partial write that grows a line from 1 to 4 segments in a full fragmented set needs three evictions under the lock, which pushes the lock past 48 cycles
      - target missed
-     - The lock covers only LOCK, the data moves and COMPACT_COMMIT
+     - Fixed. The lock covers only LOCK, the data moves and CCOMMIT
      - top_compaction::test_grow_one_to_four_fragmented
    * - R4
      - Hits to other sets that share a sub-array with the compacting set always win the data array, so the lock grows without bound
      - target missed
-     - Row r of set s is placed in sub-array (s + r) mod 64. The engine reads and writes rows in any order, steers them around the foreground access of the next cycle and forces only last rows, all of a pass in one cycle
+     - Fixed. Row r of set s is placed in sub-array (s + r) mod 64. The engine reads and writes rows in any order, steers them around the foreground access of the next cycle and forces only last rows, all of a pass in one cycle
      - top_compaction::test_compaction_under_hit_stream, compactor::test_compact_worst_traffic
    * - R5
      - An INSTALL replayed as engine busy in the cycle the engine goes idle misses that one-cycle event, and a read merged into its MSHR is never answered
      - hang
-     - Sources retry only on conditions they re-check in every cycle
+     - Fixed. Sources retry only on conditions they re-check in every cycle
      - model B, top_stress::test_random_watchdog
    * - R6
      - A fill answers its read, a full-line write to the line then installs and completes, and the late INSTALL writes the old fill data over it
      - data corruption
-     - The MSHR owns its line until its INSTALL. Reads that match are answered from the fill buffer and writes that match are replayed until the MSHR is freed
+     - Fixed. The MSHR owns its line until its INSTALL. Reads that match are answered from the fill buffer and writes that match are replayed until the MSHR is freed
      - top_order::test_r6_write_after_fill_before_install, model A
    * - R7
      - Two misses to one line in consecutive cycles both miss the MSHR match and allocate two MSHRs, and the second INSTALL overwrites a later write
      - data corruption
-     - An op is held in T1 while an older miss, INSTALL or RELEASE of its line is in T2 to T4. An MSHR's AR is gated by the write-back buffer at the moment of issue
+     - Fixed. An op is held in T1 while an older miss, INSTALL or RELEASE of its line is in T2 to T4. An MSHR's AR is gated by the write-back buffer at the moment of issue
      - top_order::test_r7_back_to_back_miss, model B
    * - R8
      - Two writes with one AWID, the older one handed to the compaction engine, so the younger one's B is sent first
      - protocol violation
-     - A B is sent only when no older write with the same ID still owes its B
+     - Fixed. A B is sent only when no older write with the same ID still owes its B
      - top_order::test_same_id_order_random, model A
    * - R9
      - All 8 tags are valid and free segments exist but no run, and a fill for a new super-block reaches the engine, which frees segments but never a tag
      - hang
-     - The engine first evicts the RRIP victim super-block when the line needs a tag and none is free
+     - Fixed. The engine first evicts the RRIP victim super-block when the line needs a tag and none is free
      - top_compaction::test_new_tag_no_run
    * - R10
      - Back-to-back read hits with one ARID each wait for the previous one to resolve, which gives one request every five cycles
      - target missed
-     - Same-ID reads issue back to back and return in R-slot order. A read behind a same-ID read that missed or was replayed is itself replayed
+     - Fixed. Same-ID reads issue back to back and return in R-slot order. A read behind a same-ID read that missed or was replayed is itself replayed
      - top_order::test_same_id_order_random (one ID), top_perf::test_throughput_mixed_one_per_cycle, model B
    * - R11
      - Each write needs a LOOKUP and a COMMIT, so a mix of reads and writes cannot reach one request per cycle
      - target missed
-     - Full-line writes are compressed in the front end and placed in one pass. Partial writes keep two passes
+     - Fixed. Full-line writes are compressed in the front end and placed in one pass. Partial writes keep two passes
      - top_perf::test_throughput_mixed_one_per_cycle
 
 Less serious findings
@@ -86,57 +86,57 @@ Less serious findings
    * - L1
      - An unsupported write burst of 256 beats fills the W buffer
      - hang
-     - W beats of an unsupported burst are accepted and discarded
+     - Fixed. W beats of an unsupported burst are accepted and discarded
      - top_basic::test_unsupported_long_write_burst
    * - L2
      - A clean or flush that needs 4 write-back slots never gets them while fills keep taking slots
      - hang
-     - Fill reservations are granted only while the pool keeps its 4 entries beyond the claims in flight. Operations refused for the pool are served in a rotation, so at most 97 other operations take pool entries first
+     - Fixed. Fill reservations are granted only while the pool keeps its 4 entries beyond the claims in flight. Operations refused for the pool are served in a rotation, so at most 97 other operations take pool entries first
      - top_regs::test_maint_under_miss_stream, tag_pipe::test_pool_turn
    * - L3
      - Miss answers and error responses wait for R slots behind new hits while RREADY is throttled
      - hang
-     - Waiting answers are served before new reads issue
+     - Fixed. Waiting answers are served before new reads issue
      - top_order::test_rslot_starvation
    * - L4
      - An error response for an unsupported burst overtakes an older same-ID read on the miss path
      - protocol violation
-     - Error responses follow the same-ID rules
+     - Fixed. Error responses follow the same-ID rules
      - top_basic::test_error_behind_same_id_miss
    * - L5
      - COMMITs keep the engine busy and INSTALLs never reach it
      - hang
-     - The engine serves waiting sources in rotation
+     - Fixed. The engine serves waiting sources in rotation
      - compactor::test_handoff_rotation
    * - L6
      - A write-back that gets an error response loses the dirty data, and a later read returns memory's older data
      - minor
-     - None, this is how a write-back cache behaves. The specification states it, and the error is logged with the line address and raises the interrupt
+     - Closed without a change, because this is how a write-back cache behaves. The specification states it, and the error is logged with the line address and raises the interrupt
      - top_regs::test_writeback_error_logged
    * - L7
      - Fill reservations limit fills in flight to 12
      - minor
-     - None, the limit follows from the reservation rule and is stated in the specification
+     - Closed without a change, because the limit follows from the reservation rule and is stated in the specification
      - top_stress::test_mshr_wb_full_backpressure
    * - L8
      - Without zero lines the capacity gain is about 1.6, below the 1.7 target
      - target missed
-     - None in the design. The specification states the generated mix, with page types in equal shares
+     - Closed without a change in the design. The specification states the generated mix, with page types in equal shares, under which the target is met
      - top_capacity::test_capacity_mix
    * - L9
      - T2 as first drawn was about 20 gate levels deep
      - target missed
-     - T2 is split into T2 and T3, which leaves one cycle of margin on each hit latency limit
+     - Fixed. T2 is split into T2 and T3, which leaves one cycle of margin on each hit latency limit
      - top_perf::test_raw_hit_latency, synthesis timing
    * - L10
      - Two write-backs of one line could reach memory out of order
      - data corruption
-     - Write-backs of one line go downstream one at a time in allocation order
+     - Fixed. Write-backs of one line go downstream one at a time in allocation order
      - model A, top_stress::test_mshr_wb_full_backpressure
    * - L11
      - An op directly behind an allocating op on its set loses up to 2 cycles, where the plan allowed 1
      - minor
-     - None, the interlock waits until the allocating op reaches T4. The throughput targets still hold
+     - Closed without a change. The interlock waits until the allocating op reaches T4, and the throughput targets still hold
      - top_perf::test_throughput_mixed_one_per_cycle
 
 Second review
@@ -164,7 +164,7 @@ Second review
    * - S3
      - Replayed writes lose every B slot to younger same-ID writes and the write port hangs
      - hang
-     - Handled. A write holds its request table entry as its B slot from AW acceptance to its B handshake
+     - Fixed. A write holds its request table entry as its B slot from AW acceptance to its B handshake
      - model A, top_review::test_review_full_mshrs_partial_then_full_write
    * - S4
      - The engine compacts a set that no longer has room for the held line, because a younger op took segments or the last tag before the reservation took effect
@@ -229,7 +229,7 @@ The rotation of the eviction pool was reviewed before its design work by a reade
    * - P2
      - A flush of a super-block with 4 dirty lines reaches its turn while its set is locked for compaction, leaves the rotation on the lock replay and joins again behind every other waiter. Repeated compactions of the set can repeat this for ever
      - hang
-     - Fixed. The holder keeps its turn through a replay on the compaction lock, which ends within its own bound and needs nothing from the pool. A set reservation still takes the holder out, because the engine may need the pool to end it. While compactions of the holder's set follow each other, other operations wait for the pool, but none is granted ahead of the holder, so the bound in grants holds
+     - Fixed. The holder keeps its turn through a replay on the compaction lock, which ends within its own bound and needs nothing from the pool. A set reservation still takes the holder out, because the engine may need the pool to end it. While compactions of the holder's set follow each other, other operations wait for the pool, but none is granted ahead of the holder, so the bound in grants holds. No bound in cycles is given for that case, which the README lists as a known issue
      - tag_pipe::test_pool_turn
    * - P3
      - Write-backs leave slowly, full-line raw writes to full sets each need an engine eviction with one pool entry, and then a read misses. The engine takes each entry as soon as it is freed, so the free count never rises above the reservations, the claims and the pool, and the read's fill reservation is refused for as long as the writes keep coming
@@ -254,15 +254,15 @@ Model findings
    * - M1
      - A younger same-ID read waits in the front end's issue register while other sources win T0. The older read misses and leaves T7 before the younger one reaches T2, so the younger one hits and is answered first
      - protocol violation
-     - The front end returns a read from its issue register to the request table when an older same-ID read is resolved as a miss or a replay
+     - Fixed. The front end returns a read from its issue register to the request table when an older same-ID read is resolved as a miss or a replay
      - model B, top_order::test_same_id_order_random
    * - M2
      - A younger same-ID read granted in the cycle the older one resolves waits in T1 behind a same-line interlock and reaches T2 when the older read is in T8
      - protocol violation
-     - A read held in T1 latches every match with the delayed copies (T3 to T6) while it waits, and carries it to its T2 decision. The model's own fix kept the copies up to T9
+     - Fixed. A read held in T1 latches every match with the delayed copies (T3 to T6) while it waits, and carries it to its T2 decision. The model's own fix kept the copies up to T9
      - model B, top_order::test_same_id_order_random
    * - M3
      - A read replayed by the same-ID rule returns to T2 while the copy of its own replayed pass is still kept, matches it, and is replayed again on every pass
      - hang
-     - The same-ID check ignores copies of the read's own earlier pass and of any read that used its request table entry. The front end holds a read sent back to the table until its younger same-ID reads have left the pipeline. The model's own fix compared ages
+     - Fixed. The same-ID check ignores copies of the read's own earlier pass and of any read that used its request table entry. The front end holds a read sent back to the table until its younger same-ID reads have left the pipeline. The model's own fix compared ages
      - model B, top_order::test_same_id_order_random
