@@ -127,7 +127,7 @@ We allow 2% below one request per cycle and one line per two cycles for filling 
    * - test_apb_first_cycle_after_reset
      - A read of ID, a write of CTRL and a read of CTRL placed in the first cycle after reset complete in one access cycle with the expected data
    * - test_enables_mid_traffic
-     - CTRL is changed eight times under random traffic with back-pressure, each enable alone, all off and all on. Every read matches the model, and after flushing every set memory holds every line
+     - CTRL is changed eight times under random traffic with back-pressure, with each enable cleared alone, all cleared, COMP_EN and ALLOC_EN each set alone, and all set. Every read matches the model, and after flushing every set memory holds every line
    * - test_error_log_and_irq
      - A fill error and a write-back error released together set both IRQ_STATUS bits, COUNT 2, the first error's type and address and ``irq``. The written data are lost as specified. Clearing the log keeps IRQ_STATUS, and clearing the last enabled bit drops ``irq``
    * - test_writeback_error_logged
@@ -135,7 +135,7 @@ We allow 2% below one request per cycle and one line per two cycles for filling 
    * - test_occupancy_counters
      - CNT_LINES and CNT_SEGS equal the distinct lines and the sum of their stored sizes after fills, full-line and partial writes, writes with COMP_EN 0 and a flush of one set, with nothing evicted
    * - test_clean_and_flush
-     - Clean and flush of every way of a set holding a clean super-block, a dirty one, one of compressed and zero lines, and one with a fill outstanding. Memory holds every dirty line afterwards, cleaned lines hit and flushed lines miss
+     - Four sets hold a clean super-block, a dirty one, a dirty one of compressed and zero lines, and a dirty one while a fill of another super-block of the set is outstanding. Every way of the first three sets is cleaned, and every way of all four is flushed. Memory holds every dirty line afterwards, cleaned lines hit and flushed lines miss
    * - test_maint_under_miss_stream
      - A flush of every way of a set under a steady stream of misses to that set finishes within the watchdog
 
@@ -235,11 +235,11 @@ The capacity runs read their lines instead of writing them, and the run without 
    * - test_buffers_fill_and_write_data
      - 32 misses (partial writes and reads with two targets) wait on held fill data, then the fill data stream under R pauses while 24 more partial-write misses and reads arrive, and upstream R pauses hold the answers. Every read and every merged line matches the model
    * - test_buffers_write_mix
-     - 160 full-line writes (both beat orders) and partial writes to 16 cached and 16 absent lines, back to back on random IDs with upstream pauses, then a read-back
+     - 160 writes to 16 cached and 16 absent lines, full-line in both beat orders and partial, back to back on random IDs with upstream pauses, then a read-back
    * - test_buffers_writebacks_held_b
-     - 32 full-line writes to a full set evict dirty lines while B is held and AW and W pause, so 16 write-backs are open at once. The lines read back from memory with the written data
+     - 32 full-line writes to a full set evict dirty lines while B is held and AW and W pause, and the largest number of write-backs open at once is reported. The lines read back from memory with the written data
    * - test_buffers_no_allocate_read_stream
-     - With ALLOC_EN 0, 48 reads of one absent line are offered one per cycle while its fill is held, with a full-line write to the line among them. The reads share one fill, and the line reads back with the model's data with ALLOC_EN 0 and 1
+     - With ALLOC_EN 0, 48 reads of one absent line are offered one per cycle, with its fill data held for the first 30 cycles, and a full-line write to the line follows 20 cycles after the release. The reads must share one fill, and the line reads back with the model's data with ALLOC_EN 0 and 1
 
 The tag pipeline's unit testbench drives the five sources directly, with stubs for the MSHR file and the write-back buffer, and compares every resolution, set row and data access with its own set model.
 
@@ -507,7 +507,7 @@ Each proof therefore confines lines to the four entries in the wrapper's ``ACTIV
 
 A line of size 0 holds no segment, so ``a_layout_order`` and ``a_layout_no_rise`` skip it. Without that exception the proof fails on a size-0 line whose old start lies inside another line's run, which then gets the same new start as the next line. Nothing is moved for such a line, so the result is harmless. Depth 6 lets the base case run one result from reset to ``ready``. Induction needs a depth of at least ``Latency``, so the same depth also proves a layout with a fifth stage, where the base case then ends before the first result. We tried this on a copy of the module with an extra output stage: with ``Latency`` set to 5 the proof passes, and with ``Latency`` left at 4 the induction fails on ``a_layout_used`` and the proof ends undecided, which ``make formal`` counts as a failure. Adding a stage to the layout therefore needs only the ``Latency`` line of the wrapper changed. A copy of the module with ``<=`` in the order compare, and one with ``>`` in the free map compare, each end in a counterexample.
 
-``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. ``make ci`` runs it after ``make coverage``, and the whole run takes 5 min 16 s of wall time and 2 min 33 s of processor time (the sum of the table above).
+``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. ``make ci`` runs it after ``make coverage``, and the run of the table above took 5 min 16 s of wall time (the sum of its times) and 2 min 33 s of processor time.
 
 The proofs leave out the following:
 
@@ -536,7 +536,7 @@ Every suite that sets ``SUITE_RANDOM_INIT`` (the top-level suites and data_ctrl)
 
 We take neither for a fault of the design, because the simulator of ``make test`` runs the same suites from random state without either failure and has no edge at time 0.
 
-Verilator records no hit for a ``case`` item that ends in ``return`` inside a function. The 15 items of ``decode`` in ``coo_regs`` therefore show as uncovered although the register tests read every offset. They are not excluded.
+Verilator records no hit for a ``case`` or ``if`` item that ends in ``return`` inside a function. The 15 items of ``decode`` in ``coo_regs`` therefore show as uncovered although the register tests read every offset, and so do the items of ``pool_id``, ``pool_src`` and ``pool_tag`` in ``coo_tp_pkg``, which the pool tests reach. They are not excluded.
 
 .. list-table:: Coverage after exclusions (``make coverage``)
    :header-rows: 1
@@ -548,8 +548,8 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 83/83 (100%)
      - 29/29 (100%)
    * - data
-     - 230/230 (100%)
-     - 161/163 (98.8%)
+     - 229/229 (100%)
+     - 158/159 (99.4%)
    * - frontend
      - 317/318 (99.7%)
      - 259/262 (98.9%)
@@ -569,10 +569,10 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 404/411 (98.3%)
      - 166/177 (93.8%)
    * - total
-     - 1351/1374 (98.3%)
-     - 848/880 (96.4%)
+     - 1350/1373 (98.3%)
+     - 845/876 (96.5%)
 
-Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline and the MSHRs, and a few replays for a locked set in the tag pipeline's decision.
+Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. The rest of the uncovered code is a few single branches and the replay of a partial write on a locked set in the tag pipeline's decision.
 
 Suites with the same top level and the same sources share one Verilator model. ``dv/scripts/verilator_model.sh`` builds it under ``build/verilator/`` in a folder named by a hash of the options and of every source file, and a later run or another suite reuses it until a source changes. ``make coverage`` builds the top-level model first with every job and then runs all suites, the longest first. The times of the whole run are in the section Continuous integration.
 
@@ -611,7 +611,7 @@ We timed ``.ci/run`` on a fresh clone with an empty HOME on the 8-core build mac
      - 13.5 min, and 17 min with the install
      - 29 min
 
-The longest single jobs are the simulation of top_capacity (4.7 min under the simulator in this run) and the build of the top-level Verilator model (1.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures above come from this run.
+The longest single jobs are the simulation of top_capacity (4.7 min under the simulator in this run) and the build of the top-level Verilator model (1.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a later ``make coverage`` run with ``JOBS=2``, after the last changes to the compaction engine and the tag pipeline's pool claims.
 
 Netlist simulation
 ------------------
