@@ -284,8 +284,8 @@ The other unit suites each drive one unit with its checker bound.
      - test_every_start_and_size, test_size_zero, test_back_to_back, test_forced_grant_stall, test_background_mixed, test_reset_drops_returns
      - The data array controller against a model of segment storage, with every run of every start and size, size 0, random accesses every cycle over sets that share sub-arrays, a forced background grant that stalls the foreground for one cycle, background rows beside foreground traffic, and reads in flight at reset
    * - regs
-     - test_reset_values, test_access_types, test_unmapped, test_interrupt, test_error_log, test_counters, test_counter_wrap, test_random_mix, test_maint, test_access_after_reset, test_header
-     - The register block against a cycle model of the map, with reset values, PSTRB and access types, unmapped offsets, the interrupt, the error log, both ends of the occupancy counters, the wrap of the event counters, random APB traffic against random events, the maintenance command and its retries, an access in the first cycle after reset, and the C header against the table
+     - test_reset_values, test_access_types, test_unmapped, test_interrupt, test_error_log, test_counters, test_counter_wrap, test_random_mix, test_maint, test_access_after_reset, test_header, test_register_table
+     - The register block against a cycle model of the map, with reset values, PSTRB and access types, unmapped offsets, the interrupt, the error log, both ends of the occupancy counters, the wrap of the event counters, random APB traffic against random events, the maintenance command and its retries, an access in the first cycle after reset, the C header against the table, and the reset value and write-back of every field as the register map of the interface specification gives them
    * - seg_alloc
      - test_exhaustive_8, test_edges_64, test_random_64
      - The allocator against a plain first-fit search, with every free map and size at 8 segments and edge and random maps at 64 segments
