@@ -65,7 +65,7 @@ module coo_wb_buf
   assign resv_claims = pool_closed ? {1'b0, pipe.pool_claims_t4} : pipe.pool_claims;
 
   // A reservation is granted only while the eviction pool keeps WB_POOL entries beyond the
-  // claims of operations between their pool check in T2 and their allocation in T4.
+  // claims of operations between their pool check in T3 and their allocation in T4.
   assign resv.gnt = resv_q < WB_CNT_W'(WB_FILL_RESV_MAX)
       && {1'b0, free_count_q} > {1'b0, resv_q} + resv_claims + (WB_CNT_W + 1)'(WB_POOL);
   assign take_resv = resv.req && resv.gnt;
