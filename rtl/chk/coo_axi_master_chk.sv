@@ -96,6 +96,10 @@ module coo_axi_master_chk
   assert property (m_axi_wvalid |-> m_axi_wlast == w_second_q)
   else $error("WLAST not on the second beat");
 
+  a_w_back_to_back :
+  assert property (w_fire && !m_axi_wlast |=> m_axi_wvalid && m_axi_wlast)
+  else $error("second W beat of a line not offered in the cycle after the first");
+
   a_wstrb :
   assert property (m_axi_wvalid |-> &m_axi_wstrb)
   else $error("write-back beat with strobes clear");

@@ -98,33 +98,35 @@ module coo_axi_master
   end
 
   // WRITE ADDRESS AND DATA
-  // A line is taken only when both its AW and its first W beat can be loaded.
-  logic  aw_free;
-  logic  w_free;
-  logic  take;
-  logic  w_beat_q;
-  line_t w_line_q;
+  // A line is taken only when both its AW and its first W beat can be loaded. The W port is
+  // loaded a beat at a time from the line, so no select sits between the registers and the pins.
+  logic                  aw_free;
+  logic                  w_free;
+  logic                  take;
+  logic                  w_fire;
+  logic [AXI_DATA_W-1:0] w_upper_q;  // second beat of the line
 
   assign aw_free      = !m_axi_awvalid || m_axi_awready;
   assign w_free       = !m_axi_wvalid || (m_axi_wready && m_axi_wlast);
   assign wr.req_ready = aw_free && w_free;
   assign take         = wr.req_valid && wr.req_ready;
+  assign w_fire       = m_axi_wvalid && m_axi_wready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       m_axi_awvalid <= 1'b0;
       m_axi_wvalid  <= 1'b0;
-      w_beat_q      <= 1'b0;
+      m_axi_wlast   <= 1'b0;
     end else begin
       if (take) m_axi_awvalid <= 1'b1;
       else if (m_axi_awready) m_axi_awvalid <= 1'b0;
 
       if (take) begin
         m_axi_wvalid <= 1'b1;
-        w_beat_q     <= 1'b0;
-      end else if (m_axi_wvalid && m_axi_wready) begin
-        m_axi_wvalid <= !w_beat_q;
-        w_beat_q     <= 1'b1;
+        m_axi_wlast  <= 1'b0;
+      end else if (w_fire) begin
+        m_axi_wvalid <= !m_axi_wlast;
+        m_axi_wlast  <= 1'b1;
       end
     end
   end
@@ -133,12 +135,12 @@ module coo_axi_master
     if (take) begin
       m_axi_awid   <= wr.req_id;
       m_axi_awaddr <= {wr.req_addr, OFFSET_W'(0)};
-      w_line_q     <= wr.req_data;
+      m_axi_wdata  <= wr.req_data[AXI_DATA_W-1:0];
+      w_upper_q    <= wr.req_data[LINE_W-1:AXI_DATA_W];
+    end else if (w_fire && !m_axi_wlast) begin
+      m_axi_wdata <= w_upper_q;
     end
   end
-
-  assign m_axi_wdata = w_beat_q ? w_line_q[LINE_W-1:AXI_DATA_W] : w_line_q[AXI_DATA_W-1:0];
-  assign m_axi_wlast = w_beat_q;
 
   // WRITE RESPONSE
   always_ff @(posedge clk) begin
