@@ -307,7 +307,7 @@ Errors
 Registers
 ---------
 
-The register block is an APB4 slave with a 12-bit address and 32-bit registers at word-aligned offsets. It holds the enables, the clean and flush command, the error log, the interrupt and the occupancy and compaction counters. Every transfer completes in its first access cycle, because PREADY is low only while reset is asserted and is high from the first rising edge of ``clk`` at which ``rst_n`` is sampled high. A transfer whose setup phase falls in the first cycle after reset is handled normally.
+The register block is an APB4 slave with a 12-bit address and 32-bit registers at word-aligned offsets. It holds the enables, the clean and flush command, the error log, the interrupt and the occupancy and compaction counters. Every transfer completes in its first access cycle, because PREADY is low only while reset is asserted and is high from the first rising edge of ``clk`` at which ``rst_n`` is sampled high. A transfer whose setup phase falls in the first cycle after reset is handled normally. PRDATA and PSLVERR are decided in the cycle before the last access cycle, which is the setup phase once PREADY is high. A read therefore returns the register values of that cycle, and a write to MAINT_CMD fails when BUSY was set in it.
 
 .. list-table:: Register map
    :header-rows: 1

@@ -55,6 +55,12 @@ module coo_regs_chk
   assert property (waiting |=> psel && penable && $stable({paddr, pwrite, pwdata, pstrb, pprot}))
   else $error("transfer dropped or changed while PREADY is low");
 
+  // The response is loaded in the cycle before, so an access phase must follow a setup phase or a
+  // wait state of the same transfer.
+  a_access_follows_setup :
+  assert property (psel && penable |-> $past(psel && (!penable || !pready)))
+  else $error("access phase not preceded by its setup phase");
+
   a_error_in_access :
   assert property (pslverr |-> psel && penable && pready)
   else $error("PSLVERR outside the last cycle of an access phase");

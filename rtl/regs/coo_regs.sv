@@ -97,15 +97,23 @@ module coo_regs
   endfunction
 
   // APB ACCESS
-  // The address is decoded a cycle early and registered to keep PADDR off the PRDATA path. APB
-  // holds PADDR from the setup phase through the access phase, which keeps the select valid.
+  // PRDATA and PSLVERR are loaded in the cycle before the last access cycle, normally the setup
+  // phase, to keep them off the PSEL and register paths. A read returns the registers as they
+  // were in that cycle. The address is registered as well for the write strobes. APB holds
+  // PADDR and PWRITE from the setup phase through the access phase.
   logic ready_q;
   reg_sel_t sel_q;
+  reg_sel_t next_sel;
   logic access;
+  logic access_next;  // the next cycle is an access phase
   logic maint_busy;
-  logic access_error;
+  logic next_error;
   logic write_ok;
+  logic pslverr_q;
   logic [APB_DATA_W-1:0] read_data;
+  logic [APB_DATA_W-1:0] prdata_q;
+
+  assign next_sel = decode(s_apb_paddr);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -113,19 +121,37 @@ module coo_regs
       sel_q   <= REG_NONE;
     end else begin
       ready_q <= 1'b1;
-      sel_q   <= decode(s_apb_paddr);
+      sel_q   <= next_sel;
     end
   end
 
   assign access = s_apb_psel && s_apb_penable && ready_q;
-  assign access_error = sel_q == REG_NONE || (s_apb_pwrite && read_only(
-      sel_q
-  )) || (s_apb_pwrite && sel_q == REG_MAINT_CMD && maint_busy);
-  assign write_ok = access && s_apb_pwrite && !access_error;
+  assign access_next = s_apb_psel && (!s_apb_penable || !ready_q);
+  assign next_error = next_sel == REG_NONE || (s_apb_pwrite && read_only(
+      next_sel
+  )) || (s_apb_pwrite && next_sel == REG_MAINT_CMD && maint_busy);
+
+  // The write enable reuses the registered error, so a command write is refused on BUSY as it
+  // was in the setup phase, the same as its PSLVERR.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pslverr_q <= 1'b0;
+    end else begin
+      pslverr_q <= access_next && next_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (access_next) begin
+      prdata_q <= read_data;
+    end
+  end
+
+  assign write_ok = access && s_apb_pwrite && !pslverr_q;
 
   assign s_apb_pready = ready_q;
-  assign s_apb_pslverr = access && access_error;
-  assign s_apb_prdata = read_data;
+  assign s_apb_pslverr = pslverr_q;
+  assign s_apb_prdata = prdata_q;
 
   // Write strobes per register
   logic write_ctrl;
@@ -375,7 +401,7 @@ module coo_regs
 
   always_comb begin
     read_data = '0;
-    case (sel_q)
+    case (next_sel)
       REG_ID: read_data = ID_VALUE;
       REG_VERSION: read_data = {VERSION_MAJOR, VERSION_MINOR};
       REG_CTRL: read_data[2:0] = {cfg_q.compact_en, cfg_q.comp_en, cfg_q.alloc_en};

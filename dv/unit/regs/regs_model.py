@@ -78,6 +78,9 @@ class RegsModel:
         self.segs = 0
         self.compactions = 0
         self.compact_stall = 0
+        # Response of the coming access cycle, decided in the cycle before it
+        self.response_data = 0
+        self.response_error = False
 
     def error(self, addr, write):
         name = NAMES.get(addr)
@@ -111,7 +114,13 @@ class RegsModel:
         """Advance one clock edge with the inputs that edge samples."""
         s = signals
         access = s["s_apb_psel"] and s["s_apb_penable"] and self.ready
-        write = access and s["s_apb_pwrite"] and not self.error(s["s_apb_paddr"], 1)
+        write = access and s["s_apb_pwrite"] and not self.response_error
+        access_next = s["s_apb_psel"] and (not s["s_apb_penable"] or not self.ready)
+        if access_next:
+            response_data = self.read(s["s_apb_paddr"])
+            response_error = self.error(s["s_apb_paddr"], s["s_apb_pwrite"])
+        else:
+            response_data, response_error = self.response_data, False
         name = NAMES.get(s["s_apb_paddr"]) if write else None
         data = s["s_apb_pwdata"]
         strb = s["s_apb_pstrb"]
@@ -158,5 +167,7 @@ class RegsModel:
         self.compactions = (self.compactions + s["compaction_done"]) & WORD_MASK
         self.compact_stall = (self.compact_stall + s["compaction_stall"]) & WORD_MASK
 
+        self.response_data = response_data
+        self.response_error = response_error
         self.in_reset = False
         self.ready = 1

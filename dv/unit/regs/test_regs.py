@@ -155,12 +155,12 @@ class Bench:
             return
         addr = sample(dut.s_apb_paddr)
         write = sample(dut.s_apb_pwrite)
-        expect_error = model.error(addr, write)
+        expect_error = model.response_error
         if sample(dut.s_apb_pslverr) != int(expect_error):
             self.error(f"{'write' if write else 'read'} {addr:#05x}: PSLVERR {sample(dut.s_apb_pslverr)}, "
                        f"expected {int(expect_error)}")
         if not write:
-            expected = model.read(addr)
+            expected = model.response_data
             got = sample(dut.s_apb_prdata)
             if got != expected:
                 self.error(f"read {addr:#05x}: {got}, expected {expected:#x}")
