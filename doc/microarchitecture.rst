@@ -146,6 +146,8 @@ An MSHR owns its line from allocation until a pipeline operation (INSTALL or REL
 
 Before an MSHR sends its AR it takes a fill reservation in the write-back buffer (at most 12), and it sends the AR only while no write-back of the same line waits for its B. The remaining 4 write-back entries form the eviction pool for dirty victims that no reservation covers. A write-back entry (data, address and AWID) is freed only at its B response, so a later fill of that line cannot overtake it in memory.
 
+Every output of ``coo_axi_master`` is a flip-flop or a constant. When the write-back buffer hands over a line, the AW registers and the W registers load together, the W data register with the first half of the line and a holding register with the second half. When the first beat is taken, the holding register moves into the W data register and WLAST is set, so the second beat follows in the next cycle. A new line can be taken in the cycle its last beat is accepted, which keeps two beats per line back to back while WREADY is high. The payload does not change while WVALID is high and WREADY low.
+
 Eviction pool
 -------------
 
@@ -333,3 +335,8 @@ The engine leaves COMPACT in the cycle of its last row requests, because a reque
      - 40
 
 A hit in another set loses at most one cycle to a compaction. The LOCK and the CCOMMIT each take one T0 slot, and each pass has at most one forced cycle. These four events lie at least 5 cycles apart, which is longer than a hit spends between T0 and T4, so no single hit meets two of them.
+
+Register block
+--------------
+
+PREADY, PRDATA and PSLVERR of ``coo_regs`` come from flip-flops. The response is loaded in the cycle before the last access cycle of a transfer, which is the setup phase except after reset, when PREADY is still low. The read select and the error check take PADDR and PWRITE straight from the port, and APB holds both from the setup phase on. A read therefore returns the registers as they were in the setup phase, one cycle before the access phase, and a write to MAINT_CMD is refused when BUSY was set in its setup phase. The write strobes use the registered PSLVERR, so a write changes a register only when it completes without an error. Every transfer still completes in its first access cycle.

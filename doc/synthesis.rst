@@ -191,6 +191,42 @@ The issue selection still takes one cycle for the eligibility, the 64-entry age 
 
 No cycle was added to the read path, and ``make test-top_perf`` still measures 9 cycles on every raw hit and 11 on every compressed hit.
 
+* The downstream master loads its W data, WLAST and WVALID registers a beat at a time, and the register block loads PRDATA and PSLVERR in the cycle before the access phase ends. A read then returns the registers of its setup phase, and transfers keep zero wait states. Every output of both units now comes from a flip-flop or a constant (WSTRB, the burst attributes, BREADY and RREADY).
+
+The table gives the worst output slack of each port with ideal clocks, timed by the static timing analyser on the ``make synth`` netlist with ``syn/constraints.sdc``. A flip-flop that drives a port through buffers alone shows about +1,225 ps. The figures before the change come from an earlier ``make synth`` run. The run after it gave +173.1 ps worst report slack, 489,653 cells and 64,950 registers, and the worst new input path, from ``s_apb_paddr`` through the read select into ``prdata_q``, has +612.3 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Before (ps)
+     - After (ps)
+     - Startpoint after
+   * - ``m_axi_wdata``
+     - +1,054
+     - +1,227.7
+     - ``u_axi_master.m_axi_wdata``
+   * - ``m_axi_wlast``
+     - +1,111
+     - +1,215.2
+     - ``u_axi_master.m_axi_wlast``
+   * - ``m_axi_wvalid``
+     - +1,203 or more
+     - +1,208.7
+     - ``u_axi_master.m_axi_wvalid``
+   * - ``s_apb_prdata``
+     - +929
+     - +1,218.6
+     - ``u_regs.prdata_q``
+   * - ``s_apb_pslverr``
+     - +663
+     - +1,224.7
+     - ``u_regs.pslverr_q``
+   * - ``s_apb_pready``
+     - +1,203 or more
+     - +1,228.2
+     - ``u_regs.ready_q``
+
 Line storage
 ------------
 
