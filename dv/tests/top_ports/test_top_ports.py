@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import cover_points
-from coo_model.axi import FIXED, INCR, WRAP
+from coo_model.axi import FIXED, INCR, WRAP, supported
 from coo_model.compression import RAW_SIZE, compress
 from coo_model.registers import COMPACT_EN, MAINT_BUSY, OFFSET, REGISTERS, maint_command
 from llc_env import LlcEnv, pauses, sample
@@ -23,6 +23,7 @@ COMPRESSED_HIT_CYCLES = 11
 RAW_HIT_LIMIT = 10
 COMPRESSED_HIT_LIMIT = 12
 ACCEPT_SHARE = 0.98
+REQUEST_LIMIT = 64
 NEVER = itertools.repeat(False)
 
 
@@ -236,4 +237,172 @@ async def test_hit_latency_exact(dut):
         env.result(f"{name}_hit_cycles", ",".join(str(value) for value in sorted(latencies[name])), "cycles")
         if max(latencies[name]) > limit:
             env.error(f"{name} hits took up to {max(latencies[name])} cycles, above the limit of {limit}")
+    await finish(env, watch)
+
+
+# SLAVE READY
+def acceptance(watch):
+    return {name: channel.snapshot() for name, channel in watch.requests.items()}
+
+
+def acceptance_since(watch, before):
+    now = acceptance(watch)
+    return {name: tuple(a - b for a, b in zip(now[name], before[name])) for name in now}
+
+
+@cocotb.test()
+async def test_slave_ready_full_rate(dut):
+    """AR, AW and W offered at full rate, with the slice free, then full, then held full.
+
+    Every accepted request must get exactly one response with the model's data, whatever READY did.
+    """
+    env, watch, rng = await start(dut)
+    lines = [address(0x300, set_index, line) for set_index in range(400, 416) for line in range(4)]
+    await warm(env, lines, [mixed_line(rng) for _ in lines])
+
+    # One request per cycle with hits
+    before = acceptance(watch)
+    requests = []
+    first = env.cycle + 4
+    for index in range(900):
+        line = rng.choice(lines)
+        identifier = rng.randrange(16)
+        delay = first - env.cycle + index
+        if index % 3 == 2:
+            requests.append(env.write_line(line, mixed_line(rng), identifier, delay=delay))
+        else:
+            requests.append(env.read(line + 32 * rng.randrange(2), identifier, length=0, delay=delay))
+    await env.wait(requests)
+    handshakes = sorted(request.handshake_cycle for request in requests)
+    rate = len(requests) / (handshakes[-1] - handshakes[0] + 1)
+    env.result("accepted_requests_per_cycle", f"{rate:.3f}", "requests/cycle")
+    if rate < ACCEPT_SHARE:
+        env.error(f"{rate:.3f} requests accepted per cycle with hits, expected one")
+    for name, (offered, taken, refused) in acceptance_since(watch, before).items():
+        env.log.info("free slice, %s: %d cycles offered, %d taken, %d refused", name, offered, taken, refused)
+    await env.cycles(30)
+
+    # Both request channels every cycle, with misses and R and B back-pressure, so the slice fills
+    fresh = [address(0x310 + index // 64, 400 + index % 16, index // 16 % 4) for index in range(128)]
+    for line in fresh:
+        env.preload(line, mixed_line(rng))
+    env.set_upstream_pauses(0.6, 6, channels=("r", "b"))
+    before = acceptance(watch)
+    requests = []
+    for index in range(400):
+        requests.append(issue_read(env, rng, rng.choice(lines + fresh), rng.randrange(8), delay=index))
+        requests.append(issue_write(env, rng, rng.choice(lines + fresh), rng.randrange(8), delay=index))
+    await env.wait(requests)
+    env.set_upstream_pauses(0.0, channels=("r", "b"))
+    saturated = acceptance_since(watch, before)
+    for name, (offered, taken, refused) in saturated.items():
+        env.result(f"refused_cycles_saturated_{name}", refused, "cycles")
+    if not saturated["ar"][2] or not saturated["aw"][2]:
+        env.error(f"the slice never refused a request while it was driven full: {saturated}")
+    await env.cycles(30)
+
+    # RREADY and BREADY held low while requests keep coming, then released
+    for hold in (300, 120):
+        env.upstream.pause["r"] = held_then_free(hold)
+        env.upstream.pause["b"] = held_then_free(hold)
+        before = acceptance(watch)
+        start_cycle = env.cycle
+        requests = []
+        for index in range(120):
+            requests.append(issue_read(env, rng, rng.choice(lines + fresh), rng.randrange(64), delay=index))
+            requests.append(issue_write(env, rng, rng.choice(lines), rng.randrange(64), delay=index))
+        await env.cycles(hold - 5)
+        held = acceptance_since(watch, before)
+        # An unsupported read is answered without a table entry, so only supported requests count.
+        taken = sum(request.handshake_cycle is not None and supported(request.request) for request in requests)
+        env.result(f"supported_requests_taken_with_responses_held_{hold}", taken, "requests")
+        if taken != REQUEST_LIMIT:
+            env.error(f"with R and B held the slice took {taken} supported requests, expected {REQUEST_LIMIT}")
+        env.result(f"accepted_with_responses_held_{hold}",
+                   f"ar {held['ar'][1]} aw {held['aw'][1]} w {held['w'][1]}", "handshakes")
+        if not held["ar"][2] or not held["aw"][2]:
+            env.error(f"with R and B held for {hold} cycles from cycle {start_cycle} the slice kept accepting"
+                      f" requests: {held}")
+        await env.wait(requests)
+        env.upstream.pause["r"] = NEVER
+        env.upstream.pause["b"] = NEVER
+        await env.cycles(30)
+
+    await env.read_back(lines + fresh)
+    await finish(env, watch)
+
+
+# WRITE-BACK W CHANNEL
+def throttle_writebacks(env, name):
+    channel = env.ram.write_if.w_channel
+    if name == "held":
+        env.hold_downstream(["w"])
+    elif name == "toggle":
+        channel.set_pause_generator(itertools.cycle((True, False)))
+    elif name == "toggle_inverse":
+        channel.set_pause_generator(itertools.cycle((False, True)))
+    else:
+        env.set_downstream_pauses(0.6, 5, channels=("w",))
+
+
+async def release_after(env, cycles):
+    await env.cycles(cycles)
+    env.hold_downstream(["w"], held=False)
+
+
+@cocotb.test()
+async def test_writeback_w_throttled(dut):
+    """Dirty super-blocks are evicted and flushed while WREADY is held low, toggles or pauses at random.
+
+    The W watcher checks that WVALID, WDATA, WSTRB and WLAST hold until WREADY, and every write-back's
+    two beats must equal the model's line, which no test write touches again once it is written.
+    """
+    env, watch, rng = await start(dut, watchdog=6000)
+    sets = [500, 501, 564, 628]
+    written = []
+    stalls = {}
+    for round_, name in enumerate(("held", "toggle", "toggle_inverse", "random")):
+        before = watch.master_w.stalls
+        throttle_writebacks(env, name)
+        if name == "held":
+            cocotb.start_soon(release_after(env, 600))
+        requests = []
+        for index in range(96):
+            sblock, set_index = divmod(index, len(sets))
+            line = address(0x400 + 12 * round_ + sblock // 2, sets[set_index], sblock % 2 * 2 + round_ % 2)
+            data = rng.choice((random_line, compressible_line, mixed_line))(rng)
+            written.append(line)
+            watch.writebacks.checked.add(line)
+            requests.append(env.write_line(line, data, identifier=rng.randrange(8), delay=index))
+            if index % 4 == 3:
+                requests.append(env.read(rng.choice(written), identifier=8 + rng.randrange(4), delay=index))
+        await env.wait(requests)
+        if name == "held":
+            while env.downstream.w_pending or env.downstream.writebacks:
+                await env.cycles(1)
+        env.set_downstream_pauses(0.0, channels=("w",))
+        stalls[name] = watch.master_w.stalls - before
+        await env.cycles(30)
+
+    env.set_downstream_pauses(0.5, 3, channels=("w",))
+    for set_index in sets:
+        await env.maint_set(set_index, flush=True)
+    await env.drain()
+    env.set_downstream_pauses(0.0, channels=("w",))
+    await env.cycles(30)
+    stalls["flush"] = watch.master_w.stalls - sum(stalls.values())
+
+    for name, count in stalls.items():
+        env.result(f"writeback_w_stalled_cycles_{name}", count, "cycles")
+        if count == 0:
+            env.error(f"WREADY pattern {name} never stalled a write-back beat")
+    env.result("writebacks_compared", watch.writebacks.compared, "write-backs")
+    for line in written:
+        if env.memory_line(line) != env.model.line(line):
+            env.error(f"memory holds {env.memory_line(line).hex()} for {line:#x} after its set was flushed,"
+                      f" expected {env.model.line(line).hex()}")
+    if watch.writebacks.compared < len(set(written)):
+        env.error(f"{watch.writebacks.compared} write-backs for {len(set(written))} written lines")
+    env.model.forget_residency(written)
+    await env.read_back(written)
     await finish(env, watch)
