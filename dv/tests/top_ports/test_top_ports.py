@@ -406,3 +406,314 @@ async def test_writeback_w_throttled(dut):
     env.model.forget_residency(written)
     await env.read_back(written)
     await finish(env, watch)
+
+
+# APB
+UNMAPPED = (0x008, 0x00C, 0x014, 0x028, 0x038, 0x04C, 0x060, 0x100, 0x7FC, 0xFFC, 0x001, 0x012, 0x043, 0x05E)
+PSTRB_REGISTERS = ("CTRL", "IRQ_ENABLE")
+
+
+async def apb_transfers(env, rng, transfers):
+    """Transfers back to back with PSEL held between them: (prdata, pslverr, access cycles, cycle) each."""
+    dut = env.dut
+    if env._apb_master is not None:
+        await env._apb_master.wait()
+        await env.cycles(2)
+    results = []
+    for write, offset, data, strobes in transfers:
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
+        dut.s_apb_pwrite.value = int(write)
+        dut.s_apb_paddr.value = offset
+        dut.s_apb_pwdata.value = data if write else rng.getrandbits(32)
+        dut.s_apb_pstrb.value = strobes if write else 0
+        dut.s_apb_pprot.value = rng.randrange(8)
+        await RisingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
+        for waited in range(1, 17):
+            await RisingEdge(dut.clk)
+            if sample(dut.s_apb_pready):
+                results.append((sample(dut.s_apb_prdata), sample(dut.s_apb_pslverr), waited, env.cycle))
+                cover_points.sample_apb(write, int(bool(results[-1][1])))
+                break
+        else:
+            env.error(f"APB {'write' if write else 'read'} of {offset:#05x} got no PREADY in 16 access cycles")
+            results.append((None, None, 16, env.cycle))
+    env.apb_idle()
+    return results
+
+
+class RegisterFile:
+    """Register values the model and the test's own writes predict, for the registers traffic leaves alone."""
+
+    def __init__(self):
+        self.value = {register.name: register.reset for register in REGISTERS}
+        self.value["MAINT_CMD"] = 0
+
+    def read(self, offset):
+        register = next((register for register in REGISTERS if register.offset == offset), None)
+        if register is None:
+            return (0, True)
+        return (self.value[register.name], False)
+
+
+def check_apb(env, transfers, results, expected, when):
+    """expected per transfer: (value or None when any value is right, PSLVERR)."""
+    for (write, offset, data, strobes), (prdata, pslverr, waited, cycle), (value, error) in zip(
+            transfers, results, expected):
+        kind = "write" if write else "read"
+        if waited != 1:
+            env.error(f"cycle {cycle}: APB {kind} of {offset:#05x} {when} took {waited} access cycles, expected one")
+        if pslverr != int(error):
+            env.error(f"cycle {cycle}: APB {kind} of {offset:#05x} {when} answered PSLVERR {pslverr},"
+                      f" expected {int(error)}")
+        if not write and value is not None and prdata != value:
+            env.error(f"cycle {cycle}: APB read of {offset:#05x} {when} returned"
+                      f" {'X' if prdata is None else f'{prdata:#010x}'}, expected {value:#010x}")
+
+
+def mixed_transfers(rng, registers, count):
+    """Reads of every register and unmapped offset in random order, with writes that traffic leaves alone."""
+    transfers = []
+    for _ in range(count):
+        pick = rng.random()
+        if pick < 0.12:
+            transfers.append((False, rng.choice(UNMAPPED), 0, 0))
+        elif pick < 0.22:
+            name = rng.choice(PSTRB_REGISTERS)
+            value = rng.getrandbits(32)
+            if name == "CTRL":
+                # COMPACT_EN alone changes, which no request of these tests depends on.
+                value = registers.value["CTRL"] ^ COMPACT_EN if rng.random() < 0.5 else registers.value["CTRL"]
+            transfers.append((True, OFFSET[name], value, rng.randrange(16)))
+            transfers.append((False, OFFSET[name], 0, 0))
+        elif pick < 0.27:
+            name = rng.choice(("ID", "VERSION", "CNT_LINES", "ERR_ADDR_LO", "MAINT_STATUS"))
+            transfers.append((True, OFFSET[name], rng.getrandbits(32), 0xF))
+            transfers.append((False, OFFSET[name], 0, 0))
+        elif pick < 0.30:
+            transfers.append((True, rng.choice(UNMAPPED), rng.getrandbits(32), rng.randrange(16)))
+        else:
+            transfers.append((False, rng.choice(REGISTERS).offset, 0, 0))
+    return transfers
+
+
+def predict(registers, transfers):
+    """Expected (value, PSLVERR) per transfer, and registers updated by the writes."""
+    expected = []
+    for write, offset, data, strobes in transfers:
+        value, error = registers.read(offset)
+        register = next((register for register in REGISTERS if register.offset == offset), None)
+        if write:
+            error = register is None or register.access == "RO"
+            if not error and register.name in PSTRB_REGISTERS:
+                lanes = sum(0xFF << 8 * lane for lane in range(4) if strobes >> lane & 1)
+                registers.value[register.name] = (value & ~lanes | data & lanes) & register.mask
+            expected.append((None, error))
+        else:
+            expected.append((value, error))
+    return expected
+
+
+@cocotb.test()
+async def test_apb_reads(dut):
+    """Back-to-back APB transfers after reset, under traffic and around a clean command.
+
+    Every transfer must complete in its first access cycle. Reads return the reset value, the value
+    last written, or for the occupancy counters a value within what traffic allows, and unmapped
+    offsets and refused writes answer PSLVERR with read data zero.
+    """
+    env, watch, rng = await start(dut)
+    registers = RegisterFile()
+
+    # After reset
+    transfers = [(False, register.offset, 0, 0) for register in REGISTERS]
+    transfers += [(False, offset, 0, 0) for offset in UNMAPPED]
+    rng.shuffle(transfers)
+    transfers += mixed_transfers(rng, registers, 60)
+    dynamic = ("CNT_LINES", "CNT_SEGS")
+    results = await apb_transfers(env, rng, transfers)
+    check_apb(env, transfers, results, predict(registers, transfers), "after reset")
+
+    # Under traffic
+    lines = [address(0x500 + index // 32, 600 + index % 32, index // 32 % 4) for index in range(64)]
+    for line in lines:
+        env.preload(line, mixed_line(rng))
+    env.set_upstream_pauses(0.2, 4)
+    accepted_lines = {}
+    requests = []
+    for index in range(900):
+        line = rng.choice(lines)
+        if rng.random() < 0.3:
+            requests.append(issue_write(env, rng, line, rng.randrange(16), delay=index))
+        else:
+            addr, length, size, burst = read_shape(rng, line)
+            if burst == FIXED:
+                burst = INCR
+            requests.append(env.read(addr, rng.randrange(16), length=length, size=size, burst=burst, delay=index))
+
+    def taken_lines(cycle):
+        return {request.request.line for request in requests
+                if request.handshake_cycle is not None and request.handshake_cycle <= cycle}
+
+    previous_lines = 0
+    reads = 0
+    while not all(request.on_done.is_set() for request in requests):
+        transfers = mixed_transfers(rng, registers, 24)
+        expected = predict(registers, transfers)
+        results = await apb_transfers(env, rng, transfers)
+        for index, ((write, offset, _, _), result) in enumerate(zip(transfers, results)):
+            name = next((register.name for register in REGISTERS if register.offset == offset), None)
+            if write or name not in dynamic:
+                continue
+            expected[index] = (None, False)
+            value, cycle = result[0], result[3]
+            limit = len(taken_lines(cycle + 1)) * (1 if name == "CNT_LINES" else RAW_SIZE)
+            if value is None or value > limit:
+                env.error(f"cycle {cycle}: {name} reads {value} with {len(taken_lines(cycle + 1))} lines requested")
+            if name == "CNT_LINES" and value is not None:
+                if value < previous_lines:
+                    env.error(f"cycle {cycle}: CNT_LINES fell from {previous_lines} to {value} with nothing evicted")
+                previous_lines = value
+                reads += 1
+        check_apb(env, transfers, results, expected, "under traffic")
+        if sample(dut.irq):
+            env.error(f"cycle {env.cycle}: irq is high with no error")
+        await env.cycles(rng.randrange(3))
+    env.set_upstream_pauses(0.0)
+    await env.drain()
+    env.result("cnt_lines_reads_under_traffic", reads, "reads")
+    await env.cycles(30)
+    expected_lines, expected_segments = env.occupancy(lines)
+    registers.value["CNT_LINES"] = expected_lines
+    registers.value["CNT_SEGS"] = expected_segments
+    transfers = [(False, register.offset, 0, 0) for register in REGISTERS]
+    results = await apb_transfers(env, rng, transfers)
+    check_apb(env, transfers, results, predict(registers, transfers), "once idle")
+
+    # Around a flush held busy by a write-back waiting for B
+    dirty = [address(0x520 + sblock, 700, sblock % 4) for sblock in range(8)]
+    for line in dirty:
+        await env.wait([env.write_line(line, random_line(rng), identifier=1)])
+    await env.cycles(20)
+    env.hold_downstream(["b"])
+    command = maint_command(700, rng.randrange(8), flush=True)
+    transfers = [(True, OFFSET["MAINT_CMD"], command, 0xF), (False, OFFSET["MAINT_STATUS"], 0, 0),
+                 (True, OFFSET["MAINT_CMD"], command, 0xF), (False, OFFSET["MAINT_CMD"], 0, 0),
+                 (False, OFFSET["MAINT_STATUS"], 0, 0), (False, OFFSET["ID"], 0, 0)]
+    expected = [(None, False), (MAINT_BUSY, False), (None, True), (0, False), (MAINT_BUSY, False),
+                (registers.value["ID"], False)]
+    results = await apb_transfers(env, rng, transfers)
+    check_apb(env, transfers, results, expected, "with a flush waiting for B")
+    await env.cycles(200)
+    transfers = [(False, OFFSET["MAINT_STATUS"], 0, 0), (False, OFFSET["CNT_LINES"], 0, 0)] * 3
+    results = await apb_transfers(env, rng, transfers)
+    check_apb(env, transfers, results, [(MAINT_BUSY, False), (None, False)] * 3, "200 cycles into the flush")
+    env.hold_downstream(["b"], held=False)
+    await env.wait_maint()
+    await env.maint_set(700, flush=True)
+    env.model.forget_residency(dirty)
+    await env.cycles(30)
+    transfers = [(False, register.offset, 0, 0) for register in REGISTERS]
+    results = await apb_transfers(env, rng, transfers)
+    check_apb(env, transfers, results, predict(registers, transfers), "after the flush")
+    for line in dirty:
+        if env.memory_line(line) != env.model.line(line):
+            env.error(f"memory does not hold the flushed line {line:#x}")
+    await finish(env, watch)
+
+
+# DATA ARRAY CONFLICTS
+def grow_to_raw(env, rng, line, identifier, delay):
+    """Strobed single-beat write into the lower half that makes the line raw."""
+    current = env.model.line(line)
+    for _ in range(1000):
+        chunk = random_line(rng)[:24]
+        if compress(current[:8] + chunk + current[32:])[0] == RAW_SIZE:
+            data = int.from_bytes(bytes(8) + chunk, "little")
+            return env.write_partial(line, data, identifier, strobes=((1 << 24) - 1) << 8, delay=delay)
+    raise AssertionError(f"no write makes {line:#x} raw")
+
+
+def sharing_sets(set_index):
+    """Sets whose rows lie in the same sub-arrays, then two that share some of them."""
+    return [(set_index + 64) % 1024, (set_index + 128) % 1024, set_index ^ 512,
+            (set_index + 1) % 1024, (set_index - 15) % 1024]
+
+
+def hammer(env, rng, own, others, start, cycles):
+    """One request per cycle: hits and writes to the compacting set and to sets sharing its sub-arrays.
+
+    Writes to the compacting set keep each line's size, so the growing write stays its only compaction.
+    """
+    requests = []
+    for index in range(cycles):
+        delay = start + index
+        identifier = rng.randrange(12)
+        pick = rng.random()
+        if pick < 0.2:
+            requests.append(issue_read(env, rng, rng.choice(own), identifier, delay=delay))
+        elif pick < 0.3:
+            line = rng.choice(own)
+            size = env.model.stored_size(line)
+            requests.append(env.write_line(line, sized_line(rng, size), identifier, delay=delay))
+        elif pick < 0.7:
+            requests.append(issue_read(env, rng, rng.choice(others), identifier, delay=delay))
+        else:
+            requests.append(issue_write(env, rng, rng.choice(others), identifier, delay=delay))
+    return requests
+
+
+@cocotb.test()
+async def test_compaction_array_conflicts(dut):
+    """A set compacts while hits and writes hammer it and five sets that share its sub-arrays.
+
+    The stream starts before, with or after the growing write, at one request per cycle. Every read
+    during the compaction is checked against the model, and every line is read back, flushed to
+    memory and read back again afterwards.
+    """
+    env, watch, rng = await start(dut, watchdog=6000)
+    episodes = ((300, 0x40, -6), (557, 0x60, 0), (814, 0x80, 5))
+    touched = []
+    used_sets = []
+    compactions = []
+    for set_index, first_tag, lead in episodes:
+        plan, holes, grow = fragmented_plan(set_index, first_tag)
+        fragmented = FragmentedSet(set_index, plan, holes)
+        await fragmented.build(env, rng)
+        if fragmented.layout.store(grow, RAW_SIZE) != "compact":
+            raise AssertionError(f"growing {grow:#x} does not need a compaction")
+        own = [line for line in fragmented.lines if line != grow]
+        others = []
+        for tag_offset, other in enumerate(sharing_sets(set_index)):
+            for line in range(8):
+                others.append(address(first_tag + 0x10 + tag_offset + line // 4 * 8, other, line % 4))
+        writes = [env.write_line(line, mixed_line(rng), identifier=2) for line in others]
+        await env.wait(writes)
+        await env.cycles(30)
+
+        before = await env.reg_read("CNT_COMPACTIONS")
+        stream_start = 10 + lead
+        requests = hammer(env, rng, own, others, max(stream_start, 0), 200)
+        growing = grow_to_raw(env, rng, grow, identifier=1, delay=10)
+        await env.wait(requests + [growing])
+        await env.cycles(50)
+        compactions.append(await env.reg_read("CNT_COMPACTIONS") - before)
+        if compactions[-1] != 1:
+            env.error(f"set {set_index} compacted {compactions[-1]} times under the stream, expected once")
+        touched += fragmented.lines + others
+        used_sets += [set_index] + sharing_sets(set_index)
+        await env.read_back(fragmented.lines + others)
+
+    env.result("compactions_per_episode", ",".join(str(count) for count in compactions), "compactions")
+    for set_index in used_sets:
+        await env.maint_set(set_index, flush=True)
+    await env.drain()
+    await env.cycles(30)
+    for line in touched:
+        if env.memory_line(line) != env.model.line(line):
+            env.error(f"memory holds {env.memory_line(line).hex()} for {line:#x} after its set was flushed,"
+                      f" expected {env.model.line(line).hex()}")
+    env.model.forget_residency(touched)
+    await env.read_back(touched)
+    await finish(env, watch)
