@@ -303,6 +303,26 @@ CI runs three seeds of each test with 3,000 requests each. A make run of the sui
    * - test_fill_reservation_under_pool_stream
      - Four sets are full of dirty raw lines, and with AW slowed a stream of eight full-line writes to new lines of those sets keeps the engine taking a pool entry for each eviction. One read miss to an empty set then needs only its fill reservation. Its fill must go out within 1,000 cycles of its AR handshake, and the read must return the model's data. One pool grant may pass the waiting fill, so only a few write-backs beyond five need their B first
 
+.. list-table:: top_ports
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_r_channel_rready_patterns
+     - Reads of every supported shape, FIXED reads and writes among them, to zero, compressed and raw lines that hit or miss and to lines whose fills fail with SLVERR or DECERR, are offered one per cycle on four IDs under five RREADY patterns: held low for 400 cycles, toggling in either phase, short random gaps and long random gaps. RVALID and RID, RDATA, RRESP and RLAST must hold from RVALID until RREADY, and every pattern must stall a valid beat
+   * - test_hit_latency_exact
+     - With RREADY high every raw hit takes exactly 9 cycles and every compressed hit exactly 11, alone in six burst shapes, right after RREADY was held low for 1 to 40 cycles, and in streams of one two-beat hit every two cycles of one class, whose lines must start exactly two cycles apart. The two beats of a line are never apart, and 300 hits offered at once return one line every two cycles
+   * - test_slave_ready_full_rate
+     - 900 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle. AR and AW with W are then both offered every cycle with misses and R and B pauses, and the slice must refuse some. With R and B held, the slice must take exactly 64 supported requests. Every accepted AR ends in one R burst and every AW in one B
+   * - test_writeback_w_throttled
+     - Full-line writes of 12 super-blocks into each of four sets that share sub-arrays evict dirty super-blocks while the downstream WREADY is held for 600 cycles, toggles in either phase or pauses at random, and the sets are then flushed under random pauses. WVALID, WDATA, WSTRB and WLAST must hold until WREADY, each write-back's beats must equal the model's line, and memory must hold every line
+   * - test_apb_reads
+     - Back-to-back APB transfers with PSEL held: every register and 14 unmapped or unaligned offsets after reset, then reads of every register mixed with writes of CTRL and IRQ_ENABLE under random strobes and refused writes, under 900 random requests. Every transfer completes in its first access cycle, PSLVERR and PRDATA are as the register map predicts, CNT_LINES never falls and stays within the lines requested, and both counters equal the model once idle. A flush held busy by a held B reads BUSY at once and refuses a second command
+   * - test_compaction_array_conflicts
+     - Three fragmented sets compact while requests arrive every cycle for 200 cycles, starting 6 cycles before to 5 cycles after the growing write: hits and same-size writes to the compacting set, and hits, full-line writes and partial writes to the sets 64 and 128 above it, the set 512 apart and two neighbours. Each set must compact exactly once, every read must match the model, and every line must read back, reach memory on a flush and read back again
+
+The port checks of top_ports run in the environment's clock loop. They also check the downstream AR and AW channels and the upstream B channel for stable payloads, and flag an X on any VALID or READY output. The exact hit figures are what the slice reaches today, one cycle inside the specification's limits, so that a stage added on the R path fails. The limits are checked as well.
+
 Cover points
 ------------
 
@@ -335,7 +355,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace`` and ``top_pool``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool`` and ``top_ports``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
@@ -365,7 +385,7 @@ Limits
 - The order of a fill error and a write-back error in the log is checked only when their responses are apart by more than the fill's two beats, because the specification does not say which beat of a fill carries its error. Inside that window either order is accepted.
 - Failing tests are listed with their reason in ``dv/known_issues.txt``.
 - The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
-- Write-back data are not compared when they leave the slice. Lost or stale write-backs show up in the read-back at the end of each test, and in the memory checks after a clean or flush.
+- Write-back data are compared as they leave the slice only in test_writeback_w_throttled, where no line is written again after it is stored. Elsewhere lost or stale write-backs show up in the read-back at the end of each test, and in the memory checks after a clean or flush.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.
 - The specification does not say which way a new super-block takes while several are free, or whether a clean changes a re-reference value. The replacement test learns the ways by cleaning each one once, and assumes that a clean leaves the values alone.
 - A write's W data are held from the acceptance of its last W beat until its B, as far as the port shows. The pool suite's test_line_buffers_full counts 16 such writes, but the specification does not say that a 17th must wait, so it is only reported.

@@ -25,6 +25,7 @@ COMPRESSED_HIT_LIMIT = 12
 ACCEPT_SHARE = 0.98
 REQUEST_LIMIT = 64
 NEVER = itertools.repeat(False)
+GROW_DELAY = 12
 
 
 async def start(dut, **options):
@@ -104,6 +105,7 @@ R_PATTERNS = (
     ("toggle_inverse", lambda rng: itertools.cycle((False, True))),
     ("random", lambda rng: pauses(rng, 0.5, 3)),
     ("random_long", lambda rng: pauses(rng, 0.25, 40)),
+    ("bursts", lambda rng: itertools.cycle((True,) * 7 + (False,) * 2)),
 )
 
 
@@ -131,7 +133,7 @@ async def test_r_channel_rready_patterns(dut):
         before = watch.r.stalls
         env.upstream.pause["r"] = pattern(rng)
         requests = []
-        for index in range(60):
+        for index in range(140):
             identifier = rng.randrange(4)
             if index % 7 == 6:
                 requests.append(issue_write(env, rng, rng.choice(writable), identifier, delay=index))
@@ -641,14 +643,19 @@ def sharing_sets(set_index):
             (set_index + 1) % 1024, (set_index - 15) % 1024]
 
 
-def hammer(env, rng, own, others, start, cycles):
+def hammer(env, rng, own, others, start, cycles, grow, grow_delay):
     """One request per cycle: hits and writes to the compacting set and to sets sharing its sub-arrays.
 
     Writes to the compacting set keep each line's size, so the growing write stays its only compaction.
+    Requests are queued in the order they are offered, because each channel offers its queue in order.
+    Returns the stream and the growing write.
     """
     requests = []
+    growing = None
     for index in range(cycles):
         delay = start + index
+        if growing is None and delay >= grow_delay:
+            growing = grow(grow_delay)
         identifier = rng.randrange(12)
         pick = rng.random()
         if pick < 0.2:
@@ -661,7 +668,7 @@ def hammer(env, rng, own, others, start, cycles):
             requests.append(issue_read(env, rng, rng.choice(others), identifier, delay=delay))
         else:
             requests.append(issue_write(env, rng, rng.choice(others), identifier, delay=delay))
-    return requests
+    return requests, growing
 
 
 @cocotb.test()
@@ -673,11 +680,14 @@ async def test_compaction_array_conflicts(dut):
     memory and read back again afterwards.
     """
     env, watch, rng = await start(dut, watchdog=6000)
-    episodes = ((300, 0x40, -6), (557, 0x60, 0), (814, 0x80, 5))
+    episodes = ((300, 0x40, -12), (557, 0x60, -6), (814, 0x80, -2), (40, 0xA0, 0), (950, 0xC0, 3), (233, 0xE0, 8))
     touched = []
     used_sets = []
     compactions = []
+    overlaps = []
     for set_index, first_tag, lead in episodes:
+        if set(used_sets) & {set_index, *sharing_sets(set_index)}:
+            raise AssertionError(f"a set of the episode of set {set_index} was used before")
         plan, holes, grow = fragmented_plan(set_index, first_tag)
         fragmented = FragmentedSet(set_index, plan, holes)
         await fragmented.build(env, rng)
@@ -693,10 +703,14 @@ async def test_compaction_array_conflicts(dut):
         await env.cycles(30)
 
         before = await env.reg_read("CNT_COMPACTIONS")
-        stream_start = 10 + lead
-        requests = hammer(env, rng, own, others, max(stream_start, 0), 200)
-        growing = grow_to_raw(env, rng, grow, identifier=1, delay=10)
+        requests, growing = hammer(env, rng, own, others, GROW_DELAY + lead, 200,
+                                   lambda delay: grow_to_raw(env, rng, grow, identifier=1, delay=delay), GROW_DELAY)
         await env.wait(requests + [growing])
+        overlapping = sum(growing.handshake_cycle <= request.handshake_cycle <= growing.done_cycle
+                          for request in requests)
+        overlaps.append(overlapping)
+        if overlapping < 20:
+            env.error(f"only {overlapping} requests were accepted while the growing write to set {set_index} was open")
         await env.cycles(50)
         compactions.append(await env.reg_read("CNT_COMPACTIONS") - before)
         if compactions[-1] != 1:
@@ -706,6 +720,7 @@ async def test_compaction_array_conflicts(dut):
         await env.read_back(fragmented.lines + others)
 
     env.result("compactions_per_episode", ",".join(str(count) for count in compactions), "compactions")
+    env.result("requests_during_growing_write", ",".join(str(count) for count in overlaps), "requests")
     for set_index in used_sets:
         await env.maint_set(set_index, flush=True)
     await env.drain()
