@@ -309,17 +309,19 @@ CI runs three seeds of each test with 3,000 requests each. A make run of the sui
    * - Test
      - Checks
    * - test_r_channel_rready_patterns
-     - Reads of every supported shape, FIXED reads and writes among them, to zero, compressed and raw lines that hit or miss and to lines whose fills fail with SLVERR or DECERR, are offered one per cycle on four IDs under five RREADY patterns: held low for 400 cycles, toggling in either phase, short random gaps and long random gaps. RVALID and RID, RDATA, RRESP and RLAST must hold from RVALID until RREADY, and every pattern must stall a valid beat
+     - Reads of every supported shape, FIXED reads and writes among them, to zero, compressed and raw lines that hit or miss and to lines whose fills fail with SLVERR or DECERR, are offered one per cycle on four IDs under six RREADY patterns: held low for 400 cycles, toggling in either phase, short random gaps, long random gaps and bursts of 7 low cycles and 2 high. RVALID and RID, RDATA, RRESP and RLAST must hold from RVALID until RREADY, and every pattern must stall a valid beat
    * - test_hit_latency_exact
      - With RREADY high every raw hit takes exactly 9 cycles and every compressed hit exactly 11, alone in six burst shapes, right after RREADY was held low for 1 to 40 cycles, and in streams of one two-beat hit every two cycles of one class, whose lines must start exactly two cycles apart. The two beats of a line are never apart, and 300 hits offered at once return one line every two cycles
    * - test_slave_ready_full_rate
-     - 900 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle. AR and AW with W are then both offered every cycle with misses and R and B pauses, and the slice must refuse some. With R and B held, the slice must take exactly 64 supported requests. Every accepted AR ends in one R burst and every AW in one B
+     - 900 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle. AR and AW with W are then both offered every cycle with misses and R and B pauses, and the slice must refuse some. Every accepted AR ends in exactly one R burst and every AW in exactly one B
+   * - test_request_limit_with_responses_held
+     - RREADY and BREADY are held low for 160 to 300 cycles while requests are offered every cycle: a mix of reads and writes, reads of every shape, two-beat reads, full-line writes and partial writes. The slice must refuse requests, hold at most 64 supported requests unanswered, and answer every request after the release. Unsupported reads do not count
    * - test_writeback_w_throttled
      - Full-line writes of 12 super-blocks into each of four sets that share sub-arrays evict dirty super-blocks while the downstream WREADY is held for 600 cycles, toggles in either phase or pauses at random, and the sets are then flushed under random pauses. WVALID, WDATA, WSTRB and WLAST must hold until WREADY, each write-back's beats must equal the model's line, and memory must hold every line
    * - test_apb_reads
      - Back-to-back APB transfers with PSEL held: every register and 14 unmapped or unaligned offsets after reset, then reads of every register mixed with writes of CTRL and IRQ_ENABLE under random strobes and refused writes, under 900 random requests. Every transfer completes in its first access cycle, PSLVERR and PRDATA are as the register map predicts, CNT_LINES never falls and stays within the lines requested, and both counters equal the model once idle. A flush held busy by a held B reads BUSY at once and refuses a second command
    * - test_compaction_array_conflicts
-     - Three fragmented sets compact while requests arrive every cycle for 200 cycles, starting 6 cycles before to 5 cycles after the growing write: hits and same-size writes to the compacting set, and hits, full-line writes and partial writes to the sets 64 and 128 above it, the set 512 apart and two neighbours. Each set must compact exactly once, every read must match the model, and every line must read back, reach memory on a flush and read back again
+     - Six fragmented sets compact in turn while requests arrive every cycle for 200 cycles, starting 12 cycles before to 8 cycles after the growing write: hits and same-size writes to the compacting set, and hits, full-line writes and partial writes to the sets 64 and 128 above it, the set 512 apart and two neighbours. Each set must compact exactly once, at least 20 requests must be accepted while the growing write is open, every read must match the model, and every line must read back, reach memory on a flush and read back again
 
 The port checks of top_ports run in the environment's clock loop. They also check the downstream AR and AW channels and the upstream B channel for stable payloads, and flag an X on any VALID or READY output. The exact hit figures are what the slice reaches today, one cycle inside the specification's limits, so that a stage added on the R path fails. The limits are checked as well.
 

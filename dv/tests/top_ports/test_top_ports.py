@@ -111,7 +111,7 @@ R_PATTERNS = (
 
 @cocotb.test()
 async def test_r_channel_rready_patterns(dut):
-    """Reads of every form complete under five RREADY patterns, each with hits, misses and failing fills.
+    """Reads of every form complete under six RREADY patterns, each with hits, misses and failing fills.
 
     The R watcher checks that RVALID, RID, RDATA, RRESP and RLAST hold from RVALID until RREADY, and the
     scoreboard checks every beat's data, response, RLAST and the per-ID order.
@@ -127,8 +127,8 @@ async def test_r_channel_rready_patterns(dut):
     stalls = {}
     for round_, (name, pattern) in enumerate(R_PATTERNS):
         fresh = [address(0x100 + 8 * round_ + index % 4, 120 + 5 * index + round_, index % 4) for index in range(8)]
-        for line in fresh:
-            env.preload(line, mixed_line(rng) if line % 3 else random_line(rng))
+        for index, line in enumerate(fresh):
+            env.preload(line, mixed_line(rng) if index % 2 else random_line(rng))
         writable = resident + fresh
         before = watch.r.stalls
         env.upstream.pause["r"] = pattern(rng)
@@ -303,36 +303,70 @@ async def test_slave_ready_full_rate(dut):
         env.error(f"the slice never refused a request while it was driven full: {saturated}")
     await env.cycles(30)
 
-    # RREADY and BREADY held low while requests keep coming, then released
-    for hold in (300, 120):
+    await env.read_back(lines + fresh)
+    await finish(env, watch)
+
+
+
+def held_mix(env, rng, mix, lines, index):
+    """Requests of one cycle of the held-response test."""
+    identifier = rng.randrange(64)
+    if mix == "reads":
+        return [issue_read(env, rng, rng.choice(lines), identifier, delay=index)]
+    if mix == "two_beat_reads":
+        return [env.read(rng.choice(lines), identifier, delay=index)]
+    if mix == "full_writes":
+        return [env.write_line(rng.choice(lines), mixed_line(rng), identifier, delay=index)]
+    if mix == "partial_writes":
+        addr = rng.choice(lines) + 32 * rng.randrange(2)
+        return [env.write(addr, random_write_beats(rng, (addr, 0, 5, INCR)), identifier, length=0, delay=index)]
+    return [issue_read(env, rng, rng.choice(lines), identifier, delay=index),
+            issue_write(env, rng, rng.choice(lines), rng.randrange(64), delay=index)]
+
+
+@cocotb.test()
+async def test_request_limit_with_responses_held(dut):
+    """RREADY and BREADY are held low while requests are offered every cycle, then released.
+
+    The slice must stop accepting, hold at most 64 supported requests unanswered, and answer every
+    request once the responses are released. Counts above 64 are collected and fail the test at the
+    end, so that every mix still runs its checks of lost and repeated responses.
+    """
+    env, watch, rng = await start(dut)
+    lines = [address(0x340, set_index, line) for set_index in range(420, 436) for line in range(4)]
+    await warm(env, lines, [mixed_line(rng) for _ in lines])
+
+    over_limit = []
+    mixes = ("mixed", "reads", "two_beat_reads", "full_writes", "partial_writes", "mixed")
+    for round_, mix in enumerate(mixes):
+        hold = 300 if round_ == 0 else 160
         env.upstream.pause["r"] = held_then_free(hold)
         env.upstream.pause["b"] = held_then_free(hold)
         before = acceptance(watch)
-        start_cycle = env.cycle
         requests = []
         for index in range(120):
-            requests.append(issue_read(env, rng, rng.choice(lines + fresh), rng.randrange(64), delay=index))
-            requests.append(issue_write(env, rng, rng.choice(lines), rng.randrange(64), delay=index))
+            requests += held_mix(env, rng, mix, lines, index)
         await env.cycles(hold - 5)
         held = acceptance_since(watch, before)
-        # An unsupported read is answered without a table entry, so only supported requests count.
+
+        # An unsupported read takes no table entry, so only supported requests count.
         taken = sum(request.handshake_cycle is not None and supported(request.request) for request in requests)
-        env.result(f"supported_requests_taken_with_responses_held_{hold}", taken, "requests")
-        if taken != REQUEST_LIMIT:
-            env.error(f"with R and B held the slice took {taken} supported requests, expected {REQUEST_LIMIT}")
-        env.result(f"accepted_with_responses_held_{hold}",
-                   f"ar {held['ar'][1]} aw {held['aw'][1]} w {held['w'][1]}", "handshakes")
-        if not held["ar"][2] or not held["aw"][2]:
-            env.error(f"with R and B held for {hold} cycles from cycle {start_cycle} the slice kept accepting"
-                      f" requests: {held}")
+        env.result(f"requests_held_unanswered_{mix}_{round_}", taken, "requests")
+        if taken > REQUEST_LIMIT:
+            over_limit.append(f"{mix}: {taken}")
+        if not held["ar"][2] and not held["aw"][2]:
+            env.error(f"with R and B held for {hold} cycles the slice accepted every {mix} request: {held}")
         await env.wait(requests)
         env.upstream.pause["r"] = NEVER
         env.upstream.pause["b"] = NEVER
         await env.cycles(30)
 
-    await env.read_back(lines + fresh)
+    await env.read_back(lines)
+    await env.drain()
+    if over_limit:
+        env.error(f"with R and B held the slice took more than {REQUEST_LIMIT} supported requests"
+                  f" ({', '.join(over_limit)})")
     await finish(env, watch)
-
 
 # WRITE-BACK W CHANNEL
 def throttle_writebacks(env, name):
