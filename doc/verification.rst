@@ -14,14 +14,14 @@ The testbench runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_llc`
 - The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses. The master expects PSLVERR exactly where the register model predicts it.
 - Back-pressure comes from pause generators on all five upstream channels (VALID gaps on AW, W and AR, READY gaps on R and B) and on all five channels of the memory model. A test can also hold a downstream channel completely and release it later.
 - A watchdog fails the test when any request has been presented for longer than its bound (4,000 cycles unless the test sets another) without its last response. It is checked every 16 cycles and stops the test at the next cycle the test waits, so a hang fails within the bound plus 16 cycles.
-- Every suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed.
+- Every top-level suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed.
 
 Reference model
 ---------------
 
 The model lives in ``dv/model/coo_model`` and has no simulator dependency.
 
-- ``compression`` encodes and decodes a line bit-exactly as the section Compression encodings defines, and gives the latency class of a stored size. Another unit testbench imports it.
+- ``compression`` encodes and decodes a line bit-exactly as the section Compression encodings defines, and gives the latency class of a stored size. The compressor and decompressor unit testbenches import it too.
 - ``registers`` holds the register map with reset values, access types and field masks, and predicts which APB accesses answer PSLVERR.
 - ``llc`` holds memory contents as the truth. A request takes effect at its address handshake, in handshake order, and a write takes effect at its AW handshake with the data the testbench will send. It gives the beats and response of every read, the BRESP of every write, the SLVERR rules for unsupported bursts and the fill-error rules.
 - ``scoreboard`` keeps one queue per ID and direction. It checks that R bursts per ID and B responses per ID return in request order, that bursts are never interleaved, RLAST, the response codes, the full 256-bit data of every beat and that B follows the last W beat. When data arrive that belong to a younger read of the same ID, it names the order violation.
@@ -115,6 +115,8 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - test_hit_every_two_cycles
      - 1,000 full-line read hits with RREADY high return one line every two cycles
 
+We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
+
 .. list-table:: top_regs
    :header-rows: 1
 
@@ -125,7 +127,7 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - test_apb_first_cycle_after_reset
      - A read of ID, a write of CTRL and a read of CTRL placed in the first cycle after reset complete in one access cycle with the expected data
    * - test_enables_mid_traffic
-     - CTRL is changed eight times under random traffic with back-pressure, each enable alone, all off and all on. Every read matches the model, and after flushing every set memory holds every line
+     - CTRL is changed eight times under random traffic with back-pressure, with each enable cleared alone, all cleared, COMP_EN and ALLOC_EN each set alone, and all set. Every read matches the model, and after flushing every set memory holds every line
    * - test_error_log_and_irq
      - A fill error and a write-back error released together set both IRQ_STATUS bits, COUNT 2, the first error's type and address and ``irq``. The written data are lost as specified. Clearing the log keeps IRQ_STATUS, and clearing the last enabled bit drops ``irq``
    * - test_writeback_error_logged
@@ -133,7 +135,7 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - test_occupancy_counters
      - CNT_LINES and CNT_SEGS equal the distinct lines and the sum of their stored sizes after fills, full-line and partial writes, writes with COMP_EN 0 and a flush of one set, with nothing evicted
    * - test_clean_and_flush
-     - Clean and flush of every way of a set holding a clean super-block, a dirty one, one of compressed and zero lines, and one with a fill outstanding. Memory holds every dirty line afterwards, cleaned lines hit and flushed lines miss
+     - Four sets hold a clean super-block, a dirty one, a dirty one of compressed and zero lines, and a dirty one while a fill of another super-block of the set is outstanding. Every way of the first three sets is cleaned, and every way of all four is flushed. Memory holds every dirty line afterwards, cleaned lines hit and flushed lines miss
    * - test_maint_under_miss_stream
      - A flush of every way of a set under a steady stream of misses to that set finishes within the watchdog
 
@@ -172,6 +174,8 @@ Most tests end by reading back the lines they touched and comparing them with th
      - With ALLOC_EN 0, two reads of one absent line with different IDs one and two cycles apart are both answered, with data and with a failing fill
    * - test_review_release_under_read_stream
      - With ALLOC_EN 0, reads of one absent line aim at the moment the slice lets the line go, 15 cycles after the last read it took on or 255 cycles after the fill's last beat. Each episode offers reads of the line every cycle for 8 to 16 cycles while its fill data are held, releases them, and holds fill data again from the fill's last beat, so a read that starts a new fill stays unanswered. Probe episodes then read the line every 8 cycles, leave a gap of 6 to 28 cycles and read it twice more, 3 and 6 cycles after the probe. Limit episodes read it every 5 to 9 cycles until 300 cycles after the fill, with one read offered 255 cycles after it. Hits to other lines run in between. Reads taken while a fill is open share it, reads inside the bounds share the kept fill, reads past them start exactly one new fill that the later reads share, and no two fills of the line are open at once. At least one probe must land within 2 cycles of the 15-cycle bound and one probe must be followed by a new fill. Lines whose fill fails are run as well, with responses checked only. Every read is answered with the model's data and response
+   * - test_review_engine_turn_under_install_stream
+     - Nine sets each hold 21 lines of 3 segments with one of them zeroed, so 4 segments are free in runs of 3 and 1. Reads miss on an absent raw line in eight of them while fill data are held, the data are released together so that the INSTALLs reach the engine one behind the other, and 12 cycles later a full-line write of a raw line arrives for the ninth set. Each of the nine lines must cause one compaction, and the write's B may follow at most two of the fills' compactions
    * - test_review_lock_wait_with_commits_behind
      - A partial write grows a line from 1 segment to 4 in a set with 21 free segments in runs of 3, so the set compacts. Four partial writes that grow other lines of the set to 4 segments follow it 1 to 8 cycles later, and their second passes wait for the lock. A read of another line of the set follows 8 to 32 cycles after the first write. Its first R beat less its AR handshake and less its unloaded latency must be at most 48 cycles, and the set must compact exactly once. Four more trials leave out the four writes, so the two waits can be compared
 
@@ -213,7 +217,7 @@ The capacity runs read their lines instead of writing them, and the run without 
    * - Test
      - Checks
    * - test_sixteen_writebacks_slow_b
-     - With the downstream B channel held, read misses to new super-blocks of 16 sets evict super-blocks with one dirty line each, and a full-line write evicts a super-block of four dirty lines. The 16 write-backs must all be outstanding at once without breaking a downstream rule, and after B is released every request is answered and every line reads back
+     - With the downstream B channel held, read misses to new super-blocks of 16 sets evict super-blocks with one dirty line each, and a full-line write evicts a super-block of four dirty lines. The largest number of write-backs outstanding at once is reported, and no downstream rule may break. After B is released every request is answered and every line reads back
    * - test_grow_waits_for_busy_engine
      - Sixteen times, a growing write to one fragmented set starts a compaction and a growing write to a second one follows 8 to 23 cycles later, so it finds the engine busy. The offsets cover every phase of its retries against the end of the first compaction. Both writes must be answered within a watchdog of 1,500 cycles, and CNT_COMPACTIONS must advance by two
    * - test_lock_with_shared_subarray_held
@@ -231,11 +235,11 @@ The capacity runs read their lines instead of writing them, and the run without 
    * - test_buffers_fill_and_write_data
      - 32 misses (partial writes and reads with two targets) wait on held fill data, then the fill data stream under R pauses while 24 more partial-write misses and reads arrive, and upstream R pauses hold the answers. Every read and every merged line matches the model
    * - test_buffers_write_mix
-     - 160 full-line writes (both beat orders) and partial writes to 16 cached and 16 absent lines, back to back on random IDs with upstream pauses, then a read-back
+     - 160 writes to 16 cached and 16 absent lines, full-line in both beat orders and partial, back to back on random IDs with upstream pauses, then a read-back
    * - test_buffers_writebacks_held_b
-     - 32 full-line writes to a full set evict dirty lines while B is held and AW and W pause, so 16 write-backs are open at once. The lines read back from memory with the written data
+     - 32 full-line writes to a full set evict dirty lines while B is held and AW and W pause, and the largest number of write-backs open at once is reported. The lines read back from memory with the written data
    * - test_buffers_no_allocate_read_stream
-     - With ALLOC_EN 0, 48 reads of one absent line are offered one per cycle while its fill is held, with a full-line write to the line among them. The reads share one fill, and the line reads back with the model's data with ALLOC_EN 0 and 1
+     - With ALLOC_EN 0, 48 reads of one absent line are offered one per cycle, with its fill data held for the first 30 cycles, and a full-line write to the line follows 20 cycles after the release. The reads must share one fill, and the line reads back with the model's data with ALLOC_EN 0 and 1
 
 The tag pipeline's unit testbench drives the five sources directly, with stubs for the MSHR file and the write-back buffer, and compares every resolution, set row and data access with its own set model.
 
@@ -259,7 +263,32 @@ The tag pipeline's unit testbench drives the five sources directly, with stubs f
    * - test_pool_rotation_and_reset
      - The turn goes to the waiters in rotation order after the last holder, and a reset in the middle leaves no turn
 
-We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
+The other unit suites each drive one unit with its checker bound.
+
+.. list-table:: Other unit suites
+   :header-rows: 1
+
+   * - Suite
+     - Tests
+     - Checks
+   * - compactor
+     - test_compact_quiet, test_compact_traffic, test_compact_full, test_compact_aimed, test_compact_worst_traffic, test_place_when_run_fits, test_evict_when_disabled, test_lock_check_fails, test_layout_small, test_handoff_rotation
+     - The engine on the data array controller, against a layout model. Random sets are compacted without traffic, beside traffic to sets that share their sub-arrays, full after compaction, with every foreground access on one row of the set, and with every foreground access on the row the engine needs most, where the lock must end within 40 cycles of the LOCK's T2. A held operation that finds a run is placed without a lock, COMPACT_EN 0 evicts a line, a LOCK that returns too few free segments goes back to eviction, the layout at 8 segments matches the model, and engine-busy sources are served in rotation
+   * - compressor
+     - every_class_back_to_back, compression_disabled, comp_en_per_line, random_three_requesters, request_taken_at_grant, reset_drops_lines_in_flight
+     - The shared compressor and its arbiter against the reference model, with lines of every class, ``comp_en`` low and changing per line, random lines from all three requesters, and a reset in the middle of the pipeline
+   * - decompressor
+     - model_payloads_back_to_back, raw_lines_every_destination, crafted_payloads, base_carry_runs, bypass_beside_full_path, rtl_round_trip, reset_drops_lines_in_flight
+     - Payloads of the model and random legal payloads of every size decoded against the model, carries of every length in adding the base, raw lines on the bypass and the full path in the same cycle, round trips through the RTL compressor, and a reset in the middle of the pipeline
+   * - data_ctrl
+     - test_every_start_and_size, test_size_zero, test_back_to_back, test_forced_grant_stall, test_background_mixed, test_reset_drops_returns
+     - The data array controller against a model of segment storage, with every run of every start and size, size 0, random accesses every cycle over sets that share sub-arrays, a forced background grant that stalls the foreground for one cycle, background rows beside foreground traffic, and reads in flight at reset
+   * - regs
+     - test_reset_values, test_access_types, test_unmapped, test_interrupt, test_error_log, test_counters, test_counter_wrap, test_random_mix, test_maint, test_access_after_reset, test_header, test_register_table
+     - The register block against a cycle model of the map, with reset values, PSTRB and access types, unmapped offsets, the interrupt, the error log, both ends of the occupancy counters, the wrap of the event counters, random APB traffic against random events, the maintenance command and its retries, an access in the first cycle after reset, the C header against the table, and the reset value and write-back of every field as the register map of the interface specification gives them
+   * - seg_alloc
+     - test_exhaustive_8, test_edges_64, test_random_64
+     - The allocator against a plain first-fit search, with every free map and size at 8 segments and edge and random maps at 64 segments
 
 .. list-table:: top_random
    :header-rows: 1
@@ -357,7 +386,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool`` and ``top_ports``), or all of them with ``make test``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool`` and ``top_ports``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
@@ -367,6 +396,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``init_cycles`` after every reset, and the largest numbers of outstanding fills and write-backs from the stress tests
 - ``capacity_lines_compressed``, ``capacity_lines_raw`` and ``capacity_ratio`` from test_capacity_mix
 - ``occupancy_lines``, ``flush_under_miss_stream`` and ``review_grow_compactions`` from the register and review suites
+- ``review_engine_turn_compactions_ahead_of_write`` and ``review_engine_turn_compactions`` from test_review_engine_turn_under_install_stream
 - ``review_release_near_bound_probes``, ``review_release_longest_kept_gap``, ``review_release_shortest_released_gap`` and ``review_release_kept_after_fill`` from test_review_release_under_read_stream, and ``review_lock_wait`` and ``review_lock_wait_without_commits`` (the longest wait of the read beyond its unloaded latency, with and without the four writes) from test_review_lock_wait_with_commits_behind
 - ``buffers_writebacks_open_max`` and ``buffers_no_allocate_fills`` from the buffer suite
 - ``compaction_own_set_wait`` (the longest wait beyond the unloaded latency of a hit to a compacting set), ``compaction_first_hit_wait`` and ``compaction_grow_write_response`` from test_grow_one_to_four_fragmented, ``compaction_fill_outstanding_wait`` from test_compaction_with_fill_outstanding
@@ -500,12 +530,12 @@ Each proof therefore confines lines to the four entries in the wrapper's ``ACTIV
 
 A line of size 0 holds no segment, so ``a_layout_order`` and ``a_layout_no_rise`` skip it. Without that exception the proof fails on a size-0 line whose old start lies inside another line's run, which then gets the same new start as the next line. Nothing is moved for such a line, so the result is harmless. Depth 6 lets the base case run one result from reset to ``ready``. Induction needs a depth of at least ``Latency``, so the same depth also proves a layout with a fifth stage, where the base case then ends before the first result. We tried this on a copy of the module with an extra output stage: with ``Latency`` set to 5 the proof passes, and with ``Latency`` left at 4 the induction fails on ``a_layout_used`` and the proof ends undecided, which ``make formal`` counts as a failure. Adding a stage to the layout therefore needs only the ``Latency`` line of the wrapper changed. A copy of the module with ``<=`` in the order compare, and one with ``>`` in the free map compare, each end in a counterexample.
 
-``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. ``make ci`` runs it after ``make coverage``, and the whole run takes 5 min 16 s of wall time and 2 min 33 s of processor time (the sum of the table above).
+``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. ``make ci`` runs it after ``make coverage``, and the run of the table above took 5 min 16 s of wall time (the sum of its times) and 2 min 33 s of processor time.
 
 The proofs leave out the following:
 
 - The compaction proofs cover four of the 32 line entries each, so sets of more than four lines are not proved (see above).
-- The layout is checked only in the cycle of ``ready``. The engine reads it later, which is correct only while the engine holds the set inputs unchanged, and that is not proved.
+- The layout is checked only in the cycle of ``ready``. The engine reads it later, which is correct only while the engine holds the set inputs unchanged. That is not proved, and ``a_layout_inputs_held`` in ``coo_compactor_chk`` asserts it in simulation.
 - The set proof checks the allocator inside a model of the set update. The tag pipeline's own update, which forms the free map in T3 and clears the placed run in T4, is checked only by ``coo_tag_pipe_chk`` in simulation.
 
 Coverage
@@ -522,14 +552,14 @@ The target fails when total line or branch coverage after exclusions is below 90
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line with the file and line, the metrics left out, the text of the line and the reason. Only code that cannot be reached by design is excluded. An entry whose line text has changed, or whose code was run, fails the target, so a stale or wrong exclusion cannot hide code.
 
-Every suite runs from random initial state under Verilator too, built with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2`` and the suite's seed. Two effects of Verilator's random start had kept the top-level suites at zeros:
+Every suite that sets ``SUITE_RANDOM_INIT`` (the top-level suites and data_ctrl) runs from random initial state under Verilator too, built with ``--x-initial unique`` and ``--x-assign unique`` and run with ``+verilator+rand+reset+2`` and the suite's seed. Two effects of Verilator's random start had kept the top-level suites at zeros:
 
 - A clock that starts high counts as a rising edge at time 0, and the testbench drove reset only after that edge, so the checkers could see random state at it. The environment now drives ``rst_n`` low before the simulator first evaluates the design.
 - The same edge entered the history of ``a_not_ready_in_reset`` in ``coo_regs_chk`` as a reset edge, while PREADY kept its random value through it, so the property failed at the first real edge. The property now samples PREADY at the falling edge after a reset edge, and counts a rising edge only once a falling edge has been seen.
 
 We take neither for a fault of the design, because the simulator of ``make test`` runs the same suites from random state without either failure and has no edge at time 0.
 
-Verilator records no hit for a ``case`` item that ends in ``return`` inside a function. The 15 items of ``decode`` in ``coo_regs`` therefore show as uncovered although the register tests read every offset. They are not excluded.
+Verilator records no hit for a ``case`` or ``if`` item that ends in ``return`` inside a function. The 15 items of ``decode`` in ``coo_regs`` therefore show as uncovered although the register tests read every offset, and so do the items of ``pool_id``, ``pool_src`` and ``pool_tag`` in ``coo_tp_pkg``, which the pool tests reach. They are not excluded.
 
 .. list-table:: Coverage after exclusions (``make coverage``)
    :header-rows: 1
@@ -541,8 +571,8 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 83/83 (100%)
      - 29/29 (100%)
    * - data
-     - 230/230 (100%)
-     - 161/163 (98.8%)
+     - 229/229 (100%)
+     - 158/159 (99.4%)
    * - frontend
      - 317/318 (99.7%)
      - 259/262 (98.9%)
@@ -562,10 +592,10 @@ Verilator records no hit for a ``case`` item that ends in ``return`` inside a fu
      - 404/411 (98.3%)
      - 166/177 (93.8%)
    * - total
-     - 1351/1374 (98.3%)
-     - 848/880 (96.4%)
+     - 1350/1373 (98.3%)
+     - 845/876 (96.5%)
 
-Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. Most uncovered code is the replay for a short eviction pool (``RSN_WB_POOL``) in the tag pipeline and the MSHRs, and a few replays for a locked set in the tag pipeline's decision.
+Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. The rest of the uncovered code is a few single branches and the replay of a partial write on a locked set in the tag pipeline's decision.
 
 Suites with the same top level and the same sources share one Verilator model. ``dv/scripts/verilator_model.sh`` builds it under ``build/verilator/`` in a folder named by a hash of the options and of every source file, and a later run or another suite reuses it until a source changes. ``make coverage`` builds the top-level model first with every job and then runs all suites, the longest first. The times of the whole run are in the section Continuous integration.
 
@@ -573,6 +603,8 @@ Continuous integration
 ----------------------
 
 ``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in that order, stops at the first step that fails and prints the wall-clock time of each. ``.ci/run`` installs the system packages and the Python environment and then calls it.
+
+``make lint`` ends with ``dv/scripts/check_regs_header.py``, which compares the C header ``include/coo_llc_regs.h`` with the register map table in the section Registers of the interface specification. It reads offsets, field positions, access types and reset values from the table, and offsets, ``_SHIFT`` and ``_MASK`` pairs and value constants from the header. The step fails on every difference, on a mask that is not contiguous, on two registers at one offset and on a table row or ``#define`` that it cannot parse. A header field named by a prefix that several registers share (``COO_LLC_IRQ_FILL_ERR_MASK`` for IRQ_STATUS and IRQ_ENABLE) must match the field in each of them. The unit test ``test_register_table`` of the regs suite reads the same table through the script, checks the reset value of every register and writes and reads back every writable field of the register block.
 
 We timed ``.ci/run`` on a fresh clone with an empty HOME on the 8-core build machine, while a full-size synthesis ran beside it for the first minutes, so the times are upper bounds for a quiet machine. The run started with no Verilator model, no simulator build and no Python environment, and took 17 minutes from the package install to the end of ``mutants``. The 2-core figures are estimates from the CPU time of an earlier run that built every model, not measurements.
 
@@ -604,7 +636,7 @@ We timed ``.ci/run`` on a fresh clone with an empty HOME on the 8-core build mac
      - 13.5 min, and 17 min with the install
      - 29 min
 
-The longest single jobs are the simulation of top_capacity (4.7 min under the simulator in this run) and the build of the top-level Verilator model (1.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures above come from this run.
+The longest single jobs are the simulation of top_capacity (4.7 min under the simulator in this run) and the build of the top-level Verilator model (1.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a later ``make coverage`` run with ``JOBS=2``, after the last changes to the compaction engine and the tag pipeline's pool claims.
 
 Netlist simulation
 ------------------
