@@ -406,7 +406,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 - ``writebacks_outstanding_with_b_held`` from test_sixteen_writebacks_slow_b and ``engine_busy_follower_response`` from test_grow_waits_for_busy_engine
 - ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, ``lock_held_subarray_one_set_added`` from test_lock_shared_subarray_other_sets, and the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction
-- ``r_stalled_cycles_<pattern>`` (cycles a valid R beat waited for RREADY), ``raw_hit_cycles``, ``compressed_hit_cycles`` and ``hit_lines_per_two_cycles``, ``accepted_requests_per_cycle`` and ``refused_cycles_saturated_<channel>``, ``requests_held_unanswered_<mix>_<round>``, ``writeback_w_stalled_cycles_<pattern>`` and ``writebacks_compared``, ``compactions_per_episode`` and ``requests_during_growing_write`` from top_ports
+- ``r_stalled_cycles_<pattern>`` (cycles a valid R beat waited for RREADY), ``raw_hit_cycles``, ``compressed_hit_cycles`` and ``hit_lines_per_two_cycles``, ``accepted_requests_per_cycle`` and ``refused_cycles_saturated_<channel>``, ``requests_held_unanswered_<mix>_<round>``, ``writeback_w_stalled_cycles_<pattern>`` and ``writebacks_compared``, ``cnt_lines_reads_under_traffic``, ``compactions_per_episode`` and ``requests_during_growing_write`` from top_ports
 
 Limits
 ------
