@@ -62,6 +62,7 @@ module coo_frontend_chk
     input logic                                       slot_avail,
     input logic      [   R_SLOTS-1:0]                 slot_used,
     input logic      [  R_SLOT_W-1:0]                 slot_head,
+    input logic                                       r_load,
     input logic                                       slot_alloc,
     input logic                                       slot_alloc_fill,
     input logic      [  R_SLOT_W-1:0]                 slot_tail,
@@ -180,12 +181,29 @@ module coo_frontend_chk
     end
   end
 
-  a_r_slot_filled :
-  assert property (s_axi_rvalid |-> slot_written[slot_head]);
-
   a_two_line_writes :
   assert property (byp_valid && full_valid && byp_dst == DST_R && full_dst == DST_R
       |-> byp_idx != full_idx);
+
+  // R OUTPUT REGISTER
+  logic [R_SLOTS-1:0] slot_arrival;
+
+  for (genvar s = 0; s < R_SLOTS; s++) begin : gen_arrival
+    assign slot_arrival[s] = (byp_valid && byp_dst == DST_R && R_SLOT_W'(byp_idx) == R_SLOT_W'(s))
+        || (full_valid && full_dst == DST_R && R_SLOT_W'(full_idx) == R_SLOT_W'(s));
+  end
+
+  a_r_slot_filled :
+  assert property (r_load && slot_used[slot_head]
+      |-> slot_written[slot_head] || slot_arrival[slot_head]);
+
+  // Only an answer or error response allocated into an empty ring is loaded without a used slot.
+  a_r_answer_pass :
+  assert property (r_load && !slot_used[slot_head]
+      |-> slot_alloc && slot_alloc_fill && slot_tail == slot_head);
+
+  a_r_no_bubble :
+  assert property (s_axi_rvalid && s_axi_rready && !s_axi_rlast |=> s_axi_rvalid);
 
   // OCCUPANCY
   logic [R_SLOT_W:0] slot_count;
@@ -328,6 +346,7 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .slot_avail     (slot_avail),
     .slot_used      (u_rret.used),
     .slot_head      (u_rret.head),
+    .r_load         (u_rret.load),
     .slot_alloc     (slot_alloc),
     .slot_alloc_fill(slot_alloc_fill),
     .slot_tail      (slot_tail),

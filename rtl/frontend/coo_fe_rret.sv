@@ -43,10 +43,9 @@ module coo_fe_rret
 
   logic                             last_free;  // one slot left
   logic  [R_SLOT_W-1:0]             head;
-  logic                             head_filled;
-  logic  [         7:0]             beat;
+  logic  [         7:0]             beat;  // next beat of the head slot to load
+  logic                             head_live;
   logic                             head_skip;
-  logic                             beat_take;
   logic                             pop;
   logic  [ R_SLOTS-1:0]             byp_hit;
   logic  [ R_SLOTS-1:0]             full_hit;
@@ -55,18 +54,74 @@ module coo_fe_rret
   // late alloc.
   assign last_free = $countones(~used) == 1;
 
-  // DRAIN
-  assign head_filled = used[head] && filled[head] && !voided[head];
-  assign head_skip = used[head] && voided[head];
-  assign beat_take = s_axi_rvalid && s_axi_rready;
-  assign pop = head_skip || (beat_take && s_axi_rlast);
+  // NEXT BEAT
+  logic        next_stored;
+  logic        next_byp;
+  logic        next_full;
+  logic        next_alloc;
+  logic        next_valid;
+  logic        next_zero;
+  logic        next_half;
+  logic  [7:0] next_len;
+  line_t       next_line;
+  logic        out_open;
+  logic        load;
+  logic        load_last;
+  logic        pass;
 
-  assign s_axi_rvalid = head_filled;
-  assign s_axi_rid = id[head];
-  assign s_axi_rresp = resp[head];
-  assign s_axi_rlast = beat == len[head];
-  assign s_axi_rdata  = zero[head] ? '0
-      : (half[head] ^ beat[0]) ? data[head][LINE_W-1:AXI_DATA_W] : data[head][AXI_DATA_W-1:0];
+  assign head_live = used[head] && !voided[head];
+  assign head_skip = used[head] && voided[head];
+
+  // An empty ring has its head at the tail, so an answer allocated there goes out at once.
+  assign next_stored = head_live && filled[head];
+  assign next_byp = head_live && byp_hit[head];
+  assign next_full = head_live && full_hit[head];
+  assign next_alloc = !used[head] && alloc_fill;
+  assign next_valid = next_stored || next_byp || next_full || next_alloc;
+
+  assign next_zero = used[head] ? zero[head] : alloc_zero;
+  assign next_half = used[head] ? half[head] : alloc_half;
+  assign next_len = used[head] ? len[head] : alloc_len;
+
+  always_comb begin
+    if (next_stored) begin
+      next_line = data[head];
+    end else if (next_byp) begin
+      next_line = byp_line.line.data;
+    end else if (next_full) begin
+      next_line = full_line.line.data;
+    end else begin
+      next_line = alloc_data;
+    end
+  end
+
+  // DRAIN
+  assign out_open = !s_axi_rvalid || s_axi_rready;
+  assign load = out_open && next_valid;
+  assign load_last = beat == next_len;
+  assign pop = head_skip || (load && load_last);
+  assign pass = load && next_alloc && load_last;
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_axi_rvalid <= 1'b0;
+    end else if (out_open) begin
+      s_axi_rvalid <= next_valid;
+    end
+  end
+
+  // The payload loads whenever the register is open, which keeps the late fill and answer terms
+  // off its enable. It is only read while RVALID is set.
+  always_ff @(posedge clk) begin
+    if (out_open) begin
+      s_axi_rid <= used[head] ? id[head] : alloc_id;
+      s_axi_rresp <= used[head] ? resp[head] : alloc_resp;
+      s_axi_rlast <= load_last;
+      s_axi_rdata <= next_zero ? '0
+          : (next_half ^ beat[0]) ? next_line[LINE_W-1:AXI_DATA_W] : next_line[AXI_DATA_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -81,7 +136,7 @@ module coo_fe_rret
       if (pop) begin
         head <= head + 1'b1;
         beat <= '0;
-      end else if (beat_take) begin
+      end else if (load) begin
         beat <= beat + 1'b1;
       end
       // The free flag is registered because issue selection and the answer handshake read it
@@ -104,7 +159,8 @@ module coo_fe_rret
 
   // The free slot at the tail is loaded every cycle, whether or not it is allocated, and only
   // used waits for alloc. This keeps the issue selection behind alloc off the wide slot fields.
-  // A free slot is never read, and no return, void or pop can name it.
+  // No return or void can name a free slot. A single-beat answer that goes straight out to the
+  // output register (pass) leaves its slot free.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used   <= '0;
@@ -114,7 +170,7 @@ module coo_fe_rret
     end else begin
       for (int s = 0; s < R_SLOTS; s++) begin
         if (avail && tail == R_SLOT_W'(s)) begin
-          used[s]   <= alloc;
+          used[s]   <= alloc && !pass;
           filled[s] <= alloc_fill;
           voided[s] <= 1'b0;
           zero[s]   <= alloc_zero;
