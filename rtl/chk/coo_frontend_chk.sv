@@ -46,8 +46,8 @@ module coo_frontend_chk
     input logic      [RT_ENTRIES-1:0]                 entry_valid,
     input logic      [RT_ENTRIES-1:0]                 low_free_oh,
     input logic      [RT_ENTRIES-1:0]                 high_free_oh,
-    input logic                                       one_free,
-    input logic                                       two_free,
+    input logic                                       init_done,
+    input logic      [  WBUF_IDX_W:0]                 w_queue_count,
     input logic      [RT_ENTRIES-1:0]                 pending,
     input logic      [RT_ENTRIES-1:0][RT_ENTRIES-1:0] line_dep,
     input logic      [RT_ENTRIES-1:0]                 line_block,
@@ -236,6 +236,28 @@ module coo_frontend_chk
   a_cq_bound :
   assert property ($countones(cq_busy) <= CQ_ENTRIES);
 
+  // READY REGISTERS
+  // The registered readies must equal the room of their own cycle, or a handshake cycle is lost.
+  logic init_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_seen <= 1'b0;
+    end else begin
+      init_seen <= init_done;
+    end
+  end
+
+  a_ar_ready :
+  assert property (s_axi_arready == (init_seen && |low_free_oh));
+
+  a_aw_ready :
+  assert property (s_axi_awready == (init_seen && low_free_oh != high_free_oh && !(&wbuf_busy)
+      && w_queue_count != (WBUF_IDX_W + 1)'(WBUF_LINES)));
+
+  a_w_ready :
+  assert property (s_axi_wready == (init_seen && w_queue_count != '0));
+
   // ISSUE
   a_one_issue :
   assert property ($onehot0(issue_grant & {RT_ENTRIES{issue_open}}));
@@ -267,14 +289,11 @@ module coo_frontend_chk
   end
 
   a_free_pick :
-  assert property (one_free |-> $onehot(
+  assert property (|low_free_oh |-> $onehot(
       low_free_oh
   ) && $onehot(
       high_free_oh
   ) && !(|((low_free_oh | high_free_oh) & entry_valid)));
-
-  a_two_free :
-  assert property (two_free |-> one_free && low_free_oh != high_free_oh);
 
   // A read is never issued while an older read of its ID waits for issue or for its answer.
   a_read_order :
@@ -330,8 +349,8 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .entry_valid    (u_table.entry_valid),
     .low_free_oh    (u_table.low_free_oh),
     .high_free_oh   (u_table.high_free_oh),
-    .one_free       (table_one_free),
-    .two_free       (table_two_free),
+    .init_done      (status.init_done),
+    .w_queue_count  (u_intake.queue_count),
     .pending        (u_table.pending),
     .line_dep       (u_table.u_deps.line_dep),
     .line_block     (u_table.line_block),

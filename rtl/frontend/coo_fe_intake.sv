@@ -27,10 +27,10 @@ module coo_fe_intake
     output logic                  s_axi_wready,
 
     // Resources
-    input logic                  table_one_free,
-    input logic                  table_two_free,
+    input logic                  table_one_free_next,
+    input logic                  table_two_free_next,
     input logic [  RT_IDX_W-1:0] aw_entry,
-    input logic                  wbuf_avail,
+    input logic                  wbuf_avail_next,
     input logic [WBUF_IDX_W-1:0] wbuf_free_line,
 
     // Accepted requests
@@ -75,16 +75,6 @@ module coo_fe_intake
     return kind_ok && (wide_ok || narrow_ok);
   endfunction
 
-  logic enable;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      enable <= 1'b0;
-    end else begin
-      enable <= init_done;
-    end
-  end
-
   // W ORDER QUEUE
   typedef struct packed {
     logic [RT_IDX_W-1:0]   entry;
@@ -98,6 +88,7 @@ module coo_fe_intake
   logic [QueueW-1:0] queue_head;
   logic [QueueW-1:0] queue_tail;
   logic [QueueW:0] queue_count;
+  logic [QueueW:0] queue_count_next;
   logic queue_full;
   logic queue_empty;
   logic [7:0] beat_count;
@@ -105,14 +96,25 @@ module coo_fe_intake
   logic w_last;
   wq_entry_t head;
 
-  assign queue_full = queue_count == (QueueW + 1)'(QueueDepth);
-  assign queue_empty = queue_count == '0;
+  assign queue_count_next = queue_count + (QueueW + 1)'(aw_take) - (QueueW + 1)'(wdone_valid);
+  assign queue_full = queue_count_next == (QueueW + 1)'(QueueDepth);
+  assign queue_empty = queue_count_next == '0;
   assign head = queue[queue_head];
 
   // HANDSHAKES
-  assign s_axi_arready = enable && table_one_free;
-  assign s_axi_awready = enable && table_two_free && wbuf_avail && !queue_full;
-  assign s_axi_wready = enable && !queue_empty;
+  // The ready outputs come straight from registers, loaded with the next cycle's table, W buffer
+  // and queue room. They stay low until the cycle after init_done.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_axi_arready <= 1'b0;
+      s_axi_awready <= 1'b0;
+      s_axi_wready  <= 1'b0;
+    end else begin
+      s_axi_arready <= init_done && table_one_free_next;
+      s_axi_awready <= init_done && table_two_free_next && wbuf_avail_next && !queue_full;
+      s_axi_wready  <= init_done && !queue_empty;
+    end
+  end
 
   assign ar_take = s_axi_arvalid && s_axi_arready;
   assign ar_id = s_axi_arid;
@@ -156,7 +158,7 @@ module coo_fe_intake
       end else if (w_take) begin
         beat_count <= beat_count + 1'b1;
       end
-      queue_count <= queue_count + (QueueW + 1)'(aw_take) - (QueueW + 1)'(wdone_valid);
+      queue_count <= queue_count_next;
     end
   end
 

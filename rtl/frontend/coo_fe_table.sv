@@ -18,8 +18,8 @@ module coo_fe_table
     input  line_addr_t                  aw_line,
     input  logic                        aw_err,
     input  logic       [WBUF_IDX_W-1:0] aw_wbuf,
-    output logic                        one_free,
-    output logic                        two_free,
+    output logic                        one_free_next,
+    output logic                        two_free_next,
     output logic       [  RT_IDX_W-1:0] aw_entry,
 
     // W data and compression
@@ -108,8 +108,6 @@ module coo_fe_table
   logic         [ Entries-1:0]                 low_free_oh;
   logic         [ Entries-1:0]                 high_free_oh;
   logic         [RT_IDX_W-1:0]                 high_free;
-  logic                                        one_free_q;
-  logic                                        two_free_q;
   logic         [ Entries-1:0]                 alloc_ar;
   logic         [ Entries-1:0]                 alloc_aw;
   logic         [         3:0][   Entries-1:0] low_case;
@@ -152,13 +150,9 @@ module coo_fe_table
     if (!rst_n) begin
       low_free_oh  <= Entries'(1);
       high_free_oh <= Entries'(1) << (Entries - 1);
-      one_free_q   <= 1'b1;
-      two_free_q   <= 1'b1;
     end else begin
       low_free_oh  <= low_case[{aw_take, ar_take}];
       high_free_oh <= high_case[{aw_take, ar_take}];
-      one_free_q   <= one_case[{aw_take, ar_take}];
-      two_free_q   <= two_case[{aw_take, ar_take}];
     end
   end
 
@@ -170,8 +164,8 @@ module coo_fe_table
   end
 
   // Writes take the highest free entry and need two free, so an AR of the same cycle always gets its own.
-  assign one_free = one_free_q;
-  assign two_free = two_free_q;
+  assign one_free_next = one_case[{aw_take, ar_take}];
+  assign two_free_next = two_case[{aw_take, ar_take}];
   assign aw_entry = high_free;
 
   // RESOLUTION DECODE

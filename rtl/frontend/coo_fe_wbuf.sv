@@ -6,7 +6,7 @@ module coo_fe_wbuf
     input logic rst_n,
 
     // Allocation at AW
-    output logic                  avail,
+    output logic                  avail_next,
     output logic [WBUF_IDX_W-1:0] free_line,
     input  logic                  alloc,
     input  logic [  RT_IDX_W-1:0] alloc_entry,
@@ -50,6 +50,7 @@ module coo_fe_wbuf
   logic [WBUF_LINES-1:0][SIZE_W-1:0] size;
   logic [WBUF_LINES-1:0][RT_IDX_W-1:0] owner;
   logic [WBUF_LINES-1:0] busy;
+  logic [WBUF_LINES-1:0] busy_next;
   logic payload_write;
   logic [WBUF_IDX_W-1:0] payload_line;
 
@@ -61,20 +62,25 @@ module coo_fe_wbuf
     end
   end
 
-  assign avail = ~&busy;
+  always_comb begin
+    busy_next = busy;
+    for (int l = 0; l < WBUF_LINES; l++) begin
+      if (alloc && free_line == WBUF_IDX_W'(l)) begin
+        busy_next[l] = 1'b1;
+      end else if ((release_valid[0] && release_line[0] == WBUF_IDX_W'(l))
+          || (release_valid[1] && release_line[1] == WBUF_IDX_W'(l))) begin
+        busy_next[l] = 1'b0;
+      end
+    end
+  end
+
+  assign avail_next = ~&busy_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= '0;
     end else begin
-      for (int l = 0; l < WBUF_LINES; l++) begin
-        if (alloc && free_line == WBUF_IDX_W'(l)) begin
-          busy[l] <= 1'b1;
-        end else if ((release_valid[0] && release_line[0] == WBUF_IDX_W'(l))
-            || (release_valid[1] && release_line[1] == WBUF_IDX_W'(l))) begin
-          busy[l] <= 1'b0;
-        end
-      end
+      busy <= busy_next;
     end
   end
 

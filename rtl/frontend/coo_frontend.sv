@@ -80,10 +80,10 @@ module coo_frontend
   logic       [    S_ID_W-1:0] aw_id;
   line_addr_t                  aw_line;
   logic                        aw_err;
-  logic                        table_one_free;
-  logic                        table_two_free;
+  logic                        table_one_free_next;
+  logic                        table_two_free_next;
   logic       [  RT_IDX_W-1:0] aw_entry;
-  logic                        wbuf_avail;
+  logic                        wbuf_avail_next;
   logic       [WBUF_IDX_W-1:0] wbuf_free_line;
   logic                        beat_valid;
   logic       [WBUF_IDX_W-1:0] beat_line;
@@ -96,51 +96,51 @@ module coo_frontend
   logic                        wdone_err;
 
   coo_fe_intake u_intake (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_done     (status.init_done),
-      .s_axi_arid    (s_axi_arid),
-      .s_axi_araddr  (s_axi_araddr),
-      .s_axi_arlen   (s_axi_arlen),
-      .s_axi_arsize  (s_axi_arsize),
-      .s_axi_arburst (s_axi_arburst),
-      .s_axi_arvalid (s_axi_arvalid),
-      .s_axi_arready (s_axi_arready),
-      .s_axi_awid    (s_axi_awid),
-      .s_axi_awaddr  (s_axi_awaddr),
-      .s_axi_awlen   (s_axi_awlen),
-      .s_axi_awsize  (s_axi_awsize),
-      .s_axi_awburst (s_axi_awburst),
-      .s_axi_awvalid (s_axi_awvalid),
-      .s_axi_awready (s_axi_awready),
-      .s_axi_wdata   (s_axi_wdata),
-      .s_axi_wstrb   (s_axi_wstrb),
-      .s_axi_wvalid  (s_axi_wvalid),
-      .s_axi_wready  (s_axi_wready),
-      .table_one_free(table_one_free),
-      .table_two_free(table_two_free),
-      .aw_entry      (aw_entry),
-      .wbuf_avail    (wbuf_avail),
-      .wbuf_free_line(wbuf_free_line),
-      .ar_take       (ar_take),
-      .ar_id         (ar_id),
-      .ar_line       (ar_line),
-      .ar_half       (ar_half),
-      .ar_len        (ar_len),
-      .ar_err        (ar_err),
-      .aw_take       (aw_take),
-      .aw_id         (aw_id),
-      .aw_line       (aw_line),
-      .aw_err        (aw_err),
-      .beat_valid    (beat_valid),
-      .beat_line     (beat_line),
-      .beat_half     (beat_half),
-      .beat_last     (beat_last),
-      .beat_data     (beat_data),
-      .beat_strb     (beat_strb),
-      .wdone_valid   (wdone_valid),
-      .wdone_entry   (wdone_entry),
-      .wdone_err     (wdone_err)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (status.init_done),
+      .s_axi_arid         (s_axi_arid),
+      .s_axi_araddr       (s_axi_araddr),
+      .s_axi_arlen        (s_axi_arlen),
+      .s_axi_arsize       (s_axi_arsize),
+      .s_axi_arburst      (s_axi_arburst),
+      .s_axi_arvalid      (s_axi_arvalid),
+      .s_axi_arready      (s_axi_arready),
+      .s_axi_awid         (s_axi_awid),
+      .s_axi_awaddr       (s_axi_awaddr),
+      .s_axi_awlen        (s_axi_awlen),
+      .s_axi_awsize       (s_axi_awsize),
+      .s_axi_awburst      (s_axi_awburst),
+      .s_axi_awvalid      (s_axi_awvalid),
+      .s_axi_awready      (s_axi_awready),
+      .s_axi_wdata        (s_axi_wdata),
+      .s_axi_wstrb        (s_axi_wstrb),
+      .s_axi_wvalid       (s_axi_wvalid),
+      .s_axi_wready       (s_axi_wready),
+      .table_one_free_next(table_one_free_next),
+      .table_two_free_next(table_two_free_next),
+      .aw_entry           (aw_entry),
+      .wbuf_avail_next    (wbuf_avail_next),
+      .wbuf_free_line     (wbuf_free_line),
+      .ar_take            (ar_take),
+      .ar_id              (ar_id),
+      .ar_line            (ar_line),
+      .ar_half            (ar_half),
+      .ar_len             (ar_len),
+      .ar_err             (ar_err),
+      .aw_take            (aw_take),
+      .aw_id              (aw_id),
+      .aw_line            (aw_line),
+      .aw_err             (aw_err),
+      .beat_valid         (beat_valid),
+      .beat_line          (beat_line),
+      .beat_half          (beat_half),
+      .beat_last          (beat_last),
+      .beat_data          (beat_data),
+      .beat_strb          (beat_strb),
+      .wdone_valid        (wdone_valid),
+      .wdone_entry        (wdone_entry),
+      .wdone_err          (wdone_err)
   );
 
   // W BUFFER
@@ -163,7 +163,7 @@ module coo_frontend
   coo_fe_wbuf u_wbuf (
       .clk            (clk),
       .rst_n          (rst_n),
-      .avail          (wbuf_avail),
+      .avail_next     (wbuf_avail_next),
       .free_line      (wbuf_free_line),
       .alloc          (aw_take && !aw_err),
       .alloc_entry    (aw_entry),
@@ -227,8 +227,8 @@ module coo_frontend
       .aw_line          (aw_line),
       .aw_err           (aw_err),
       .aw_wbuf          (wbuf_free_line),
-      .one_free         (table_one_free),
-      .two_free         (table_two_free),
+      .one_free_next    (table_one_free_next),
+      .two_free_next    (table_two_free_next),
       .aw_entry         (aw_entry),
       .wdone_valid      (wdone_valid),
       .wdone_entry      (wdone_entry),
