@@ -55,7 +55,7 @@ Read hit timing
    * - 7
      - macro read and 64:1 sub-array output mux, registered
    * - 8
-     - rotation into segment order. A raw line is written into its R slot at the end of the cycle
+     - rotation into segment order. A raw line is loaded into the R output register and its R slot at the end of the cycle
    * - 9
      - first R beat of a raw hit
    * - 8 to 10
@@ -171,6 +171,48 @@ Credits
 -------
 
 A read reserves one of 8 R slots, and a partial write one of 4 commit queue entries, before it issues. A write keeps its request table entry, which is its B slot, from AW acceptance until its B handshake, through every replay. MSHR answers and error responses that wait for an R slot are served before new reads issue.
+
+Slave port outputs
+------------------
+
+Every output of the AXI4 slave port is driven by a register with no logic behind it. After clock-tree synthesis the clock reaches the front end's registers close to 1 ns after it reaches the ports, which leaves an output path room for little more than a clock-to-output delay and the wire.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Register
+     - Loaded with
+   * - ``s_axi_rvalid``, ``s_axi_rid``, ``s_axi_rdata``, ``s_axi_rresp``, ``s_axi_rlast``
+     - R output register of ``coo_fe_rret``
+     - the next beat to present, whenever the register is empty or its beat is taken
+   * - ``s_axi_arready``
+     - ``coo_fe_intake``
+     - ``init_done`` and a free request table entry in the next cycle
+   * - ``s_axi_awready``
+     - ``coo_fe_intake``
+     - ``init_done``, two free table entries, a free W buffer line and room in the W order queue, all in the next cycle
+   * - ``s_axi_wready``
+     - ``coo_fe_intake``
+     - ``init_done`` and a W order queue that is not empty in the next cycle
+   * - ``s_axi_bvalid``, ``s_axi_bid``, ``s_axi_bresp``
+     - B register of ``coo_fe_bret``
+     - the next B response, whenever the register is empty or its response is taken
+
+The table, the W buffer and the W order queue form their next room from the handshakes of the current cycle, and the intake registers it. The ready registers are therefore high in exactly the cycles with room, and one request per cycle is still accepted on each channel.
+
+R return
+~~~~~~~~
+
+Reads drain from the 8 R slots in reservation order, one beat at a time, through the R output register. The register holds its beat on the port until RREADY and takes the next one in the cycle the beat leaves. The next beat comes from one of three places:
+
+- the head slot's stored line, when that slot is filled,
+- a line from the decompressor bypass or the decompressor output that fills the head slot in this cycle, which is also written into the slot,
+- an MSHR answer or error response that is allocated into an empty ring in this cycle.
+
+A hit's line thus reaches RVALID in the cycle after it arrives, as it would from a filled slot, and the register adds no cycle to a hit. The second beat of a line always comes from the slot, so the two beats go out in consecutive cycles while RREADY is high, and back-to-back lines go out at one line every two cycles.
+
+The head slot is freed when its last beat is loaded, not when that beat is taken, so the register does not cost a slot. A single-beat answer that goes straight to the register never takes its slot. A voided slot at the head is dropped in one cycle without a load. An error response loads zero data, and a half-line read starts with the half of its address.
 
 Memories
 --------
