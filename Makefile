@@ -54,7 +54,7 @@ absolute_list = sed -E -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
 
 help:
 	@echo "Targets:"
-	@echo "  make lint             Verilator -Wall and slang on the shipped build"
+	@echo "  make lint             Verilator -Wall and slang on the shipped build, and the register header check"
 	@echo "  make elab             synthesis reads the design and refuses latches, loops, undriven and multiply driven nets"
 	@echo "  make synth            synthesis at the slow corner and 533 MHz, failing on negative setup slack"
 	@echo "  make pnr              layout at 512 sets, routed-netlist equivalence and the netlist suites (not in ci)"
@@ -78,6 +78,7 @@ lint:
 		$(addprefix -f ,$(MODEL_LIST) $(CHECKER_LIST))
 	slang --quiet --top $(TOP) -Wextra -Werror $(addprefix -f ,$(SLANG_OPTIONS)) -f $(PRODUCT_LIST) \
 		$(addprefix -f ,$(MODEL_LIST) $(CHECKER_LIST))
+	$(PYTHON) dv/scripts/check_regs_header.py --doc doc/interface.rst --header include/coo_llc_regs.h
 	@echo "lint: clean"
 
 # ELABORATION
@@ -236,7 +237,7 @@ suite-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@for list in $(SUITE_FILELISTS); do test -f $$list || { echo "$(SUITE): missing $$list" >&2; exit 1; }; \
 		$(call absolute_list,$$list); done > $(RUN_DIR)/sources.f
-	@for source in $(SUITE_SOURCES); do test -f $$source || { echo "$(SUITE): missing $$source" >&2; exit 1; }; \
+	@for source in $(SUITE_SOURCES); do test -f $$source || { echo "$(SUITE): missing $$source$(if $(filter gl_%,$(SUITE)), (run make pnr-synth first))" >&2; exit 1; }; \
 		echo $(CURDIR)/$$source; done >> $(RUN_DIR)/sources.f
 	@for model in $(SUITE_CELL_MODELS); do test -f $$model || { echo "$(SUITE): missing $$model" >&2; exit 1; }; \
 		echo $$model; done >> $(RUN_DIR)/sources.f
