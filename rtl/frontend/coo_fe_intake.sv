@@ -89,16 +89,16 @@ module coo_fe_intake
   logic [QueueW-1:0] queue_tail;
   logic [QueueW:0] queue_count;
   logic [QueueW:0] queue_count_next;
-  logic queue_full;
-  logic queue_empty;
+  logic queue_full_next;
+  logic queue_empty_next;
   logic [7:0] beat_count;
   logic w_take;
   logic w_last;
   wq_entry_t head;
 
   assign queue_count_next = queue_count + (QueueW + 1)'(aw_take) - (QueueW + 1)'(wdone_valid);
-  assign queue_full = queue_count_next == (QueueW + 1)'(QueueDepth);
-  assign queue_empty = queue_count_next == '0;
+  assign queue_full_next = queue_count_next == (QueueW + 1)'(QueueDepth);
+  assign queue_empty_next = queue_count_next == '0;
   assign head = queue[queue_head];
 
   // HANDSHAKES
@@ -111,8 +111,8 @@ module coo_fe_intake
       s_axi_wready  <= 1'b0;
     end else begin
       s_axi_arready <= init_done && table_one_free_next;
-      s_axi_awready <= init_done && table_two_free_next && wbuf_avail_next && !queue_full;
-      s_axi_wready  <= init_done && !queue_empty;
+      s_axi_awready <= init_done && table_two_free_next && wbuf_avail_next && !queue_full_next;
+      s_axi_wready  <= init_done && !queue_empty_next;
     end
   end
 
