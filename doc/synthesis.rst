@@ -184,7 +184,6 @@ Timing changes
 * The commit queue credit only decides whether a partial write may issue. The age matrix now makes the oldest-request pick and the oldest-write pick both with and without the credit, six picks instead of four, and the credit selects between them afterwards. Its buffer tree no longer sits in front of the request bits.
 * Eligibility reads a waiting flag that is registered beside each entry's state. The decoded state has many readers, and its fan-out had taken four cells in front of the request bits.
 * The ID block registers choose the AR row per entry before the OR. Before, one ORed AR block behind the grant was buffered out to all 64 registers.
-* Every output of the AXI4 slave port now comes straight from a register. After clock-tree synthesis in the first layout round (``make pnr``) the clock reached the front end's registers about 966 ps after the ports, so a register-to-output path had about 347 ps of its 1,313 ps budget left. In the ideal-clock report of the full-size ``make synth`` netlist, where a register that drives its port directly shows about +1,225 ps, the R outputs had +745 ps (``s_axi_rdata``, behind the slot select of ``head`` and the beat half select of ``coo_fe_rret``) to +935 ps (``s_axi_rid``, ``s_axi_rresp``). The readies had +1,048 ps (``s_axi_awready``, behind the W buffer's busy flags), +1,149 ps (``s_axi_wready``, behind the W order queue count) and +1,196 ps (``s_axi_arready``, behind the intake enable). R beats now leave through an output register that is loaded with the next beat from its slot or from the line that fills the head slot in the same cycle, and the three readies are registered with their next values. No cycle was added, and ``make test-top_perf`` still measures 9 cycles on every raw hit, 11 on every compressed hit, one line every two cycles and one request per cycle. A ``make synth`` run on this change passed with +109.2 ps of worst report slack and 494,487 cells. We timed its netlist again with the synthesis tool's own path report, and every output of the slave port now starts at its own register, with +1,202 ps to +1,219 ps (``s_axi_rid`` +1,207 ps, ``s_axi_arready`` +1,209 ps, ``s_axi_rvalid`` +1,210 ps, ``s_axi_rdata`` +1,212 ps). The layout has not been run again.
 
 We ran ``make synth`` twice on these changes. With the credit split alone, the path from ``u_commit.avail`` was gone and the ID blocks stood at −82.9 ps, while the write pick into the issue register's ``issue_wbuf`` had −113.5 ps. With all three changes the issue selection meets the clock in the report, with +144.2 ps at the ID blocks and +93.7 ps on the worst endpoint behind it that we timed, the write pick's fields into the commit queue. That run gave 490,281 cells, 64,812 registers and 445,314 um² of cell area. Its worst report slack was −123.5 ps, on the front end's W beat path in the table, and its layout estimate met the clock by 112 ps.
 
@@ -227,6 +226,50 @@ The table gives the worst output slack of each port with ideal clocks, timed by 
      - +1,203 or more
      - +1,228.2
      - ``u_regs.ready_q``
+
+* Every output of the AXI4 slave port now comes from a register. R beats leave through an output register of ``coo_fe_rret`` that is loaded with the next beat, from its slot or from the line that fills the head slot in the same cycle, and the intake registers AWREADY, WREADY and ARREADY with their next values. No cycle was added, and ``make test-top_perf`` still measures 9 cycles on every raw hit, 11 on every compressed hit, one line every two cycles and one request per cycle.
+
+After clock-tree synthesis in the first layout round (``make pnr``) the clock reached the front end's registers about 966 ps after the ports, so a register-to-output path had about 347 ps of its 1,313 ps budget left, and the R data path missed it. The table gives the ideal-clock output slacks of the slave port, read with the synthesis tool's own path report on the ``make synth`` netlist with ``syn/constraints.sdc``. The figures before the change come from an earlier ``make synth`` run. The run after it passed with +109.2 ps worst report slack and 494,487 cells. The B outputs were registers already (+1,202.4 ps and more). The layout has not been run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Before (ps)
+     - After (ps)
+     - Startpoint after
+   * - ``s_axi_rdata``
+     - +745
+     - +1,212.3
+     - ``u_frontend.u_rret.s_axi_rdata``
+   * - ``s_axi_rlast``
+     - +844
+     - +1,219.2
+     - ``u_frontend.u_rret.s_axi_rlast``
+   * - ``s_axi_rvalid``
+     - +879
+     - +1,210.0
+     - ``u_frontend.u_rret.s_axi_rvalid``
+   * - ``s_axi_rid``
+     - +935
+     - +1,207.0
+     - ``u_frontend.u_rret.s_axi_rid``
+   * - ``s_axi_rresp``
+     - +935
+     - +1,218.1
+     - ``u_frontend.u_rret.s_axi_rresp``
+   * - ``s_axi_awready``
+     - +1,048
+     - +1,218.5
+     - ``u_frontend.u_intake.s_axi_awready``
+   * - ``s_axi_wready``
+     - +1,149
+     - +1,218.2
+     - ``u_frontend.u_intake.s_axi_wready``
+   * - ``s_axi_arready``
+     - +1,196
+     - +1,209.4
+     - ``u_frontend.u_intake.s_axi_arready``
 
 Line storage
 ------------
