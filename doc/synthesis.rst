@@ -228,6 +228,50 @@ The table gives the worst output slack of each port with ideal clocks, timed by 
      - +1,228.2
      - ``u_regs.ready_q``
 
+* Every output of the AXI4 slave port now comes from a register. R beats leave through an output register of ``coo_fe_rret`` that is loaded with the next beat, from its slot or from the line that fills the head slot in the same cycle, and the intake registers AWREADY, WREADY and ARREADY with their next values. No cycle was added, and ``make test-top_perf`` still measures 9 cycles on every raw hit, 11 on every compressed hit, one line every two cycles and one request per cycle.
+
+After clock-tree synthesis in the first layout round (``make pnr``) the clock reached the front end's registers about 966 ps after the ports, so a register-to-output path had about 347 ps of its 1,313 ps budget left, and the R data path missed it. The table gives the ideal-clock output slacks of the slave port, read with the synthesis tool's own path report on the ``make synth`` netlist with ``syn/constraints.sdc``. The figures before the change come from an earlier ``make synth`` run. The run after it passed with +109.2 ps worst report slack and 494,487 cells. The B outputs were registers already (+1,202.4 ps and more). The layout has not been run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Before (ps)
+     - After (ps)
+     - Startpoint after
+   * - ``s_axi_rdata``
+     - +745
+     - +1,212.3
+     - ``u_frontend.u_rret.s_axi_rdata``
+   * - ``s_axi_rlast``
+     - +844
+     - +1,219.2
+     - ``u_frontend.u_rret.s_axi_rlast``
+   * - ``s_axi_rvalid``
+     - +879
+     - +1,210.0
+     - ``u_frontend.u_rret.s_axi_rvalid``
+   * - ``s_axi_rid``
+     - +935
+     - +1,207.0
+     - ``u_frontend.u_rret.s_axi_rid``
+   * - ``s_axi_rresp``
+     - +935
+     - +1,218.1
+     - ``u_frontend.u_rret.s_axi_rresp``
+   * - ``s_axi_awready``
+     - +1,048
+     - +1,218.5
+     - ``u_frontend.u_intake.s_axi_awready``
+   * - ``s_axi_wready``
+     - +1,149
+     - +1,218.2
+     - ``u_frontend.u_intake.s_axi_wready``
+   * - ``s_axi_arready``
+     - +1,196
+     - +1,209.4
+     - ``u_frontend.u_intake.s_axi_arready``
+
 Line storage
 ------------
 

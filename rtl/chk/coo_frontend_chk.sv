@@ -46,8 +46,8 @@ module coo_frontend_chk
     input logic      [RT_ENTRIES-1:0]                 entry_valid,
     input logic      [RT_ENTRIES-1:0]                 low_free_oh,
     input logic      [RT_ENTRIES-1:0]                 high_free_oh,
-    input logic                                       one_free,
-    input logic                                       two_free,
+    input logic                                       init_done,
+    input logic      [  WBUF_IDX_W:0]                 w_queue_count,
     input logic      [RT_ENTRIES-1:0]                 pending,
     input logic      [RT_ENTRIES-1:0][RT_ENTRIES-1:0] line_dep,
     input logic      [RT_ENTRIES-1:0]                 line_block,
@@ -62,6 +62,7 @@ module coo_frontend_chk
     input logic                                       slot_avail,
     input logic      [   R_SLOTS-1:0]                 slot_used,
     input logic      [  R_SLOT_W-1:0]                 slot_head,
+    input logic                                       r_load,
     input logic                                       slot_alloc,
     input logic                                       slot_alloc_fill,
     input logic      [  R_SLOT_W-1:0]                 slot_tail,
@@ -180,12 +181,29 @@ module coo_frontend_chk
     end
   end
 
-  a_r_slot_filled :
-  assert property (s_axi_rvalid |-> slot_written[slot_head]);
-
   a_two_line_writes :
   assert property (byp_valid && full_valid && byp_dst == DST_R && full_dst == DST_R
       |-> byp_idx != full_idx);
+
+  // R OUTPUT REGISTER
+  logic [R_SLOTS-1:0] slot_arrival;
+
+  for (genvar s = 0; s < R_SLOTS; s++) begin : gen_arrival
+    assign slot_arrival[s] = (byp_valid && byp_dst == DST_R && R_SLOT_W'(byp_idx) == R_SLOT_W'(s))
+        || (full_valid && full_dst == DST_R && R_SLOT_W'(full_idx) == R_SLOT_W'(s));
+  end
+
+  a_r_slot_filled :
+  assert property (r_load && slot_used[slot_head]
+      |-> slot_written[slot_head] || slot_arrival[slot_head]);
+
+  // Only an answer or error response allocated into an empty ring is loaded without a used slot.
+  a_r_answer_pass :
+  assert property (r_load && !slot_used[slot_head]
+      |-> slot_alloc && slot_alloc_fill && slot_tail == slot_head);
+
+  a_r_no_bubble :
+  assert property (s_axi_rvalid && s_axi_rready && !s_axi_rlast |=> s_axi_rvalid);
 
   // OCCUPANCY
   logic [R_SLOT_W:0] slot_count;
@@ -218,6 +236,28 @@ module coo_frontend_chk
   a_cq_bound :
   assert property ($countones(cq_busy) <= CQ_ENTRIES);
 
+  // READY REGISTERS
+  // The registered readies must equal the room of their own cycle, or a handshake cycle is lost.
+  logic init_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_seen <= 1'b0;
+    end else begin
+      init_seen <= init_done;
+    end
+  end
+
+  a_ar_ready :
+  assert property (s_axi_arready == (init_seen && |low_free_oh));
+
+  a_aw_ready :
+  assert property (s_axi_awready == (init_seen && low_free_oh != high_free_oh && !(&wbuf_busy)
+      && w_queue_count != (WBUF_IDX_W + 1)'(WBUF_LINES)));
+
+  a_w_ready :
+  assert property (s_axi_wready == (init_seen && w_queue_count != '0));
+
   // ISSUE
   a_one_issue :
   assert property ($onehot0(issue_grant & {RT_ENTRIES{issue_open}}));
@@ -249,14 +289,11 @@ module coo_frontend_chk
   end
 
   a_free_pick :
-  assert property (one_free |-> $onehot(
+  assert property (|low_free_oh |-> $onehot(
       low_free_oh
   ) && $onehot(
       high_free_oh
   ) && !(|((low_free_oh | high_free_oh) & entry_valid)));
-
-  a_two_free :
-  assert property (two_free |-> one_free && low_free_oh != high_free_oh);
 
   // A read is never issued while an older read of its ID waits for issue or for its answer.
   a_read_order :
@@ -312,8 +349,8 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .entry_valid    (u_table.entry_valid),
     .low_free_oh    (u_table.low_free_oh),
     .high_free_oh   (u_table.high_free_oh),
-    .one_free       (table_one_free),
-    .two_free       (table_two_free),
+    .init_done      (status.init_done),
+    .w_queue_count  (u_intake.queue_count),
     .pending        (u_table.pending),
     .line_dep       (u_table.u_deps.line_dep),
     .line_block     (u_table.line_block),
@@ -328,6 +365,7 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .slot_avail     (slot_avail),
     .slot_used      (u_rret.used),
     .slot_head      (u_rret.head),
+    .r_load         (u_rret.load),
     .slot_alloc     (slot_alloc),
     .slot_alloc_fill(slot_alloc_fill),
     .slot_tail      (slot_tail),
