@@ -174,6 +174,13 @@ Credits
 
 A read reserves one of 8 R slots, and a partial write one of 4 commit queue entries, before it issues. A write keeps its request table entry, which is its B slot, from AW acceptance until its B handshake, through every replay. MSHR answers and error responses that wait for an R slot are served before new reads issue.
 
+A read frees its request table entry when its answer takes an R slot, which is before its last beat is taken, so the table alone does not bound the requests held while R is stalled. The intake therefore counts every accepted request, unsupported ones included, from its AR or AW handshake to the handshake of its last R beat or of its B response. The next count is formed from the handshakes of the current cycle, and the ready registers are loaded from it:
+
+- ARREADY is high only while fewer than 64 requests are held,
+- AWREADY is high only while fewer than 63 are held.
+
+A write thus leaves the last place to an AR of the same cycle, as it does with the table entries, and an AR and an AW accepted together never bring the count above 64. Writes offered alone stop at 63. While responses are taken the count frees a place in the cycle of the answer, so reads are still accepted at one per cycle below the limit. ``coo_frontend_chk`` keeps its own count from the port handshakes and asserts that it never exceeds 64.
+
 Slave port outputs
 ------------------
 
@@ -190,10 +197,10 @@ Every output of the AXI4 slave port is driven by a register with no logic behind
      - the next beat to present, whenever the register is empty or its beat is taken
    * - ``s_axi_arready``
      - ``coo_fe_intake``
-     - ``init_done`` and a free request table entry in the next cycle
+     - ``init_done``, a free request table entry and fewer than 64 requests held, all in the next cycle
    * - ``s_axi_awready``
      - ``coo_fe_intake``
-     - ``init_done``, two free table entries, a free W buffer line and room in the W order queue, all in the next cycle
+     - ``init_done``, two free table entries, fewer than 63 requests held, a free W buffer line and room in the W order queue, all in the next cycle
    * - ``s_axi_wready``
      - ``coo_fe_intake``
      - ``init_done`` and a W order queue that is not empty in the next cycle
@@ -201,7 +208,7 @@ Every output of the AXI4 slave port is driven by a register with no logic behind
      - B register of ``coo_fe_bret``
      - the next B response, whenever the register is empty or its response is taken
 
-The table, the W buffer and the W order queue form their next room from the handshakes of the current cycle, and the intake registers it. The ready registers are therefore high in exactly the cycles with room, and one request per cycle is still accepted on each channel.
+The table, the W buffer, the W order queue and the request count form their next room from the handshakes of the current cycle, and the intake registers it. The ready registers are therefore high in exactly the cycles with room, and one request per cycle is still accepted on each channel.
 
 R return
 ~~~~~~~~

@@ -81,6 +81,8 @@ module coo_frontend_chk
   localparam int unsigned Outstanding = RT_ENTRIES + R_SLOTS;  // answered reads leave the table
   localparam int unsigned DepthW = $clog2(Outstanding + 1);
   localparam int unsigned Depth = 2 ** DepthW;
+  localparam int unsigned RequestLimit = 64;
+  localparam int unsigned HeldW = $clog2(RequestLimit) + 2;
 
   default clocking @(posedge clk);
   endclocking
@@ -236,6 +238,26 @@ module coo_frontend_chk
   a_cq_bound :
   assert property ($countones(cq_busy) <= CQ_ENTRIES);
 
+  // REQUESTS HELD
+  logic [HeldW-1:0] held;
+  logic [1:0] taken;
+  logic [1:0] answered;
+
+  assign taken = 2'(s_axi_arvalid && s_axi_arready) + 2'(s_axi_awvalid && s_axi_awready);
+  assign answered = 2'(s_axi_rvalid && s_axi_rready && s_axi_rlast)
+      + 2'(s_axi_bvalid && s_axi_bready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= held + HeldW'(taken) - HeldW'(answered);
+    end
+  end
+
+  a_request_limit :
+  assert property (held <= HeldW'(RequestLimit));
+
   // READY REGISTERS
   // The registered readies must equal the room of their own cycle, or a handshake cycle is lost.
   logic init_seen;
@@ -249,11 +271,11 @@ module coo_frontend_chk
   end
 
   a_ar_ready :
-  assert property (s_axi_arready == (init_seen && |low_free_oh));
+  assert property (s_axi_arready == (init_seen && |low_free_oh && held < HeldW'(RequestLimit)));
 
   a_aw_ready :
   assert property (s_axi_awready == (init_seen && low_free_oh != high_free_oh && !(&wbuf_busy)
-      && w_queue_count != (WBUF_IDX_W + 1)'(WBUF_LINES)));
+      && w_queue_count != (WBUF_IDX_W + 1)'(WBUF_LINES) && held < HeldW'(RequestLimit - 1)));
 
   a_w_ready :
   assert property (s_axi_wready == (init_seen && w_queue_count != '0));

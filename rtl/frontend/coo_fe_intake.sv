@@ -33,6 +33,10 @@ module coo_fe_intake
     input logic                  wbuf_avail_next,
     input logic [WBUF_IDX_W-1:0] wbuf_free_line,
 
+    // Answers on R and B
+    input logic read_answer,
+    input logic write_answer,
+
     // Accepted requests
     output logic                    ar_take,
     output logic       [S_ID_W-1:0] ar_id,
@@ -60,6 +64,8 @@ module coo_fe_intake
   localparam int unsigned QueueDepth = WBUF_LINES;
   localparam int unsigned QueueW = $clog2(QueueDepth);
   localparam logic [2:0] SizeLine = 3'd5;  // 32-byte beats
+  localparam int unsigned RequestLimit = RT_ENTRIES;
+  localparam int unsigned HeldW = $clog2(RequestLimit + 1);
 
   // BURST CHECK
   function automatic logic burst_ok(logic [OFFSET_W-1:0] addr, logic [7:0] len, logic [2:0] size,
@@ -101,18 +107,42 @@ module coo_fe_intake
   assign queue_empty_next = queue_count_next == '0;
   assign head = queue[queue_head];
 
+  // REQUESTS HELD
+  // A read leaves the table before its data reach R, so the table alone does not bound the
+  // requests held. This count runs from the AR or AW handshake to the last R beat or the B.
+  logic [HeldW-1:0] held;
+  logic [HeldW-1:0] held_next;
+  logic             one_room_next;
+  logic             two_room_next;
+
+  assign held_next = held + HeldW'(ar_take) + HeldW'(aw_take) - HeldW'(read_answer)
+      - HeldW'(write_answer);
+
+  // Writes need two places, like two table entries, so an AR of the same cycle has its own.
+  assign one_room_next = held_next < HeldW'(RequestLimit);
+  assign two_room_next = held_next < HeldW'(RequestLimit - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= held_next;
+    end
+  end
+
   // HANDSHAKES
-  // The ready outputs come straight from registers, loaded with the next cycle's table, W buffer
-  // and queue room. They stay low until the cycle after init_done.
+  // The ready outputs come straight from registers, loaded with the next cycle's table, W buffer,
+  // queue and request room. They stay low until the cycle after init_done.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s_axi_arready <= 1'b0;
       s_axi_awready <= 1'b0;
       s_axi_wready  <= 1'b0;
     end else begin
-      s_axi_arready <= init_done && table_one_free_next;
-      s_axi_awready <= init_done && table_two_free_next && wbuf_avail_next && !queue_full_next;
-      s_axi_wready  <= init_done && !queue_empty_next;
+      s_axi_arready <= init_done && table_one_free_next && one_room_next;
+      s_axi_awready <= init_done && table_two_free_next && two_room_next && wbuf_avail_next
+          && !queue_full_next;
+      s_axi_wready <= init_done && !queue_empty_next;
     end
   end
 

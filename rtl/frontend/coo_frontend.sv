@@ -94,6 +94,11 @@ module coo_frontend
   logic                        wdone_valid;
   logic       [  RT_IDX_W-1:0] wdone_entry;
   logic                        wdone_err;
+  logic                        read_answer;
+  logic                        write_answer;
+
+  assign read_answer  = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+  assign write_answer = s_axi_bvalid && s_axi_bready;
 
   coo_fe_intake u_intake (
       .clk                (clk),
@@ -122,6 +127,8 @@ module coo_frontend
       .aw_entry           (aw_entry),
       .wbuf_avail_next    (wbuf_avail_next),
       .wbuf_free_line     (wbuf_free_line),
+      .read_answer        (read_answer),
+      .write_answer       (write_answer),
       .ar_take            (ar_take),
       .ar_id              (ar_id),
       .ar_line            (ar_line),
