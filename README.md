@@ -149,6 +149,5 @@ The testbenches are written in cocotb from the interface specification, and expe
 | Routed netlist not proved | The flow stopped before it wrote a routed netlist, so the equivalence check of `make pnr` has nothing to prove. The synthesized netlist and the layout's netlist after global routing, written by hand, are proved equal to the RTL at 512 sets |
 | Compaction wait behind woken partial writes | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind the second passes of partial writes to the same set woken with it, which take the pipeline first. With four of them the read waits 54 cycles over its unloaded latency against the limit of 48, and 40 without them (`top_review::test_review_lock_wait_with_commits_behind`) |
 | Compaction delay of hits in other sets | Hits to other sets offered at one per cycle while one of them holds a sub-array the compacting set shares take up to 3 cycles more than the same stream without compaction, once the hits replayed on the lock retry at the unlock, against the limit of 2 (`top_bounds::test_lock_shared_subarray_other_sets`) |
-| Requests held with responses stalled | With RREADY and BREADY held low and requests offered every cycle, the slice holds 72 two-beat reads unanswered, and 67 to 69 supported requests of a read and write mix, against the 64 requests at once of the specification. Every request is answered correctly after the release (`top_ports::test_request_limit_with_responses_held`) |
 | Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time. Proofs over all entries did not finish (doc/verification.rst, Formal proofs) |
