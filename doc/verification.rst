@@ -344,7 +344,7 @@ CI runs three seeds of each test with 3,000 requests each. A make run of the sui
    * - test_slave_ready_full_rate
      - 900 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle. AR and AW with W are then both offered every cycle with misses and R and B pauses, and the slice must refuse some. Every accepted AR ends in exactly one R burst and every AW in exactly one B
    * - test_request_limit_with_responses_held
-     - RREADY and BREADY are held low for 160 to 300 cycles while requests are offered every cycle: a mix of reads and writes, reads of every shape, two-beat reads, full-line writes and partial writes. The slice must refuse requests, hold at most 64 supported requests unanswered, and answer every request after the release. Unsupported reads do not count
+     - RREADY and BREADY are held low for 160 to 300 cycles while requests are offered every cycle: a mix of reads and writes, reads of every shape, two-beat reads, full-line writes and partial writes. The slice must refuse requests, hold at most 64 supported requests unanswered, and answer every request after the release. The test counts supported requests only, while the slice counts unsupported ones against its 64 as well
    * - test_writeback_w_throttled
      - Full-line writes of 12 super-blocks into each of four sets that share sub-arrays evict dirty super-blocks while the downstream WREADY is held for 600 cycles, toggles in either phase or pauses at random, and the sets are then flushed under random pauses. WVALID, WDATA, WSTRB and WLAST must hold until WREADY, each write-back's beats must equal the model's line, and memory must hold every line
    * - test_apb_reads
