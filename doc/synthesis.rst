@@ -41,11 +41,11 @@ We measured the figures below with ``make synth`` on the released RTL, with the 
    * - Figure
      - Value
    * - Cells, macros included
-     - 489,605
+     - 491,502
    * - Registers
-     - 64,918
+     - 66,886
    * - Cell area
-     - 447,699 um²
+     - 447,087 um²
    * - ``fakeram_256x128`` instances
      - 256
    * - ``fakeregfile_128x64`` instances
@@ -53,11 +53,11 @@ We measured the figures below with ``make synth`` on the released RTL, with the 
    * - ``fakeregfile_32x46`` instances
      - 84
    * - Worst setup slack in the report
-     - +92.2 ps
+     - +18.5 ps
    * - Period by the layout estimate
-     - 1,162 ps
+     - 1,498 ps
 
-The clock is met in the report, and ``make synth`` passes. The worst report path runs from the input ``s_axi_arid`` through the ID match of the request table into the error blocks of ``coo_fe_deps``, and takes its input delay of 563 ps from the constraints. The layout estimate puts its latest path from T3 of the tag pipeline (``u_tag_pipe.t3_op``) through the predicted foreground access into the compaction port's row register.
+The clock is met in the report, and ``make synth`` passes. The worst report path runs from the eviction pool's turn register (``u_tag_pipe.u_pool.turn_q``) through the compaction engine into the background write data register of a bank (``u_data_ctrl.g_bank[2].u_bank.bg_wdata_q``), which the data controller now loads a cycle ahead of the sub-array access. The layout estimate puts its latest path from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) through the announced foreground access into a sub-array enable register of a bank (``sub_en_q``). The run before the changes that register the ports and the sub-array decode (the figures of the first layout round) had +92.2 ps in the report, 489,605 cells and 64,918 registers.
 
 Synthesis runs at high effort with the speed goal, which also builds at the default effort and keeps the better netlist. At the default effort the RTL before its last change (which only narrows the pool claims of the tag pipeline) gave −208.1 ps in the report, on the T2 decision of the tag pipeline into ``t3_plan``, and results of unchanged logic moved by up to 100 ps from build to build. The rows of the next section were timed at the default effort, each on the RTL of its own change, so they show where each unit stood before the effort change. The tool notes in ``tools/README.rst`` give the run time.
 
