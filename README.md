@@ -108,8 +108,8 @@ make formal
 | Compaction, wait in its own set | at most 48 cycles | 44 cycles, 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays, and 54 with four growing partial writes of the same set waiting behind the lock (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
 | Compaction, added to hits in other sets | at most 2 cycles | 1 cycle with hits every cycle sweeping the set's sub-arrays, 3 cycles with hits every cycle holding one shared sub-array (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +92.2 ps in the report, at high effort | `make synth` |
-| Cells, full size | none | 489,605 with 256 + 80 + 84 macros, 64,918 registers | `make synth` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +18.5 ps in the report, at high effort | `make synth` |
+| Cells, full size | none | 491,502 with 256 + 80 + 84 macros, 66,886 registers | `make synth` |
 | Layout at 512 sets: unrouted nets and DRC violations | none | the router stopped with 10 open M1 pins and 4,481 DRC violations | `make pnr` |
 | Layout at 512 sets: setup and hold slack at 533 MHz, WC and BC | at least 0 | after global routing -846.9 ps setup (WC), +16.5 ps hold (BC); no final figures | `make pnr` |
 | Routed netlist against the RTL | proved equal | no routed netlist; the synthesized netlist and the layout's netlist after global routing, at 512 sets, are proved equal | `make pnr` |
