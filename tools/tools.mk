@@ -45,7 +45,9 @@ layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG
 eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(4)) $(addprefix -D ,$(3)) --ignore-assertions \
 	-o $(5) $(addprefix -f ,$(2))
 # $(1) job file, $(2) top, $(3) reference, $(4) netlist, $(5) Liberty files, $(6) stages folder, $(7) clock,
-# $(8) time limit in seconds, $(9) threads. Paths are relative to the folder where the check runs.
+# $(8) time limit in seconds, $(9) threads, $(10) active-low reset input. Paths are relative to the folder where
+# the check runs. Both designs are compared from the end of one reset cycle, because registers without a reset
+# (data and payload registers) may otherwise power up in states that the other design lacks.
 eq_job = { echo "input_paths:"; \
 	echo "  - ['$(3)', '$(3).boxes']"; \
 	echo "  - ['$(4)', '$(3).boxes']"; \
@@ -56,6 +58,8 @@ eq_job = { echo "input_paths:"; \
 	echo "golden_x: free"; \
 	echo "coarse_cells: true"; \
 	echo "clock: ['$(7)']"; \
+	echo "reset: {$(10): 0}"; \
+	echo "reset_cycles: 1"; \
 	echo "hints: ['$(6)']"; \
 	echo "budget_wall_s: $(8)"; \
 	echo "threads: $(9)"; \
