@@ -171,7 +171,7 @@ pnr-eq:
 	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
 	$(call eq_reference,$(TOP),$(PRODUCT_LIST),$(PNR_DEFINES),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(PNR_EQ_DIR)/in/reference.v) \
 		> $(PNR_EQ_DIR)/reference.log 2>&1 || { tail -n 20 $(PNR_EQ_DIR)/reference.log; echo "pnr: no reference"; exit 1; }
-	@$(call eq_job,$(PNR_EQ_DIR)/job.yaml,$(TOP),in/reference.v,in/routed.v,$(CELL_LIBS) $(SYNTH_MACRO_LIBS),in/stages,clk,$(PNR_EQ_SECONDS),$(PNR_CORES))
+	@$(call eq_job,$(PNR_EQ_DIR)/job.yaml,$(TOP),in/reference.v,in/routed.v,$(CELL_LIBS) $(SYNTH_MACRO_LIBS),in/stages,clk,$(PNR_EQ_SECONDS),$(PNR_CORES),rst_n)
 	@( $(call eq_run,$$(realpath $(PNR_EQ_DIR)),job.yaml) ) > $(PNR_EQ_DIR)/check.log 2>&1; rc=$$?; \
 		tail -n 5 $(PNR_EQ_DIR)/check.log; \
 		if [ $$rc = 0 ]; then echo "equivalence: the routed netlist equals the RTL"; \
