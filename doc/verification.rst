@@ -302,7 +302,7 @@ The other unit suites each drive one unit with its checker bound.
 
 CI runs three seeds of each test with 3,000 requests each. A make run of the suite answers and checks about 15,700 requests, read-backs included, in about 100 seconds on one core (``make test-top_random``). ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` on the make command line run other seeds and lengths, for example ``make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=10000``.
 
-Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 with 6,000 requests (20 to 27 under Verilator) and seeds 28 to 35 with 12,000. A set answered and checked about 76,000 requests at 6,000 and 146,000 at 12,000, in 6 to 7 and 12.5 minutes on one core. Seeds 4 to 27 ran before the front end counted the requests it held. On that RTL seed 34 of test_random_wide with 12,000 requests stopped the slice with 48 requests accepted, their write data all taken and nothing outstanding downstream, while a clean command kept BUSY set. With the count in place seeds 28 to 35 pass (``make test-top_random RANDOM_SEEDS="28 29 30 31 32 33 34 35" RANDOM_REQUESTS=12000``). The cause of the stop was not found, so the pass may come only from the changed order of requests. The other top-level suites ran with one to five further seeds each (7, 23, 31, 47 and 101), thirteen of them also under Verilator, and passed apart from their known issues.
+Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 with 6,000 requests (20 to 27 under Verilator) and seeds 28 to 35 with 12,000. A set answered and checked about 76,000 requests at 6,000 and 146,000 at 12,000, in 6 to 7 and 12.5 minutes on one core. Seeds 4 to 27 ran before the front end counted the requests it held. On that RTL seed 34 of test_random_wide with 12,000 requests stopped the slice with 48 requests accepted, their write data all taken and nothing outstanding downstream, while a clean command kept BUSY set. With the count in place seeds 28 to 35 pass (``make test-top_random RANDOM_SEEDS="28 29 30 31 32 33 34 35" RANDOM_REQUESTS=12000``). The cause of the stop was not found, so the pass may come only from the changed order of requests. The other top-level suites ran with one to six further seeds each (7, 23, 31, 47, 101 and 211), thirteen of them also under Verilator, and passed apart from their known issues.
 
 .. list-table:: top_replace
    :header-rows: 1
