@@ -35,7 +35,12 @@ module coo_fe_retry
     assign mshr_ready = ~status.mshr_busy[mshr_idx[i]] | (read[i] & status.mshr_open[mshr_idx[i]]);
 
     assign set_locked = status.lock_valid && status.lock_set == set[i];
-    assign locked = set_locked || (status.resv_valid && status.resv_set == set[i]);
+
+    // The pool turn holder is sent in although its set is reserved. The reservation then replays
+    // it and takes it out of the rotation. Held here, it would keep the turn that the engine needs
+    // to end the reservation, and neither would move again.
+    assign locked = set_locked || (status.resv_valid && status.resv_set == set[i]
+        && reason[i] != RSN_WB_POOL);
 
     always_comb begin
       case (reason[i])
