@@ -74,7 +74,18 @@ module coo_frontend_chk
     input logic      [  TAG_ID_W-1:0]                 full_idx,
     input logic      [CQ_ENTRIES-1:0]                 cq_busy,
     input logic                                       merge_valid,
-    input logic                                       merge_ready
+    input logic                                       merge_ready,
+
+    // Eviction pool turn
+    input logic                      pool_turn_valid,
+    input op_src_t                   pool_turn_src,
+    input logic     [  TAG_ID_W-1:0] pool_turn_tag,
+    input logic     [  WB_CNT_W-1:0] pool_avail,
+    input logic                      lock_valid,
+    input set_idx_t                  lock_set,
+    input rsn_t     [RT_ENTRIES-1:0] retry_reason,
+    input set_idx_t [RT_ENTRIES-1:0] retry_set,
+    input logic     [RT_ENTRIES-1:0] retry_clear
 );
 
   localparam int unsigned Ids = 2 ** S_ID_W;
@@ -328,6 +339,24 @@ module coo_frontend_chk
   a_merge_taken :
   assert property (merge_valid |-> merge_ready);
 
+  // POOL TURN
+  // An entry that holds the pool turn must retry once the pool is back. Only the compaction lock
+  // may hold it, because the lock ends by itself. Anything else that needs the pool, such as the
+  // engine behind a set reservation, waits for this turn.
+  logic [RT_ENTRIES-1:0] pool_holder_held;
+
+  always_comb begin
+    for (int i = 0; i < RT_ENTRIES; i++) begin
+      pool_holder_held[i] = entry_waiting[i] && retry_reason[i] == RSN_WB_POOL && pool_turn_valid
+          && pool_turn_src == SRC_FRONT && pool_turn_tag == TAG_ID_W'(i)
+          && pool_avail >= WB_CNT_W'(WB_POOL) && !(lock_valid && lock_set == retry_set[i])
+          && !retry_clear[i];
+    end
+  end
+
+  a_pool_holder_retries :
+  assert property (!(|pool_holder_held));
+
 endmodule
 
 bind coo_frontend coo_frontend_chk u_frontend_chk (
@@ -399,5 +428,14 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .full_idx       (full_line.line.dst_idx),
     .cq_busy        (u_commit.busy),
     .merge_valid    (merge_req.valid),
-    .merge_ready    (merge_req.ready)
+    .merge_ready    (merge_req.ready),
+    .pool_turn_valid(status.pool_turn_valid),
+    .pool_turn_src  (status.pool_turn_src),
+    .pool_turn_tag  (status.pool_turn_tag),
+    .pool_avail     (status.pool_avail),
+    .lock_valid     (status.lock_valid),
+    .lock_set       (status.lock_set),
+    .retry_reason   (u_table.reason),
+    .retry_set      (u_table.entry_set),
+    .retry_clear    (u_table.retry_clear_next[coo_pkg::RT_ENTRIES-1:0])
 );
