@@ -591,3 +591,70 @@ async def test_fill_reservation_under_pool_stream(dut):
     await env.wait(stream)
     await env.read_back(raw_lines + [line] + [t.request.line for t in stream])
     await finish(env)
+
+
+# POOL TURN HOLDER IN A RESERVED SET
+# The case needs the pool turn with a front-end write at the moment the engine reserves that write's
+# set and is refused for the pool. The test reads the turn and the engine state to confirm it was built.
+SRC_FRONT = 5
+HOLDER_RELEASE_BOUND = 3000  # cycles from the AW release to the answer of both writes
+
+
+def pool_turn(dut):
+    pool = dut.u_tag_pipe.u_pool
+    if not int(pool.turn_valid.value):
+        return None
+    return int(pool.turn_src.value)
+
+
+def engine_reserves(dut, set_index):
+    decide = dut.u_tag_pipe.u_decide
+    return int(decide.resv_valid.value) and int(decide.resv_set.value) == set_index
+
+
+@cocotb.test()
+async def test_pool_holder_in_reserved_set(dut):
+    env, rng = await start(dut, watchdog=10000)
+    # Two sets full of two-segment lines, every line dirty. A new super-block there needs the four
+    # dirty lines of its victim written back from the pool, and a line that grows needs the engine.
+    full_set, other_set = 700, 705
+    full_lines = [address(0x10 + tag, full_set, line) for tag in range(8) for line in range(4)]
+    other_lines = [address(0x10 + tag, other_set, line) for tag in range(8) for line in range(4)]
+    await env.wait([env.write_line(line, sized_line(rng, 2), identifier=index % 4)
+                    for index, line in enumerate(full_lines + other_lines)])
+
+    # Misses with their fills held take every fill reservation, which leaves exactly the pool.
+    env.hold_downstream(["aw", "r"])
+    misses = []
+    for index in range(16):
+        line = address(0x50, 720 + index)
+        env.preload(line, random_line(rng))
+        misses.append(env.read(line, identifier=index))
+    env.result("pool_holder_fills_outstanding", await fills_settle(env), "fills")
+
+    # A new super-block in the other set then takes the whole pool, and the held AW keeps it.
+    taker = env.write_line(address(0x40, other_set), random_line(rng), identifier=0x20)
+    await until(env, lambda: any(line in env.downstream.aw_offered for line in other_lines), 2000,
+                "a write-back of the other set")
+    await env.cycles(100)
+
+    # The new super-block of the full set is refused for the pool and holds the turn.
+    holder = env.write_line(address(0x40, full_set), random_line(rng), identifier=0x21)
+    await until(env, lambda: pool_turn(dut) == SRC_FRONT, 2000, "the pool turn for the front-end write")
+
+    # The growing write then takes the engine, which reserves the set and waits for the pool.
+    grower = env.write_line(full_lines[5], random_line(rng), identifier=0x22)
+    await until(env, lambda: engine_reserves(dut, full_set), 2000, "the engine's reservation of the set")
+    await env.cycles(200)
+    if pool_turn(dut) != SRC_FRONT:
+        env.error(f"the pool turn moved to source {pool_turn(dut)} before the pool was released,"
+                  " so the case was not built")
+
+    # Once the pool drains, the holder must give up its turn to the engine, and both writes finish.
+    start_cycle = env.cycle
+    env.hold_downstream(["aw", "r"], held=False)
+    await env.wait([taker, holder, grower], limit=HOLDER_RELEASE_BOUND)
+    env.result("pool_holder_in_reserved_set", env.cycle - start_cycle, "cycles")
+    await env.wait(misses)
+    await env.read_back(full_lines + other_lines + [t.request.line for t in [taker, holder] + misses])
+    await finish(env)
