@@ -161,7 +161,7 @@ An MSHR, the maintenance port and a request table entry replayed for the pool re
 
 A fill reservation is granted only while the pool keeps 4 entries beyond the claims in T3 and T4. Without more, pool users that take every entry as soon as it is freed keep the free count at that line, and a fill waits as long as they keep coming (P3). ``coo_wb_buf`` therefore closes the pool while a fill waits. When the MSHR file's request is refused for room with fewer than 12 reservations held, the refusal is registered, and from the next cycle the buffer shows a pool count of 0. The T3 check then refuses every need and no waiter retries, so the grant counts only the claim in T4. Entries freed by B responses go to the reservation. After every reservation one pool grant is let through before the pool can close again, and ``pool_grant`` from the tag pipeline ends that allowance, so a stream of fills cannot starve the pool either. Waiting MSHRs take reservations in round-robin order. ``coo_wb_buf_chk`` asserts that at most one pool grant passes a waiting fill between two reservations.
 
-The rotation cannot deadlock. A holder waits only for B responses of write-backs already allocated, and those need nothing from the pipeline. Reservations never take the entries a holder waits for. A closed pool adds only the wait for a reservation, which needs nothing but the same B responses and the T4 claim, and the pool opens again at 12 reservations. A holder that needs the engine, a set the engine has reserved, or an MSHR leaves the rotation at that replay, so the engine can always reach its own turn (R2). A reset clears the bits and the turn with the sources.
+The rotation cannot deadlock. A holder waits only for B responses of write-backs already allocated, and those need nothing from the pipeline. Reservations never take the entries a holder waits for. A closed pool adds only the wait for a reservation, which needs nothing but the same B responses and the T4 claim, and the pool opens again at 12 reservations. A holder that needs the engine, a set the engine has reserved, or an MSHR leaves the rotation at that replay, so the engine can always reach its own turn (R2). For that reason the request table and the commit queue, which otherwise hold back an entry while its set is locked or reserved, send the holder in while its set is only reserved. Held back, it would keep the turn that the engine needs to end the reservation, and both would wait for ever. ``coo_frontend_chk`` asserts that a front-end holder is free to retry once the pool count reaches 4, unless its set is locked. A reset clears the bits and the turn with the sources.
 
 A clean or flush finishes when every write-back of its set that was allocated before or by it has its B response. The write-back buffer takes a snapshot of those entries when the MAINT resolves and keeps the register block's BUSY set until each of them has had its B.
 

@@ -302,7 +302,7 @@ The other unit suites each drive one unit with its checker bound.
 
 CI runs three seeds of each test with 3,000 requests each. A make run of the suite answers and checks about 15,700 requests, read-backs included, in about 100 seconds on one core (``make test-top_random``). ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` on the make command line run other seeds and lengths, for example ``make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=10000``.
 
-Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 with 6,000 requests (20 to 27 under Verilator) and seeds 28 to 35 with 12,000. A set answered and checked about 76,000 requests at 6,000 and 146,000 at 12,000, in 6 to 7 and 12.5 minutes on one core. Seeds 4 to 27 ran before the front end counted the requests it held. On that RTL seed 34 of test_random_wide with 12,000 requests stopped the slice with 48 requests accepted, their write data all taken and nothing outstanding downstream, while a clean command kept BUSY set. With the count in place seeds 28 to 35 pass (``make test-top_random RANDOM_SEEDS="28 29 30 31 32 33 34 35" RANDOM_REQUESTS=12000``). The cause of the stop was not found, so the pass may come only from the changed order of requests. The other top-level suites ran with one to six further seeds each (7, 23, 31, 47, 101 and 211), thirteen of them also under Verilator, and passed apart from their known issues.
+Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 with 6,000 requests (20 to 27 under Verilator) and seeds 28 to 35 with 12,000. A set answered and checked about 76,000 requests at 6,000 and 146,000 at 12,000, in 6 to 7 and 12.5 minutes on one core. Seeds 4 to 27 ran before the front end counted the requests it held. On that RTL seed 34 of test_random_wide with 12,000 requests stopped the slice with 48 requests accepted, their write data all taken and nothing outstanding downstream, while a clean command kept BUSY set. With the count in place seeds 28 to 35 pass (``make test-top_random RANDOM_SEEDS="28 29 30 31 32 33 34 35" RANDOM_REQUESTS=12000``). The cause of that stop has since been found, and the count only changed the order of requests around it. A front-end write held the eviction pool turn while the compaction engine reserved its set. The request table held the write back because of the reservation, and the engine's EVICT was refused because the write held the turn. The holder is now sent in while its set is only reserved, and ``top_pool::test_pool_holder_in_reserved_set`` builds the case directly. It stops without the change and passes with it. The other top-level suites ran with one to six further seeds each (7, 23, 31, 47, 101 and 211), thirteen of them also under Verilator, and passed apart from their known issues.
 
 .. list-table:: top_replace
    :header-rows: 1
@@ -333,6 +333,8 @@ Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 wit
      - Growing writes to two fragmented sets need compactions while four other sets full of two-segment lines hand the engine a growing partial write every 3 to 7 cycles, each line written once. Both writes must be answered while the stream runs, and at most 13 writes of the stream may be answered while either waits, which is the set in progress and two rounds of the three other kinds for each of the two writes of one kind
    * - test_fill_reservation_under_pool_stream
      - Four sets are full of dirty raw lines, and with AW slowed a stream of eight full-line writes to new lines of those sets keeps the engine taking a pool entry for each eviction. One read miss to an empty set then needs only its fill reservation. Its fill must go out within 1,000 cycles of its AR handshake, and the read must return the model's data. One pool grant may pass the waiting fill, so only a few write-backs beyond five need their B first
+   * - test_pool_holder_in_reserved_set
+     - Two sets are full of dirty two-segment lines. With fill data and AW held, misses take every fill reservation and a new super-block in one set takes the whole pool. A new super-block in the other set is then refused for the pool and must hold the turn, and a growing write to that set must give the engine a reservation of it while the turn stays with the front end. Once AW and fill data are released, both writes must be answered within 3,000 cycles and every line reads back
 
 .. list-table:: top_ports
    :header-rows: 1
