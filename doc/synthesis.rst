@@ -363,51 +363,76 @@ The set count is the only size the RTL offers, and 512 is the smallest the regis
 
 Before placement, only data pins are timed, because the reset is still one unbuffered net to every register. A hook after synthesis sets a false path from ``rst_n``, and a hook before the repair that follows global placement takes it back, so the reset is timed from then on with the budget of every other input. A hook at the end of the flow (``syn/final_checks.tcl``) writes the figures below after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints per corner. ``syn/layout_report.py`` reads these reports and the router's own DRC report, prints the figures, and fails on a missing report or section, on a line it cannot read, on an unrouted net, on a DRC violation or on negative setup or hold slack at either corner.
 
-The routed netlist is then proved equal to the RTL at the same size by the equivalence checker, with the inner stages of the synthesis run as hints. A difference, an undecided proof and a time-out (``PNR_EQ_SECONDS``, one hour by default) all fail. Last, ``make pnr`` runs the netlist suites (``gl_*``, described in ``doc/verification.rst``) on the synthesized netlist. A step that fails does not stop the later ones that do not need its output, and ``make pnr`` fails if any step failed.
+The routed netlist is then proved equal to the RTL at the same size by the equivalence checker, from the end of one reset cycle and with the inner stages of the synthesis run as hints. A difference, an undecided proof and a time-out (``PNR_EQ_SECONDS``, one hour by default) all fail. Last, ``make pnr`` runs the netlist suites (``gl_*``, described in ``doc/verification.rst``) on the synthesized netlist. A step that fails does not stop the later ones that do not need its output, and ``make pnr`` fails if any step failed.
 
 Synthesis and the equivalence check take the macros of ``SYNTH_MACRO_LIBS`` in the Makefile, and the router those of ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` in ``syn/config.mk``, so new macros are added in those two places only. Every step runs with ``PNR_CORES`` threads (4 by default). The steps can also be run one by one as ``make pnr-synth``, ``pnr-layout``, ``pnr-report`` and ``pnr-eq``.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-We ran ``make pnr`` step by step on the RTL before the line buffers moved into RAMs, and the layout failed in detailed routing. The router ended with 4,481 DRC violations and 10 open M1 pins, and the flow stopped on unrouted nets, so no final report, extraction or routed netlist was written. The table gives the synthesis figures, the router's DRC count and the flow's report after global routing and its repairs, which holds the latest timing figures of the run.
+We ran two layout rounds. Both stopped in detailed routing, so neither wrote the final reports, the extracted timing or a routed netlist, and ``make pnr`` fails. The second round ran on the RTL with every output port driven by a register and the sub-array decode a cycle ahead (see Timing changes), before the request limit of the front end and the retry fix of the eviction pool turn were added. Its figures come from the flow's reports after global routing and its repairs, which are the latest timing figures of the run, and from the router's DRC report.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
-   * - Cells after synthesis, macros included
+     - First round
+     - Second round
+   * - Cells after synthesis at 512 sets, macros included
      - 615,475
+     - 489,835
+   * - Registers after synthesis
+     - not recorded
+     - 66,907
+   * - Worst setup slack in the synthesis report
+     - not recorded
+     - +12.9 ps
    * - Macros
-     - 256 ``fakeram_256x128`` and 40 ``fakeregfile_128x64``
-   * - Die
-     - 1,067 um x 1,067 um, with ``CORE_UTILIZATION`` at 40
-   * - Instances after global routing, with taps, clock tree and 37,669 hold buffers
-     - 1,053,359
+     - 256 ``fakeram_256x128``, 40 ``fakeregfile_128x64``
+     - 256 ``fakeram_256x128``, 40 ``fakeregfile_128x64``, 84 ``fakeregfile_32x46``
+   * - ``CORE_UTILIZATION``, core
+     - 40, 1,067 um x 1,067 um
+     - 30, 1,218 um x 1,218 um
+   * - Hold buffers inserted
+     - 37,669
+     - 129,409 (110,432 after the clock tree, 18,977 after global routing)
    * - Cell area after global routing
-     - 484,235 um², of which 370,783 um² in macros
+     - 484,235 um²
+     - 469,976 um² (32% of the core)
    * - Global routing overflow
-     - 9 gcell edges with more wires than tracks
-   * - Worst setup slack after global routing
-     - −846.9 ps (WC)
+     - 9 gcell edges
+     - 3,366 tracks
+   * - Worst setup slack after global routing (WC)
+     - −846.9 ps
+     - −317.1 ps, 1,173 endpoints failing, total −68.6 ns
+   * - Worst register-to-register setup slack after global routing (WC)
+     - not recorded
+     - −78.2 ps
    * - Worst hold slack after global routing
      - +16.5 ps (BC)
+     - −0.8 ps, one endpoint
    * - Least clock period after global routing
      - 2,722.9 ps (367 MHz)
-   * - Clock tree insertion delay at the worst path
+     - 2,193.1 ps (456 MHz)
+   * - Clock tree latency at the worst path
      - 966 ps
+     - 1,156 ps, and 787 ps at the nearest macro clock pin
    * - DRC violations after detailed routing
-     - 4,481, of which 3,630 on M4 (1,717 metal spacing, 689 end-of-line spacing, 555 end-of-line keep-out, 352 shorts, 317 corner spacing)
+     - 4,481, of which 3,630 on M4
+     - 6,033, of which 4,924 on M4 and 586 on M5
    * - Opens after detailed routing
      - 10 on M1
+     - 25
+   * - Wall time of the flow, synthesis excluded
+     - about 100 minutes on 4 threads
+     - 33 minutes on 6 threads
 
-``make pnr-report`` therefore fails on the missing figures of the final hook. The router names most of the remaining violations as pins or wires hemmed in by obstructions or supply wires, or as more nets than tracks, at the edges of the sub-array macros, where the 128-bit write and read buses of 256 macros meet the power straps. The macro placement had already warned that about 1,062 more wires must pass between the macros than the channels hold. The layout is not met, and the next round should give the macro channels more room (a lower ``CORE_UTILIZATION`` or a placement of the sub-arrays in columns with wider channels) before it looks at timing again.
+In the second round the macro placement, global placement, clock tree and global routing all finished, and global placement took 4 minutes where the first round took 29. Detailed routing stopped after four rounds because the violation count no longer fell. Nearly all violations lie in one region of about 200 um x 200 um near the middle of the core (x from 600 to 900 um, y from 400 to 700 um), and half of them involve a supply strap. By type they are 2,605 metal spacing, 1,107 end-of-line keep-out, 952 shorts, 688 end-of-line spacing, 215 corner spacing, 198 dead ends, 183 cut spacing, 30 minimum area, 30 cut shorts and 25 opens. The router names these places as pins or wires hemmed in by supply wires and as more nets than tracks. The standard cells there are packed at the placement density of 0.60 between the macro columns, with the hold buffers of the second round (more than three times those of the first) on top, so the next round would lower ``PLACE_DENSITY`` or spread the logic of that region before it looks at timing again.
 
 Failing paths
 ~~~~~~~~~~~~~
 
-The flow's report after global routing lists its worst paths, which end at the two endpoints below. The total negative slack is −1,146.8 ns, so many more endpoints fail, and the final hook that reports 300 endpoints per corner did not run. Slacks are at the slow corner with the propagated clock tree.
+Slacks are after global routing, at the slow corner, with the propagated clock tree.
 
 .. list-table::
    :header-rows: 1
@@ -415,22 +440,38 @@ The flow's report after global routing lists its worst paths, which end at the t
    * - Startpoint
      - Endpoint
      - Slack (ps)
-     - Cause in the RTL
+     - Round
+     - Cause
    * - ``u_frontend.u_rret.head``
      - ``s_axi_rdata``
      - −846.9
-     - ``coo_fe_rret`` drives R data through the slot select of ``head`` straight to the port. The data path takes 1,194 ps and the launching register's clock arrives 966 ps after the port's, so the path misses the 1,313 ps that the output budget leaves. A register on ``s_axi_rdata`` would leave only the clock delay and one clock-to-output delay before the port.
+     - first
+     - R data left through the slot select of ``head``. Fixed in the RTL by the R output register, and the path is gone in the second round.
    * - ``u_compactor.u_port.row``
      - ``fakeram_256x128`` ``wd_in`` in ``u_data_ctrl.g_bank[1]``
      - −549.4
-     - The background row of the compaction port goes through the sub-array sum, the conflict compare and the grant of ``coo_data_ctrl`` into the write-data select of every sub-array of ``coo_data_bank`` in one cycle, and the 64 macros of a bank are spread over the die. The data path alone takes 2,356 ps.
+     - first
+     - Sub-array sum, conflict compare and grant in the access cycle. Fixed in the RTL by the decode a cycle ahead, and the path is gone in the second round.
+   * - ``u_regs.prdata_q[23]``
+     - ``s_apb_prdata[23]``
+     - −317.1
+     - second
+     - A register drives the port through buffers only. Its clock arrives 1,156 ps after the port's, and the wire and buffers to the port take 388 ps, against the 1,313 ps that the output budget leaves. Every output port of the slice is a register now, so the remaining miss is the clock tree latency of a 1.2 mm core, which the RTL cannot shorten. The flow's report gives only the worst path of each kind, so the other failing endpoints were not listed one by one.
+   * - ``u_tag_pipe.u_pool.turn_q[1]``
+     - ``u_data_ctrl.g_bank[0].u_bank.bg_sel_q[15]``
+     - −78.2
+     - second
+     - The eviction pool turn decides the compaction engine's next background access, which the data controller now decodes a cycle ahead into per sub-array select registers placed beside their macros. This is the worst register-to-register path, and also the worst report path of ``make synth`` at full size (+18.5 ps).
+   * - ``u_wb_buf.u_line_ram`` macro
+     - ``u_axi_master.m_axi_wdata[63]``
+     - −0.8 (hold)
+     - second
+     - The write-back line RAM feeds the new W data register directly. The macro clock pin sees a shorter tree than the register, and the repair left this one endpoint.
 
 What was run
 ~~~~~~~~~~~~
 
-* ``make pnr-synth`` and ``make pnr-layout`` as above, one round. The layout ran with 4 threads on a machine shared with other jobs and took about 100 minutes, of which 11 in macro placement, 29 in global placement, 13 in global routing and 12 in detailed routing.
-* ``make pnr-report``, which failed on the missing final figures. Its DRC count reads the router's report as 4,481, the router's own figure.
-* The equivalence checker proved the synthesized netlist of ``make pnr-synth`` equal to the RTL at 512 sets (mode ``replace``, 296 macros compared at their pins) in 820 s with 2 threads and 10.5 GB. ``make pnr-eq`` has no routed netlist to check, so we wrote the netlist of the layout after global routing and its repairs by hand, without tap cells, and ran the same job on it. It holds every logic change of the layout (sizing, buffers, the clock tree, hold buffers and the cones that the repair rebuilt), since detailed routing changes no logic. It was proved equal in 454 s with 4 threads and 11.3 GB.
-* ``make test-gl_smoke`` passed on the same synthesized netlist, and again on the netlists of two later versions of the RTL with the line buffers in RAMs (476,080 and 486,136 cells, 256 + 40 + 84 macros), which we synthesized at 512 sets with no change to the scripts but did not lay out.
-* A floorplan with ``CORE_UTILIZATION`` at 30 instead of 40 (a die of 1,232 um), through macro placement only. The macro placement then finished in 39 s without the warning on wires between the macros. ``syn/config.mk`` now holds 30 for the next round, and every figure above comes from the run at 40.
-* Not run: a second full layout round, the flow's KLayout DRC and LVS, IR drop and power.
+* First round: ``make pnr-synth`` and ``make pnr-layout`` on the RTL before the line buffers moved into RAMs, at ``CORE_UTILIZATION`` 40, with 4 threads on a machine shared with other jobs. The equivalence checker proved the synthesized netlist equal to the RTL at 512 sets in 820 s (2 threads, 10.5 GB), and the layout's netlist after global routing, written from the flow's database without tap cells, in 454 s (4 threads, 11.3 GB). That netlist holds every logic change of the layout (sizing, buffers, the clock tree, hold buffers and the cones that the repair rebuilt), because detailed routing changes no logic.
+* Second round: ``make pnr PNR_CORES=6`` from a clean checkout of the RTL described above, at ``CORE_UTILIZATION`` 30. The flow stopped in detailed routing, ``make pnr-report`` then failed on the missing final reports, and ``make pnr-eq`` failed on the missing routed netlist. ``make test-gl_smoke``, which ``make pnr`` runs last, passed on the synthesized netlist of this round (1 test, with 9 and 11 cycle hits and every control output known after reset).
+* The equivalence check of the second round's netlist after global routing, written from the flow's database without tap cells as in the first round, did not decide. Run with ``make pnr-eq`` on that netlist (6 threads, one-hour budget), it first ended with exit 2 and 601 registers without a partner, because the job did not name the reset. With the reset named (``rst_n`` low for one cycle, now in the job of ``make pnr-eq``) it ran out of its one-hour budget with no relation found between the registers, again exit 2. The checker suggests letting registers that the reset leaves unset be chosen after the reset, which we did not try. No netlist of the second round is proved equal to the RTL.
+* Not run: a third layout round, the flow's KLayout DRC and LVS, IR drop and power. The request limit of the front end, added after the second round, was synthesized at full size (``make synth``) but not laid out, and the retry fix of the eviction pool turn, one compare in ``coo_fe_retry``, was neither synthesized nor laid out.

@@ -112,7 +112,7 @@ make formal
 | Cells, full size | none | 491,502 with 256 + 80 + 84 macros, 66,886 registers | `make synth` |
 | Layout at 512 sets: unrouted nets and DRC violations | none | the router stopped with 25 opens and 6,033 DRC violations, in one region near the middle of the core | `make pnr` |
 | Layout at 512 sets: setup and hold slack at 533 MHz, WC and BC | at least 0 | after global routing -317.1 ps setup (WC, a register-driven output port), -78.2 ps between registers, -0.8 ps hold; no final figures | `make pnr` |
-| Routed netlist against the RTL | proved equal | no routed netlist; EQ_README_ROW | `make pnr` |
+| Routed netlist against the RTL | proved equal | no routed netlist; the second round's netlist after global routing was not decided within one hour; in the first round the synthesized netlist and the netlist after global routing were proved equal | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits | `make pnr` (`make test-gl_smoke`) |
 | Line and branch coverage | at least 90% | 98.3% lines, 96.4% branches, every cover point hit | `make coverage` |
 | Planted faults (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
@@ -146,7 +146,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 | Item | Reason |
 |---|---|
 | Layout not met | `make pnr` fails after two layout rounds, and no third was run. In the second round detailed routing stopped with 6,033 DRC violations and 25 opens, nearly all on M4 and M5 in a region of about 200 um x 200 um near the middle of the core, where the placed cells and hold buffers crowd the supply straps between the macro columns. After global routing the worst setup slack is -317.1 ps at the slow corner, on register-driven output ports whose clock arrives 1,156 ps after the port's (1,173 endpoints fail, total -68.6 ns). The worst path between registers is -78.2 ps, from the eviction pool turn into a sub-array select register of the data controller, and one hold path is at -0.8 ps. doc/synthesis.rst (Layout) gives the causes and both rounds' figures |
-| Routed netlist not proved | The flow stopped before it wrote a routed netlist, so the equivalence check of `make pnr` has nothing to prove. EQ_KNOWN_ROW |
+| Routed netlist not proved | The flow stopped before it wrote a routed netlist, so the equivalence check of `make pnr` has nothing to prove. The second round's netlist after global routing, written from the flow's database, was checked with the same job and ended undecided after its one-hour budget (exit 2), so no netlist of that round is proved. In the first round the synthesized netlist and the netlist after global routing were proved equal to the RTL at 512 sets |
 | Compaction wait behind woken partial writes | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind the second passes of partial writes to the same set woken with it, which take the pipeline first. With four of them the read waits 54 cycles over its unloaded latency against the limit of 48, and 40 without them (`top_review::test_review_lock_wait_with_commits_behind`) |
 | Compaction delay of hits in other sets | Hits to other sets offered at one per cycle while one of them holds a sub-array the compacting set shares take up to 3 cycles more than the same stream without compaction, once the hits replayed on the lock retry at the unlock, against the limit of 2 (`top_bounds::test_lock_shared_subarray_other_sets`) |
 | Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
