@@ -575,14 +575,14 @@ Verilator records no hit for a ``case`` or ``if`` item that ends in ``return`` i
      - 83/83 (100%)
      - 29/29 (100%)
    * - data
-     - 229/229 (100%)
-     - 158/159 (99.4%)
+     - 256/256 (100%)
+     - 162/163 (99.4%)
    * - frontend
-     - 317/318 (99.7%)
-     - 259/262 (98.9%)
+     - 333/334 (99.7%)
+     - 275/278 (98.9%)
    * - mshr
-     - 219/219 (100%)
-     - 158/159 (99.4%)
+     - 224/224 (100%)
+     - 156/157 (99.4%)
    * - pkg
      - 6/6 (100%)
      - none
@@ -590,14 +590,14 @@ Verilator records no hit for a ``case`` or ``if`` item that ends in ``return`` i
      - 17/17 (100%)
      - 2/2 (100%)
    * - regs
-     - 75/90 (83.3%)
-     - 73/88 (83.0%)
+     - 77/92 (83.7%)
+     - 77/92 (83.7%)
    * - tagpipe
-     - 404/411 (98.3%)
-     - 166/177 (93.8%)
+     - 428/435 (98.4%)
+     - 172/183 (94.0%)
    * - total
-     - 1350/1373 (98.3%)
-     - 845/876 (96.5%)
+     - 1424/1447 (98.4%)
+     - 873/904 (96.6%)
 
 Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. The rest of the uncovered code is a few single branches and the replay of a partial write on a locked set in the tag pipeline's decision.
 
@@ -610,7 +610,7 @@ Continuous integration
 
 ``make lint`` ends with ``dv/scripts/check_regs_header.py``, which compares the C header ``include/coo_llc_regs.h`` with the register map table in the section Registers of the interface specification. It reads offsets, field positions, access types and reset values from the table, and offsets, ``_SHIFT`` and ``_MASK`` pairs and value constants from the header. The step fails on every difference, on a mask that is not contiguous, on two registers at one offset and on a table row or ``#define`` that it cannot parse. A header field named by a prefix that several registers share (``COO_LLC_IRQ_FILL_ERR_MASK`` for IRQ_STATUS and IRQ_ENABLE) must match the field in each of them. The unit test ``test_register_table`` of the regs suite reads the same table through the script, checks the reset value of every register and writes and reads back every writable field of the register block.
 
-We timed ``.ci/run`` on a fresh clone with an empty HOME on the 8-core build machine, while a full-size synthesis ran beside it for the first minutes, so the times are upper bounds for a quiet machine. The run started with no Verilator model, no simulator build and no Python environment, and took 17 minutes from the package install to the end of ``mutants``. The 2-core figures are estimates from the CPU time of an earlier run that built every model, not measurements.
+We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on the 8-core build machine, while an equivalence check finished beside it in the first minute. The run started with no Verilator model, no simulator build and no Python environment, and took 16.5 minutes from the package install to the end of ``mutants``. The 2-core figures are estimates from the CPU time of an earlier run that built every model, before the top_ports suite (about 70 s of simulation) was added, and are not measurements.
 
 .. list-table:: Time of each step of ``make ci``
    :header-rows: 1
@@ -619,28 +619,28 @@ We timed ``.ci/run`` on a fresh clone with an empty HOME on the 8-core build mac
      - Wall clock, 8 cores
      - Estimate, 2 cores
    * - lint
-     - 19 s
+     - 15 s
      - 15 s
    * - test
-     - 4.8 min
+     - 5.3 min
      - 6 min
    * - elab
      - 1 s
      - 1 s
    * - coverage
-     - 4.2 min
+     - 5.3 min
      - 13 min
    * - formal
-     - 1.1 min
+     - 1.3 min
      - 1.5 min
    * - mutants
-     - 3.1 min (31 rows)
+     - 3.8 min (31 rows)
      - 8 min
    * - total
-     - 13.5 min, and 17 min with the install
+     - 16 min, and 16.5 min with the install
      - 29 min
 
-The longest single jobs are the simulation of top_capacity (4.7 min under the simulator in this run) and the build of the top-level Verilator model (1.5 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a later ``make coverage`` run with ``JOBS=2``, after the last changes to the compaction engine and the tag pipeline's pool claims.
+The longest single jobs are the simulation of top_capacity (5.3 min under the simulator in this run) and the build of the top-level Verilator model (1.9 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from the coverage step of the same run.
 
 Netlist simulation
 ------------------
@@ -654,4 +654,4 @@ The suite ``gl_smoke`` runs one top-level test on the netlist that ``make pnr`` 
 
 The checker modules are not bound, because the netlist is flat.
 
-We ran ``make test-gl_smoke`` (seed 7) on the netlist of ``make pnr-synth``, 615,475 cells. The test passed after 1,977 cycles in 753 s of run time, of which about six minutes went to settling the unknown values at time zero. Every control output was known from the second edge of reset on, and the raw and compressed hits took 9 and 11 cycles, the same as in RTL simulation. The test also passed on the netlists of two later versions of the RTL, with the line buffers in RAMs (476,080 and 486,136 cells).
+We ran ``make test-gl_smoke`` (seed 7) on the netlist of ``make pnr-synth``, 615,475 cells. The test passed after 1,977 cycles in 753 s of run time, of which about six minutes went to settling the unknown values at time zero. Every control output was known from the second edge of reset on, and the raw and compressed hits took 9 and 11 cycles, the same as in RTL simulation. The test also passed on the netlists of two later versions of the RTL, with the line buffers in RAMs (476,080 and 486,136 cells), and in ``make pnr`` on the netlist of the second layout round (489,835 cells, with every output port driven by a register and the sub-array decode a cycle ahead), where it took 380 s of run time with the same 9 and 11 cycle hits.

@@ -114,7 +114,7 @@ make formal
 | Layout at 512 sets: setup and hold slack at 533 MHz, WC and BC | at least 0 | after global routing -317.1 ps setup (WC, a register-driven output port), -78.2 ps between registers, -0.8 ps hold; no final figures | `make pnr` |
 | Routed netlist against the RTL | proved equal | no routed netlist; the second round's netlist after global routing was not decided within one hour; in the first round the synthesized netlist and the netlist after global routing were proved equal | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits | `make pnr` (`make test-gl_smoke`) |
-| Line and branch coverage | at least 90% | 98.3% lines, 96.4% branches, every cover point hit | `make coverage` |
+| Line and branch coverage | at least 90% | 98.4% lines, 96.6% branches, every cover point hit | `make coverage` |
 | Planted faults (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
 ## Verification
