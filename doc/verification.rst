@@ -593,11 +593,11 @@ Verilator records no hit for a ``case`` or ``if`` item that ends in ``return`` i
      - 77/92 (83.7%)
      - 77/92 (83.7%)
    * - tagpipe
-     - 428/435 (98.4%)
-     - 172/183 (94.0%)
+     - 427/434 (98.4%)
+     - 170/181 (93.9%)
    * - total
-     - 1424/1447 (98.4%)
-     - 873/904 (96.6%)
+     - 1423/1446 (98.4%)
+     - 871/902 (96.6%)
 
 Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. The rest of the uncovered code is a few single branches and the replay of a partial write on a locked set in the tag pipeline's decision.
 
@@ -640,7 +640,7 @@ We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on 
      - 16 min, and 16.5 min with the install
      - 29 min
 
-The longest single jobs are the simulation of top_capacity (5.3 min under the simulator in this run) and the build of the top-level Verilator model (1.9 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from the coverage step of the same run.
+The longest single jobs are the simulation of top_capacity (5.3 min under the simulator in this run) and the build of the top-level Verilator model (1.9 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a ``make coverage`` run after the last RTL change, which moved the tag pipeline's victim pick into a function and removed one line and two branches from the count.
 
 Netlist simulation
 ------------------

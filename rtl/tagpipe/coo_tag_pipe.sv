@@ -333,14 +333,7 @@ module coo_tag_pipe
   assign own_access = t4_valid && !victim_phase && t4_ret.access;
   assign own_ready = !t4_ret.pass || wb.free_valid;
 
-  always_comb begin
-    victim_sel = '0;
-    for (int sub = VICTIMS - 1; sub >= 0; sub--) begin
-      if (t4_ret.victims[sub]) begin
-        victim_sel = SB_LINE_W'(sub);
-      end
-    end
-  end
+  assign victim_sel = first_victim(t4_ret.victims);
 
   always_comb begin
     fg.valid = 1'b0;
@@ -397,12 +390,8 @@ module coo_tag_pipe
       fg.next_req = '0;
       fg.next_req.set = next_set;
       fg.next_req.dst = DST_WB;
-      for (int sub = VICTIMS - 1; sub >= 0; sub--) begin
-        if (next_victims[sub]) begin
-          fg.next_req.start = next_victim_start[sub];
-          fg.next_req.size  = next_victim_size[sub];
-        end
-      end
+      fg.next_req.start = next_victim_start[first_victim(next_victims)];
+      fg.next_req.size = next_victim_size[first_victim(next_victims)];
     end
   end
 
@@ -422,22 +411,18 @@ module coo_tag_pipe
     engine.next_size = t4_ret.access_req.size;
     if (t4_valid && (victim_phase || (own_access && !own_ready))) begin
       engine.next_valid = victims_left != '0 || t4_ret.access;
-      for (int sub = VICTIMS - 1; sub >= 0; sub--) begin
-        if (victims_left[sub]) begin
-          engine.next_start = t4_ret.victim_start[sub];
-          engine.next_size  = t4_ret.victim_size[sub];
-        end
+      if (victims_left != '0) begin
+        engine.next_start = t4_ret.victim_start[first_victim(victims_left)];
+        engine.next_size  = t4_ret.victim_size[first_victim(victims_left)];
       end
     end else begin
       engine.next_valid = t3_valid && (t3_retire.victims != '0 || t3_retire.access);
       engine.next_sub_base = addr_set(t3_op.addr) [$clog2(SUBARRAYS)-1:0];
       engine.next_start = t3_retire.access_req.start;
       engine.next_size = t3_retire.access_req.size;
-      for (int sub = VICTIMS - 1; sub >= 0; sub--) begin
-        if (t3_retire.victims[sub]) begin
-          engine.next_start = t3_retire.victim_start[sub];
-          engine.next_size  = t3_retire.victim_size[sub];
-        end
+      if (t3_retire.victims != '0) begin
+        engine.next_start = t3_retire.victim_start[first_victim(t3_retire.victims)];
+        engine.next_size  = t3_retire.victim_size[first_victim(t3_retire.victims)];
       end
     end
   end

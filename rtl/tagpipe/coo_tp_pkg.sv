@@ -125,6 +125,17 @@ package coo_tp_pkg;
     return runs;
   endfunction
 
+  function automatic logic [SB_LINE_W-1:0] first_victim(logic [VICTIMS-1:0] victims);
+    logic [SB_LINE_W-1:0] first;
+    first = '0;
+    for (int line = VICTIMS - 1; line >= 0; line--) begin
+      if (victims[line]) begin
+        first = SB_LINE_W'(line);
+      end
+    end
+    return first;
+  endfunction
+
   // Only these outcomes write lines back. The victim count of T2 is formed for every op, so it
   // is not a pool need by itself. The function reads four flags of the plan.
   /* verilator lint_off UNUSEDSIGNAL */
