@@ -10,8 +10,7 @@ from cocotb.triggers import RisingEdge
 import llc_env
 from coo_model.compression import RAW_SIZE, compress
 from llc_env import LlcEnv, sample
-from set_layout import FragmentedSet, fragmented_plan
-from test_top_compaction import grow_write
+from set_layout import FragmentedSet, fragmented_plan, grow_write
 from traffic import address, compressible_line, random_line
 
 SETS = 1 << int(os.environ["COO_SET_W"])

@@ -5,10 +5,10 @@ import random
 import cocotb
 
 import cover_points
-from coo_model.compression import RAW_SIZE, compress
+from coo_model.compression import RAW_SIZE
 from llc_env import LlcEnv
-from set_layout import FragmentedSet, fragmented_plan, sized_line
-from traffic import SETS, address, random_line
+from set_layout import FragmentedSet, fragmented_plan, grow_write, sized_line
+from traffic import SETS, address
 
 WRITEBACK_LIMIT = 16
 OWN_SET_WAIT_LIMIT = 48
@@ -42,17 +42,6 @@ async def unloaded_latencies(env, lines, identifier=7):
         await env.cycles(12)
         latencies[line] = offered_latency(read)
     return latencies
-
-
-def grow_write(env, rng, line, identifier=0, delay=0):
-    """Strobed single-beat write into the lower half that makes the line raw (four segments)."""
-    current = env.model.line(line)
-    for _ in range(1000):
-        chunk = random_line(rng)[:24]
-        if compress(current[:8] + chunk + current[32:])[0] == RAW_SIZE:
-            data = int.from_bytes(bytes(8) + chunk, "little")
-            return env.write_partial(line, data, identifier, strobes=((1 << 24) - 1) << 8, delay=delay)
-    raise AssertionError(f"no write makes {line:#x} raw")
 
 
 async def fragmented_set(env, rng, set_index, first_tag):
@@ -165,8 +154,8 @@ async def test_grow_waits_for_busy_engine(dut):
         touched += first.lines + second.lines
         compactions = await env.reg_read("CNT_COMPACTIONS")
 
-        leader = grow_write(env, rng, first_grow, identifier=1, delay=2)
-        follower = grow_write(env, rng, second_grow, identifier=2, delay=2 + offset)
+        leader = grow_write(env, rng, first_grow, RAW_SIZE, identifier=1, delay=2)
+        follower = grow_write(env, rng, second_grow, RAW_SIZE, identifier=2, delay=2 + offset)
         await env.wait([leader, follower])
         await env.cycles(60)
         counted = await env.reg_read("CNT_COMPACTIONS") - compactions
@@ -205,7 +194,7 @@ async def lock_under_stream(env, rng, set_index, first_tag, stream_lines, order,
     async def stream(write_line):
         first = env.cycle + 4
         if write_line == grow:
-            write = grow_write(env, rng, grow, identifier=1, delay=first - env.cycle)
+            write = grow_write(env, rng, grow, RAW_SIZE, identifier=1, delay=first - env.cycle)
         else:
             data = int.from_bytes(env.model.line(write_line)[:32], "little")
             write = env.write_partial(write_line, data, identifier=1, delay=first - env.cycle)

@@ -175,3 +175,22 @@ def longest(free):
         length = length + 1 if segment_free else 0
         best = max(best, length)
     return best
+
+
+def grow_write(env, rng, line, size, identifier=0, delay=0):
+    """Strobed single-beat write into the lower half that gives the line the new size."""
+    current = env.model.line(line)
+    length = 24 if size == RAW_SIZE else 8
+    for _ in range(1000):
+        if size == RAW_SIZE:
+            chunk = random_line(rng)[:length]
+        else:
+            element = int.from_bytes(current[:8], "little")
+            reach = 100 if size == 2 else 1 << 30
+            chunk = ((element + rng.randint(1, reach)) % (1 << 64)).to_bytes(8, "little")
+        merged = current[:8] + chunk + current[8 + length:]
+        if compress(merged)[0] == size:
+            data = int.from_bytes(bytes(8) + chunk + bytes(24 - length), "little")
+            strobes = ((1 << length) - 1) << 8
+            return env.write_partial(line, data, identifier, strobes=strobes, delay=delay)
+    raise AssertionError(f"no write grows {line:#x} to {size} segments")

@@ -5,10 +5,10 @@ import random
 import cocotb
 
 import cover_points
-from coo_model.compression import RAW_SIZE, compress
+from coo_model.compression import RAW_SIZE
 from coo_model.registers import ALLOC_EN, COMP_EN, COMPACT_EN
 from llc_env import LlcEnv
-from set_layout import FragmentedSet, fragmented_plan, interleaved_plan, sized_line
+from set_layout import FragmentedSet, fragmented_plan, grow_write, interleaved_plan, sized_line
 from traffic import SET_SHIFT, SETS, TAG_SHIFT, address, compressible_line, random_line
 
 OWN_SET_WAIT_LIMIT = 48
@@ -48,25 +48,6 @@ async def unloaded_latency(env, line, identifier=0, length=1):
     await env.wait([read])
     await env.cycles(20)
     return offered_latency(read)
-
-
-def grow_write(env, rng, line, size, identifier=0, delay=0):
-    """Strobed single-beat write into the lower half that gives the line the new size."""
-    current = env.model.line(line)
-    length = 24 if size == RAW_SIZE else 8
-    for _ in range(1000):
-        if size == RAW_SIZE:
-            chunk = random_line(rng)[:length]
-        else:
-            element = int.from_bytes(current[:8], "little")
-            reach = 100 if size == 2 else 1 << 30
-            chunk = ((element + rng.randint(1, reach)) % (1 << 64)).to_bytes(8, "little")
-        merged = current[:8] + chunk + current[8 + length:]
-        if compress(merged)[0] == size:
-            data = int.from_bytes(bytes(8) + chunk + bytes(24 - length), "little")
-            strobes = ((1 << length) - 1) << 8
-            return env.write_partial(line, data, identifier, strobes=strobes, delay=delay)
-    raise AssertionError(f"no write grows {line:#x} to {size} segments")
 
 
 async def flush_and_check(env, sets, lines, patience=2000):

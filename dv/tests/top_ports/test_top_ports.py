@@ -8,11 +8,11 @@ from cocotb.triggers import RisingEdge
 
 import cover_points
 from coo_model.axi import FIXED, INCR, WRAP, supported
-from coo_model.compression import RAW_SIZE, compress
+from coo_model.compression import RAW_SIZE
 from coo_model.registers import COMPACT_EN, MAINT_BUSY, OFFSET, REGISTERS, maint_command
 from llc_env import LlcEnv, pauses, sample
 from port_watch import watch_ports
-from set_layout import FragmentedSet, fragmented_plan, sized_line
+from set_layout import FragmentedSet, fragmented_plan, grow_write, sized_line
 from traffic import (DECERR_FLAG, ERROR_BASE, FULL_STROBES, address, compressible_line, mixed_line, random_line,
                      random_write_beats)
 
@@ -660,17 +660,6 @@ async def test_apb_reads(dut):
 
 
 # DATA ARRAY CONFLICTS
-def grow_to_raw(env, rng, line, identifier, delay):
-    """Strobed single-beat write into the lower half that makes the line raw."""
-    current = env.model.line(line)
-    for _ in range(1000):
-        chunk = random_line(rng)[:24]
-        if compress(current[:8] + chunk + current[32:])[0] == RAW_SIZE:
-            data = int.from_bytes(bytes(8) + chunk, "little")
-            return env.write_partial(line, data, identifier, strobes=((1 << 24) - 1) << 8, delay=delay)
-    raise AssertionError(f"no write makes {line:#x} raw")
-
-
 def sharing_sets(set_index):
     """Sets whose rows lie in the same sub-arrays, then two that share some of them."""
     return [(set_index + 64) % 1024, (set_index + 128) % 1024, set_index ^ 512,
@@ -738,7 +727,7 @@ async def test_compaction_array_conflicts(dut):
 
         before = await env.reg_read("CNT_COMPACTIONS")
         requests, growing = hammer(env, rng, own, others, GROW_DELAY + lead, 200,
-                                   lambda delay: grow_to_raw(env, rng, grow, identifier=1, delay=delay), GROW_DELAY)
+                                   lambda delay: grow_write(env, rng, grow, RAW_SIZE, identifier=1, delay=delay), GROW_DELAY)
         await env.wait(requests + [growing])
         overlapping = sum(growing.handshake_cycle <= request.handshake_cycle <= growing.done_cycle
                           for request in requests)
