@@ -1,0 +1,31 @@
+// Cooma-MCC product sources in compile order.
+rtl/pkg/coo_pkg.sv
+rtl/mcc/coo_mcc_pkg.sv
+rtl/if/coo_rdret_if.sv
+rtl/if/coo_line_out_if.sv
+rtl/mcc/if/coo_mcc_lookup_if.sv
+rtl/mcc/if/coo_mcc_result_if.sv
+rtl/mcc/if/coo_mcc_done_if.sv
+rtl/mcc/if/coo_mcc_dp_cmd_if.sv
+rtl/mcc/if/coo_mcc_rp_dp_if.sv
+rtl/mcc/if/coo_mcc_trigger_if.sv
+rtl/mcc/if/coo_mcc_rp_op_if.sv
+rtl/mcc/if/coo_mcc_pool_if.sv
+rtl/mcc/if/coo_mcc_dn_if.sv
+rtl/mcc/if/coo_mcc_ctl_if.sv
+rtl/mcc/if/coo_mcc_fl_regs_if.sv
+rtl/mcc/if/coo_mcc_event_if.sv
+rtl/ram/coo_ram_1p.sv
+rtl/ram/coo_ram_1r1w.sv
+rtl/compress/coo_bdi_pkg.sv
+rtl/compress/coo_prefix_add.sv
+rtl/compress/coo_comp_bdi.sv
+rtl/compress/coo_compressor.sv
+rtl/compress/coo_decomp_bdi.sv
+rtl/compress/coo_decompressor.sv
+// front end
+// metadata pipeline
+// data path and AXI master
+// repack engine and allocator
+// registers
+rtl/mcc/top/coo_mcc.sv
