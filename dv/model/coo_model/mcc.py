@@ -270,6 +270,7 @@ class MccModel:
         self.cnt_pool_empty = 0
         self.errors = []  # every error logged since the log was last cleared
         self.outcomes = []  # (request, case) of every write, for cover points and tests
+        self.last_repack = None  # (old class or None, new class) of the latest repack
 
     @property
     def enabled(self):
@@ -479,6 +480,7 @@ class MccModel:
             self.cnt_mapped[entry.cls] = (self.cnt_mapped[entry.cls] - 1) & COUNTER_MASK
         self.cnt_mapped[cls] = (self.cnt_mapped[cls] + 1) & COUNTER_MASK
         self.cnt_repacks = (self.cnt_repacks + 1) & COUNTER_MASK
+        self.last_repack = (entry.cls if entry.mapped else None, cls)
         self.pages[page] = new
         self._store(line_addr, data, size, payload)
         self._watch_low_water()

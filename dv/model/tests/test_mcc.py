@@ -1,6 +1,5 @@
 import random
 
-import pytest
 
 from coo_model.axi import DECERR, FIXED, INCR, OKAY, SLVERR, WRAP, Burst
 from coo_model.compression import compress

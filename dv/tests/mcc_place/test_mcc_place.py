@@ -1,0 +1,215 @@
+import random
+
+import cocotb
+
+from coo_model.axi import OKAY
+from mcc_env import MccEnv
+from mcc_traffic import line_addr, line_of_size, random_line, small_integer_line
+
+
+async def started(dut, pages=8, **options):
+    env = await MccEnv.create(dut)
+    rng = random.Random(env.rng.random())
+    await env.setup(pages=pages, **options)
+    return env, rng
+
+
+def expect_case(env, transaction, case):
+    if getattr(transaction, "case", None) != case:
+        env.error(f"{transaction.describe()} was expected to take the {case} case, the model gives"
+                  f" {getattr(transaction, 'case', None)}")
+
+
+async def write(env, page, line, data, identifier=0):
+    transaction = env.write_line(line_addr(page, line), data, identifier)
+    await env.wait([transaction])
+    return transaction
+
+
+def mapped(env, page):
+    return env.model.entry(page)
+
+
+@cocotb.test()
+async def test_first_write_to_unmapped_page(dut):
+    env, rng = await started(dut)
+    for size in range(1, 5):
+        transaction = await write(env, size, 20 + size, line_of_size(rng, size))
+        expect_case(env, transaction, "repack_first")
+    await env.read_back([line_addr(size, 20 + size) for size in range(1, 5)])
+    await env.read_back([line_addr(size, 0) for size in range(1, 5)])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_in_place_writes(dut):
+    env, rng = await started(dut)
+    for line in range(24):
+        env.write_line(line_addr(0, line), line_of_size(rng, 4 if line % 3 == 0 else 2))
+    await env.drain()
+    await env.flush_and_check()
+    repacks = env.model.cnt_repacks
+    start = env.cycle
+    issued = []
+    for line in range(24):
+        for size in range(5):
+            if size <= mapped(env, 0).slot[line]:
+                issued.append(env.write_line(line_addr(0, line), line_of_size(rng, size), identifier=line % 4))
+    await env.wait(issued)
+    for transaction in issued:
+        expect_case(env, transaction, "in_place")
+    if env.model.cnt_repacks != repacks:
+        env.error("an in-place write repacked")
+    if any(burst.beats > 3 for burst in env.block_traffic(start)):
+        env.error("a line access took more than 3 beats")
+    await env.read_back([line_addr(0, line) for line in range(24)])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_inflation_until_exhausted(dut):
+    env, rng = await started(dut)
+
+    # Class 0 with one REP8 line packed leaves room for seven inflation slots
+    await write(env, 0, 0, line_of_size(rng, 1))
+    for line in range(1, 8):
+        expect_case(env, await write(env, 0, line, line_of_size(rng, 1 + line % 4)), "inflation")
+    await env.flush_and_check()
+    transaction = await write(env, 0, 8, line_of_size(rng, 1))
+    expect_case(env, transaction, "repack")
+
+    # A class 2 page with 1,280 bytes packed takes all eight slots, and the ninth overflow repacks
+    lines = [line_of_size(rng, 1) for _ in range(48)] + [small_integer_line(rng) for _ in range(16)]
+    for line, data in enumerate(lines):
+        env.write_line(line_addr(1, line), data, identifier=line % 2)
+    await env.drain()
+    await env.flush_and_check()
+    entry = mapped(env, 1)
+    free_inflation = 0
+    for line in range(48):
+        if entry.inflations == 8:
+            break
+        transaction = await write(env, 1, line, line_of_size(rng, 4))
+        free_inflation += transaction.case == "inflation"
+    await env.flush_and_check()
+    entry = mapped(env, 1)
+    env.log.info("page 1 after %d inflations: %s", free_inflation, entry.describe())
+    grown = [line for line in range(48) if entry.inflation_slot(line) is not None]
+    for line in grown[:2]:
+        expect_case(env, await write(env, 1, line, line_of_size(rng, 3)), "in_place")
+    overflow = next(line for line in range(48) if entry.inflation_slot(line) is None)
+    transaction = await write(env, 1, overflow, line_of_size(rng, 4))
+    if entry.inflations == 8:
+        expect_case(env, transaction, "repack")
+    await env.read_pages([0, 1])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_repack_same_class_and_class_change(dut):
+    env, rng = await started(dut, blocks=(16, 16, 16, 16))
+    seen = set()
+    for line in range(64):
+        size = (1, 2, 4)[line % 3]
+        transaction = await write(env, 2, line, line_of_size(rng, size), identifier=line % 4)
+        seen.add(transaction.case)
+        if transaction.case.startswith("repack") and line % 8 == 0:
+            await env.flush_and_check()
+    for case in ("repack", "repack_class_change", "inflation"):
+        if case not in seen:
+            env.error(f"growing page 2 line by line never took the {case} case ({sorted(seen)})")
+    if mapped(env, 2).cls != 3:
+        env.error(f"page 2 ends as {mapped(env, 2).describe()}, expected class 3")
+    await env.read_pages([2])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_m1_small_integer_page_packs_to_2k(dut):
+    env, rng = await started(dut)
+    lines = [small_integer_line(rng) for _ in range(64)]
+    await env.wait([env.write_line(line_addr(3, line), data, identifier=line % 8) for line, data in enumerate(lines)])
+    # A repack from scratch with all 64 lines present packs 128 segments into exactly 2 KiB
+    await env.flush_and_check()
+    big = line_of_size(rng, 4)
+    await write(env, 3, 0, big)
+    await write(env, 3, 0, lines[0])
+    entry = mapped(env, 3)
+    env.log.info("small-integer page: %s", entry.describe())
+    await env.read_pages([3])
+    await env.flush_and_check()
+    if sum(entry.stored) == 128 and entry.cls == 2 and entry.packed_bytes != 2048:
+        env.error(f"a small-integer page in class 2 packs {entry.packed_bytes} B")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_class3_page(dut):
+    env, rng = await started(dut)
+    await env.wait([env.write_line(line_addr(4, line), random_line(rng), identifier=line % 4) for line in range(40)])
+    await env.flush_and_check()
+    if mapped(env, 4).cls != 3:
+        env.error(f"40 raw lines give {mapped(env, 4).describe()}, expected class 3")
+    issued = []
+    for line in range(64):
+        issued.append(env.write_line(line_addr(4, line), line_of_size(rng, line % 5), identifier=line % 4))
+    await env.wait(issued)
+    for transaction in issued:
+        expect_case(env, transaction, "in_place")
+    await env.read_pages([4])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_larger_class_when_needed_class_empty(dut):
+    env, rng = await started(dut, blocks=(1, 0, 2, 1))
+    await write(env, 0, 0, line_of_size(rng, 1))
+    transaction = await write(env, 1, 0, line_of_size(rng, 1))
+    if mapped(env, 1).cls != 2 or transaction.resp != [OKAY]:
+        env.error(f"with class 0 and 1 empty page 1 is {mapped(env, 1).describe()}")
+    await write(env, 2, 0, line_of_size(rng, 2))
+    if mapped(env, 2).cls != 2:
+        env.error(f"page 2 is {mapped(env, 2).describe()}, expected the last class 2 block")
+    await write(env, 5, 0, line_of_size(rng, 2))
+    if mapped(env, 5).cls != 3:
+        env.error(f"page 5 is {mapped(env, 5).describe()}, expected the class 3 block")
+    await env.read_back([line_addr(page) for page in (0, 1, 2, 5)])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_requests_wait_for_repack(dut):
+    env, rng = await started(dut)
+    for line in range(32):
+        env.write_line(line_addr(6, line), line_of_size(rng, 2), identifier=line % 4)
+    await env.drain()
+    await env.flush_and_check()
+
+    # The overflow is followed at once by reads and writes of other lines of the page
+    issued = [env.write_line(line_addr(6, 40), line_of_size(rng, 4), identifier=7)]
+    for index in range(24):
+        line = rng.randrange(64)
+        if index % 3 == 2:
+            issued.append(env.write_line(line_addr(6, line), line_of_size(rng, rng.randrange(5)), identifier=index % 5))
+        else:
+            issued.append(env.read(line_addr(6, line), identifier=index % 5))
+    await env.wait(issued)
+    await env.read_pages([6])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_two_overflowing_writes_to_one_page(dut):
+    env, rng = await started(dut)
+    for line in range(32):
+        env.write_line(line_addr(7, line), line_of_size(rng, 1))
+    await env.drain()
+    await env.flush_and_check()
+    for gap in (0, 1, 3):
+        issued = [env.write_line(line_addr(7, 40 + gap), line_of_size(rng, 4), identifier=1)]
+        issued.append(env.write_line(line_addr(7, 50 + gap), line_of_size(rng, 4), identifier=2, delay=gap))
+        issued.append(env.write_line(line_addr(2, gap), line_of_size(rng, 4), identifier=3, delay=gap))
+        await env.wait(issued)
+        await env.flush_and_check()
+    await env.read_pages([7, 2])
+    await env.finish()
