@@ -1,0 +1,256 @@
+Cooma-MCC verification
+======================
+
+The controller is verified at its ports against a transaction-level reference model. The model and the tests are written from the Cooma-MCC interface specification and the port list of ``coo_mcc``, without reading the RTL. Where a test and the design disagree, the specification decides which one is fixed, and expected values always come from the model.
+
+Environment
+-----------
+
+The testbench (``dv/tests/common/mcc_env.py``) runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_mcc``, with the bound checker modules compiled in, at a clock period of 1.876 ns. Every figure is counted in clock cycles.
+
+- The upstream agent is the slice's cycle-exact AXI4 master on ``s_axi_*``, with the model and the scoreboard in its clock loop. An AR and an AW accepted in the same cycle reach the model read first.
+- Main memory is a cocotbext-axi ``AxiRam`` on ``m_axi_*``, reset together with the controller. Errors are injected by address range and direction on its read and write paths, for a number of beats or until cleared. A test that injects an error also fails when the error was never met, because the case it stands for did not run.
+- A downstream monitor checks the burst forms (32-byte INCR beats, aligned addresses, lock, cache and prot at 0), that every access lies in the metadata table, a free-list stack or a block given to the controller, two beats with all strobes for metadata, one beat for a free-list transfer, one to three beats with whole-segment strobes for a line, and that RREADY and BREADY stay 1. It fails a read and a write of the same metadata or free-list bytes in flight together, a second write-back of one entry before the first one's B, and a second transfer of one free list while one is open. It counts metadata fills, write-backs, spills and refills, and keeps the handshake and last-beat cycle of every burst for the latency tests.
+- The APB side has a cycle-exact driver. Every register access is checked against the model, PSLVERR included, for the bits the specification fixes.
+- ``setup`` programs MD_BASE, PAGE_COUNT, the free-list bases, capacities and low-water marks with ENABLE at 0, writes the stacks into memory and sets FL_COUNT (or pushes every number through FL_PUSH), runs FORMAT and sets CTRL. ``setup_again`` restarts a flushed controller after a reset on the table and the stacks that memory holds.
+- Back-pressure comes from pause generators on all ten channels. A test can also hold a downstream channel completely and release it later.
+- A watchdog fails the test when a request has been presented for longer than its bound (6,000 cycles unless the test sets another) without its last response. READY on AR, AW and W must be low during reset, and AR and AW must be ready no later than 256 cycles after it. PREADY must be low during reset.
+- Every suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed, and the seed alone decides the stimulus.
+
+Reference model
+---------------
+
+The model (``dv/model/coo_model/mcc.py``) has no simulator dependency. It keeps the upstream contents as the truth, one 64-byte line at a time, and computes every line's encoding, size and payload with the slice's ``compression`` module. Requests take effect at their address handshakes, in handshake order.
+
+- A write is merged into the old line and placed by the cases of the section Write placement, in their order. The model keeps every page's entry (MAPPED, CLASS, BLOCK, STORED, SLOT and the inflation slots) and applies the class rule of a repack, the fall-back to a larger class, and POOL_EMPTY when no list of the needed class or above has a block.
+- The free lists are stacks of block numbers, and a repack takes the top one. The controller may take any other, so the model compares layouts and counts, never numbers, and adopts the numbers that memory holds after each image check.
+- Unsupported requests, ENABLE at 0 and pages at or above PAGE_COUNT give their SLVERR or DECERR beats and change nothing.
+- A test tells the model which downstream error it injected (data read, data write, metadata fill, repack gather or write-out). The model then predicts the response, what changes and what is logged. A line whose write failed is undefined until it is written again, and its reads are not compared.
+- The model predicts CTRL, PAGE_COUNT, MD_BASE, the free-list registers, IRQ_ENABLE, IRQ_STATUS, ERR_INFO and ERR_ADDR, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and CNT_POOL_EMPTY, and the sum FL_COUNT + FL_CACHED at rest. CNT_MD_MISSES is compared with the metadata fills the monitor saw. A LOW_WATER bit must be set while its count is below the mark, and may be set within 9 blocks of it, because a repack takes its block before it frees the old one and a transfer holds up to 8 numbers.
+- The specification gives no numbers for ERR_INFO.CODE. The environment learns the code of each kind the first time it is logged, and fails when a kind changes its code or two kinds share one.
+
+The image checker walks the memory image after FLUSH. It reads FL_COUNT and FL_CACHED, the stacks and every entry of the table, and asserts:
+
+- FL_CACHED is 0 and FL_COUNT is at most FL_CAP for every class;
+- every block is held by exactly one free list or exactly one page, never both, and was given to the controller;
+- every entry equals the model's entry (all fields but BLOCK), its reserved bits are zero, and an unmapped entry is all zeros;
+- the packed slots and the inflation slots lie inside the block and never overlap, slots are taken in order, and a class 3 page has every SLOT at 4 and no inflation slot;
+- every stored line's payload in memory is exactly the model's payload;
+- the pages of each class and the free blocks of each list are as many as the model expects.
+
+Model self-checks run with ``python -m pytest dv/model/tests/test_mcc.py``. They check the entry field positions against the table of the specification, line locations, the class boundaries, every placement case, the inflation limits in classes 0 and 2, the fall-back to a larger class, POOL_EMPTY, the fault cases, the access rules, refused pushes, LOW_WATER and FORMAT. The checker is run on images written by the model after random traffic, on an image with another legal block choice, and on images with a flipped payload bit, a block both free and owned, a cached number, a wrong STORED field, a reserved bit and a block never given, each of which it must report.
+
+Test plan
+---------
+
+Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most tests end with a check of the registers at rest and a FLUSH with the image check. Tests named after a finding of the design review of the controller plan carry its number.
+
+.. list-table:: mcc_basic
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_every_size_read_write
+     - Lines of every stored size in four pages, read with eleven burst shapes (full, WRAP from either half, unaligned INCR, halves, narrow sizes 1 to 16 bytes)
+   * - test_zero_lines_and_pages
+     - An unmapped page reads zeros and a zero write to it maps nothing, both without block traffic. A zero line in a mapped page is read without memory, and lines turn zero and nonzero again
+   * - test_partial_writes
+     - Narrow writes of every size at aligned offsets, strobed halves and strobed 2-beat bursts, on mapped, unmapped, REP8 and RAW lines
+   * - test_unsupported_bursts
+     - FIXED, reserved, 3-, 4- and 256-beat, line-crossing, misaligned WRAP and narrow 2-beat requests get SLVERR beats with zero data and reach no block
+   * - test_decerr_and_disabled
+     - Pages at and above PAGE_COUNT answer DECERR, ENABLE at 0 answers SLVERR without traffic, and a larger PAGE_COUNT takes effect
+   * - test_exclusive_okay
+     - Exclusive reads and writes are performed and answered OKAY
+   * - test_apb_map
+     - Reset values of ID and VERSION, PSLVERR in one access cycle at unmapped offsets, register masks, and the configuration registers refused while enabled
+   * - test_compression_disabled
+     - With COMP_EN at 0 every line is stored RAW, a zero line included
+   * - test_backpressure_mix
+     - 600 random requests to six pages with back-pressure on both ports
+
+.. list-table:: mcc_place
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_first_write_to_unmapped_page
+     - The first nonzero write maps the page by a repack, for every size
+   * - test_in_place_writes
+     - Writes of every size up to a line's slot stay in place without a repack
+   * - test_inflation_until_exhausted
+     - Seven inflation slots above one packed line in class 0, eight in a class 2 page, in-place writes to inflated lines, and the repack once slots or room run out
+   * - test_repack_same_class_and_class_change
+     - A page grown line by line repacks in its class, changes class up to class 3, and inflates on the way
+   * - test_m1_small_integer_page_packs_to_2k
+     - A page of 64 small-integer lines packs 128 segments into a 2 KiB block, and a RAW line then moves it to class 3
+   * - test_class3_page
+     - Writes of every size to a class 3 page always stay in place
+   * - test_larger_class_when_needed_class_empty
+     - With classes 0 and 1 empty a repack takes class 2, and then class 3
+   * - test_requests_wait_for_repack
+     - Reads and writes of other lines of a page follow its overflowing write at once and see the new layout
+   * - test_two_overflowing_writes_to_one_page
+     - Two overflowing writes to one page, 0 to 3 cycles apart, with a third to another page
+
+.. list-table:: mcc_meta
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_miss_then_hit
+     - The first access after FORMAT issues one metadata fill, and eight more reads of the page issue none and count as hits
+   * - test_many_pages
+     - 2,048 pages with writes, reads and rewrites under downstream back-pressure, with dirty entries written back
+   * - test_m5_writeback_order
+     - The downstream AW is held while a dirty entry is evicted, filled again, changed and evicted again behind 1,024 other pages, then released
+   * - test_m5_evict_refill_change_repeat
+     - Four rounds of change, eviction behind 1,024 pages and read-back of one page, with AW and B slow
+   * - test_fill_merge_many_waiters
+     - After a reset of a flushed controller, 24 reads of one page wait on its fill
+
+.. list-table:: mcc_pool
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_m4_refill_waits_for_spill
+     - Six waves of eight pages mapped in class 0 and grown to class 1, with pushes, so the class 0 list spills and refills many times while the downstream B is slow. Ownership is checked after every second wave
+   * - test_m2_pool_empty_traffic_continues
+     - A write with no block free gets SLVERR, POOL_EMPTY and ERROR are logged and ``irq`` rises. 160 requests to that page and to mapped pages then complete, and after a push the overflow succeeds
+   * - test_low_water
+     - LOW_WATER of class 0 is set and raises ``irq`` once the count falls below the mark, and clears once blocks are pushed
+   * - test_push_refused
+     - Pushes of 2^31 and above, of misaligned numbers and past FL_CAP end with PSLVERR and log PUSH_REFUSED, and the lists keep working
+   * - test_push_waits_while_spill_in_flight
+     - With the downstream B held, an FL_PUSH waits with PREADY low once the cache is full and its spill is open, and completes when B is released
+
+.. list-table:: mcc_errors
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_data_read_error
+     - A failing line read gives SLVERR on every beat and logs DATA_READ with the request's address, and a partial write of the line fails unapplied
+   * - test_data_write_error
+     - A failing line write gets SLVERR, logs DATA_WRITE and leaves the line undefined until it is written again
+   * - test_md_fill_error
+     - A failing metadata fill answers the waiting read and then a write with SLVERR, logs MD_FILL with the entry's address and caches nothing
+   * - test_md_writeback_error
+     - A failing write-back in FLUSH logs MD_WRITEBACK and memory keeps the older entry, which a reset then exposes
+   * - test_m3_repack_gather_error
+     - A gather read error abandons the repack with SLVERR and REPACK_READ. Every line of the page reads as before, the new block is back on its list, and the next overflow succeeds
+   * - test_m3_repack_write_error
+     - A write-out error on every free block of the needed class abandons the repack the same way, with REPACK_WRITE
+   * - test_errors_then_traffic
+     - A read error in the middle of 20 reads of the same page fails only its own read
+
+.. list-table:: mcc_cmd
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_flush_then_image
+     - Random traffic, FLUSH and the image check, and more traffic on the same state
+   * - test_flush_under_traffic
+     - Three FLUSH commands while random traffic with downstream back-pressure keeps arriving
+   * - test_format_under_traffic
+     - FORMAT while random traffic arrives. Requests accepted before the command see the old contents and later ones see unmapped pages
+   * - test_command_while_busy
+     - During a FORMAT of 4,096 pages STATUS.BUSY is 1, and CMD and the configuration registers refuse writes
+   * - test_format_enabled_and_disabled
+     - FORMAT with ENABLE at 1 and at 0 clears CNT_MAPPED and unmaps every page
+
+.. list-table:: mcc_reset
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_reset_values
+     - Every readable register reads its reset value in one access cycle, after power-up and after a reset that follows traffic
+   * - test_access_in_first_cycle_after_reset
+     - An APB read of ID in the first cycle after reset completes in one access cycle, and an AXI read and write offered in the first cycle get SLVERR (ENABLE is 0)
+   * - test_reset_mid_traffic
+     - Four resets at random points of random traffic with back-pressure on both ports, each followed by a fresh setup
+   * - test_reset_during_repack_and_format
+     - Resets 3, 12 and 40 cycles after an overflowing write and during a FORMAT of 2,048 pages
+   * - test_reset_after_flush_keeps_data
+     - After FLUSH and a reset, software sets the lists up again from memory and every line reads back
+
+.. list-table:: mcc_perf
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_read_latency
+     - With the entry cached, a zero line or an unmapped page answers within 10 cycles, and a stored line of size s takes one fixed number of cycles over the memory's own latency for each s, at most 14
+   * - test_lookup_per_cycle
+     - 1,024 single-beat reads of one-beat lines with cached entries, offered one per cycle on 32 IDs, are accepted at one per cycle and go downstream at one per cycle (2% allowed for filling and draining)
+   * - test_m1_footprint_mix
+     - The slice's generated page mix (zero pages, small-integer arrays and pointer arrays in equal shares, 30 pages) takes at most 1/1.7 of its uncompressed size in blocks and metadata. Blocks per class are reported
+
+.. list-table:: mcc_random
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_random_seeds
+     - Per seed, a footprint of pages, IDs, write and full-line shares, unsupported and out-of-range requests, compression and back-pressure, and 1,500 random requests in three parts, each followed by a register check and an image check. A failing seed prints the make command that repeats it
+
+Cover points
+------------
+
+Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`` in each run folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - mcc.request.form
+     - read and write of every supported and unsupported shape
+   * - mcc.request.response
+     - OKAY, SLVERR and DECERR, for reads and writes
+   * - mcc.request.partial_write
+     - full-line and partial writes
+   * - mcc.write.case
+     - every placement case, POOL_EMPTY, each error case, refused and DECERR writes
+   * - mcc.repack.classes
+     - old class (or unmapped) and new class of every repack
+   * - mcc.read.stored
+     - reads of unmapped pages and of lines of each stored size
+   * - mcc.error.logged
+     - every kind of logged error
+   * - mcc.free_list.transfer
+     - spill and refill of each class
+   * - mcc.command
+     - FORMAT and FLUSH, with and without traffic
+   * - mcc.apb.access
+     - read and write, with and without PSLVERR
+   * - mcc.reset.traffic
+     - reset when idle, with upstream requests open, with downstream bursts open
+
+Running
+-------
+
+Each suite runs with ``make VENV=<venv> test-mcc_basic`` (likewise ``mcc_place``, ``mcc_meta``, ``mcc_pool``, ``mcc_errors``, ``mcc_cmd``, ``mcc_reset``, ``mcc_perf`` and ``mcc_random``). ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` set the seeds and length of ``mcc_random``, and a failing seed prints its own command line. ``COO_TRACE_LINES`` logs every request and response of the listed upstream line addresses.
+
+Measured figures are printed as ``RESULT name value unit`` lines in ``build/test/<suite>/sim.log``:
+
+- ``latency_zero_max`` and ``latency_added_size1`` to ``latency_added_size4`` from test_read_latency
+- ``lookups_per_cycle`` and ``downstream_reads_per_cycle`` from test_lookup_per_cycle
+- ``footprint_blocks_class0`` to ``footprint_blocks_class3``, ``footprint_bytes`` and ``footprint_ratio`` from test_m1_footprint_mix
+- ``md_fills`` and ``md_writebacks`` from test_many_pages, ``class0_spills`` and ``class0_refills`` from test_m4_refill_waits_for_spill, and ``ready_after_reset`` after every reset
+
+Limits
+------
+
+- The specification leaves the size of the metadata cache open, so eviction tests touch 1,024 or 2,048 pages. test_many_pages fails if no entry was written back. test_m5_writeback_order cannot see whether the evict, refill and second evict happened in the order it aims at, and relies on the image check and the read-back.
+- A read and a write of the same 32-byte beat of a block in flight together are counted but not failed, because two lines of one page can share a beat and the specification speaks of the same bytes. Data integrity there is checked end to end.
+- The numbers of ERR_INFO.CODE are not given by the specification, nor the address logged with DATA_WRITE and PUSH_REFUSED. The tests check consistent and distinct codes and leave those addresses unchecked. A repack error's address is accepted anywhere in the injected range.
+- The response to an unsupported request to a page at or above PAGE_COUNT is not ordered by the specification, so no test sends one.
+- A push is refused past FL_CAP when FL_COUNT + FL_CACHED would exceed FL_CAP. The specification says "the list", which we read as all its free blocks.
+- Whether an entry whose write-back failed stays cached is not specified, so test_md_writeback_error resets the controller before it reads the page again.
+- A request accepted in the cycle that completes a CMD write is taken as accepted before the command.
+- Free-list transfer errors are in the model (numbers lost to the list) but no test injects one yet.
+- Repacks of different pages that compete for the last blocks take them in a free order. The tests that empty a list keep such writes apart.
