@@ -142,6 +142,8 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
      - A gather read error abandons the repack with SLVERR and REPACK_READ. Every line of the page reads as before, the new block is back on its list, and the next overflow succeeds
    * - test_m3_repack_write_error
      - A write-out error on every free block of the needed class abandons the repack the same way, with REPACK_WRITE
+   * - test_free_list_transfer_error
+     - A failing refill and a failing spill of class 0 lose at most 8 numbers, invent none, log FREE_LIST, and the list keeps serving repacks
    * - test_errors_then_traffic
      - A read error in the middle of 20 reads of the same page fails only its own read
 
@@ -252,5 +254,5 @@ Limits
 - A push is refused past FL_CAP when FL_COUNT + FL_CACHED would exceed FL_CAP. The specification says "the list", which we read as all its free blocks.
 - Whether an entry whose write-back failed stays cached is not specified, so test_md_writeback_error resets the controller before it reads the page again.
 - A request accepted in the cycle that completes a CMD write is taken as accepted before the command.
-- Free-list transfer errors are in the model (numbers lost to the list) but no test injects one yet.
+- A failed free-list transfer loses numbers that the ports do not name. test_free_list_transfer_error takes the stack in memory after FLUSH as the list, once it has lost one to eight numbers and gained none.
 - Repacks of different pages that compete for the last blocks take them in a free order. The tests that empty a list keep such writes apart.

@@ -642,8 +642,8 @@ class MccModel:
                 continue
             for line in range(LINES):
                 size = entry.stored[line]
-                if size:
-                    _, payload = self.payloads[(page << PAGE_SHIFT) + 64 * line]
+                _, payload = self.payloads.get((page << PAGE_SHIFT) + 64 * line, (0, None))
+                if size and payload is not None:
                     write(entry.address(line), payload.to_bytes(SEGMENT_BYTES * size, "little"))
         for cls in range(CLASSES):
             words = b"".join(block.to_bytes(WORD_BYTES, "little") for block in self.free[cls])

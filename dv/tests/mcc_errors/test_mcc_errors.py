@@ -3,8 +3,8 @@ import random
 import cocotb
 
 from coo_model.axi import OKAY, SLVERR
-from coo_model.mcc import CMD_FLUSH, ENTRY_BYTES, IRQ_ERROR, LoggedError
-from mcc_env import MccEnv
+from coo_model.mcc import CMD_FLUSH, ENTRY_BYTES, IRQ_ERROR, TRANSFER_WORDS, LoggedError, free_list_words
+from mcc_env import FL_BASE, MccEnv
 from mcc_traffic import line_addr, line_of_size, random_line
 
 
@@ -192,6 +192,51 @@ async def test_m3_repack_write_error(dut):
     await env.wait([retry])
     expect_resp(env, retry, OKAY)
     await env.read_pages([page])
+    await env.finish()
+
+
+async def adopt_lost_numbers(env, cls, before):
+    """After a failed free-list transfer, take the stack that memory holds as the list, once it is shown to
+    lose at most one transfer of numbers and to invent none."""
+    await env.settle()
+    await env.command(CMD_FLUSH)
+    counts, cached = await env.free_counts()
+    words = free_list_words(env._ram_read, FL_BASE[cls], counts[cls])
+    lost = set(before) - set(words)
+    if cached[cls] or not set(words) <= set(before) or len(words) != len(set(words)):
+        env.error(f"free list {cls} holds {words} after a failed transfer, from {before}")
+    if not 1 <= len(lost) <= TRANSFER_WORDS:
+        env.error(f"a failed transfer of free list {cls} lost {len(lost)} numbers")
+    env.model.free[cls] = [block for block in env.model.free[cls] if block not in lost]
+    env.model.log_error("FREE_LIST", None)
+    await env.check_error_log()
+    await env.clear_error_log()
+
+
+@cocotb.test()
+async def test_free_list_transfer_error(dut):
+    env, rng = await started(dut, pages=32, blocks=(40, 0, 0, 0), spare=32)
+
+    # A refill fails before the first repack of class 0 takes a number
+    fault = env.inject("read", FL_BASE[0], FL_BASE[0] + 4 * 72, count=1)
+    before = list(env.model.free[0])
+    issued = [env.write_line(line_addr(page, 0), line_of_size(rng, 1), identifier=page) for page in range(4)]
+    await env.wait(issued)
+    env.require_hits(fault)
+    env.clear_faults()
+    taken = {env.model.entry(page).block for page in range(4)}
+    await adopt_lost_numbers(env, 0, [block for block in before if block not in taken])
+    await env.flush_and_check()
+
+    # A spill fails while pushes fill the cache
+    fault = env.inject("write", FL_BASE[0], FL_BASE[0] + 4 * 72, count=1)
+    pushed = await env.give_blocks(0, 24, first=64)
+    await env.settle()
+    env.require_hits(fault)
+    env.clear_faults()
+    await adopt_lost_numbers(env, 0, list(env.model.free[0]))
+    await env.flush_and_check()
+    await env.wait([env.write_line(line_addr(page, 0), line_of_size(rng, 1)) for page in range(4, 12)])
     await env.finish()
 
 
