@@ -14,7 +14,7 @@ The testbench (``dv/tests/common/mcc_env.py``) runs cocotb with cocotbext-axi an
 - The APB side has a cycle-exact driver. Every register access is checked against the model, PSLVERR included, for the bits the specification fixes.
 - ``setup`` programs MD_BASE, PAGE_COUNT, the free-list bases, capacities and low-water marks with ENABLE at 0, writes the stacks into memory and sets FL_COUNT (or pushes every number through FL_PUSH), runs FORMAT and sets CTRL. ``setup_again`` restarts a flushed controller after a reset on the table and the stacks that memory holds.
 - Back-pressure comes from pause generators on all ten channels. A test can also hold a downstream channel completely and release it later.
-- A watchdog fails the test when a request has been presented for longer than its bound (6,000 cycles unless the test sets another) without its last response. READY on AR, AW and W must be low during reset, and AR and AW must be ready no later than 256 cycles after it. PREADY must be low during reset.
+- A watchdog fails the test when a request has been presented for longer than its bound (6,000 cycles unless the test sets another) without its last response. READY on AR, AW and W and PREADY must be low during reset. A request offered in the first cycle after reset must be accepted within 256 cycles. READY that stays low with nothing offered is not an error, because AXI lets READY wait for VALID.
 - Every suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed, and the seed alone decides the stimulus.
 
 Reference model

@@ -4,7 +4,7 @@ import cocotb
 
 from coo_model.axi import SLVERR
 from coo_model.mcc import CMD_FORMAT, OFFSET, REGISTERS
-from mcc_env import MccEnv
+from mcc_env import READY_LIMIT, MccEnv
 from mcc_traffic import issue_random, line_addr, line_of_size, run_random
 
 
@@ -60,6 +60,11 @@ async def test_access_in_first_cycle_after_reset(dut):
             read = env.read(line_addr(0, 1), identifier=round_index)
             write = env.write_line(line_addr(1, 1), line_of_size(rng, 2), identifier=round_index)
             await env.wait([read, write])
+            for transaction in (read, write):
+                waited = transaction.handshake_cycle - env.reset_release_cycle
+                if waited > READY_LIMIT:
+                    env.error(f"{transaction.describe()} offered in the first cycle after reset was accepted"
+                              f" {waited} cycles later, the specification allows {READY_LIMIT}")
             if read.resp != [SLVERR, SLVERR] or write.resp != [SLVERR]:
                 env.error(f"requests in the first cycle after reset got {read.resp} and {write.resp}, ENABLE is 0")
         await env.wait_ready()
