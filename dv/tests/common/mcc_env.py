@@ -122,6 +122,7 @@ class DownstreamMonitor:
         self.reads = defaultdict(deque)  # arid -> bursts awaiting R
         self.writes = defaultdict(deque)  # awid -> bursts awaiting B
         self.w_order = deque()  # writes awaiting W beats, in AW order
+        self.early_w = deque()  # (cycle, strobes, last) of W beats not yet matched to an AW
         self.history = []  # every completed burst
         self.md_fills = 0
         self.md_writebacks = 0
@@ -228,26 +229,25 @@ class DownstreamMonitor:
                 mcc_cover.sample_free_list("spill", region[1])
 
         # WRITE DATA
+        # AXI lets W beats come ahead of their AW, so beats wait here until the burst they belong to is known.
         if sample(s["wvalid"]) and sample(s["wready"]):
-            strobe = sample(s["wstrb"])
-            last = sample(s["wlast"])
-            if not self.w_order:
-                env.error(f"cycle {cycle}: downstream W beat before its AW")
-            else:
-                burst = self.w_order[0]
-                burst.strobes.append(strobe)
-                final = len(burst.strobes) == burst.beats
-                if bool(last) != final:
-                    env.error(f"cycle {cycle}: downstream WLAST {last} on beat {len(burst.strobes) - 1} of"
-                              f" {burst.beats} to {burst.addr:#x}")
-                if burst.region[0] == "md" and strobe != FULL_STROBES:
-                    env.error(f"cycle {cycle}: metadata write to {burst.addr:#x} with WSTRB {strobe:#x}")
-                if burst.region[0] == "block" and any((strobe >> (16 * half) & 0xFFFF) not in (0, 0xFFFF)
-                                                      for half in (0, 1)):
-                    env.error(f"cycle {cycle}: line write to {burst.addr:#x} with WSTRB {strobe:#x},"
-                              f" not whole segments")
-                if final:
-                    self.w_order.popleft()
+            self.early_w.append((cycle, sample(s["wstrb"]), sample(s["wlast"])))
+        while self.early_w and self.w_order:
+            beat_cycle, strobe, last = self.early_w.popleft()
+            burst = self.w_order[0]
+            burst.strobes.append(strobe)
+            final = len(burst.strobes) == burst.beats
+            if bool(last) != final:
+                env.error(f"cycle {beat_cycle}: downstream WLAST {last} on beat {len(burst.strobes) - 1} of"
+                          f" {burst.beats} to {burst.addr:#x}")
+            if burst.region[0] == "md" and strobe != FULL_STROBES:
+                env.error(f"cycle {beat_cycle}: metadata write to {burst.addr:#x} with WSTRB {strobe:#x}")
+            if burst.region[0] == "block" and any((strobe >> (16 * half) & 0xFFFF) not in (0, 0xFFFF)
+                                                  for half in (0, 1)):
+                env.error(f"cycle {beat_cycle}: line write to {burst.addr:#x} with WSTRB {strobe:#x},"
+                          f" not whole segments")
+            if final:
+                self.w_order.popleft()
 
         # RESPONSES
         if sample(s["rvalid"]) and sample(s["rready"]):
@@ -364,12 +364,12 @@ class MccEnv:
     def _handshake(self, transaction):
         request = transaction.request
         if transaction.kind == "write":
-            _, case = self.model.outcomes[-1]
+            case = self.model.outcomes[-1][1] if self.model.outcomes else None
             transaction.case = case
             transaction.full = full_line_write(request, [strobe for _, strobe in transaction.beats]) \
                 if len(transaction.beats) == request.beats else None
             mcc_cover.sample_write_case(case)
-            if case.startswith("repack") and not case.endswith("error"):
+            if case in ("repack_first", "repack", "repack_class_change"):
                 mcc_cover.sample_repack(*self.model.last_repack)
         elif self.model.enabled and self.model.in_range(request.addr):
             page, line = mcc.split(request.addr)
