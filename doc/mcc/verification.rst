@@ -66,6 +66,8 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
      - Reset values of ID and VERSION, PSLVERR in one access cycle at unmapped offsets, register masks, and the configuration registers refused while enabled
    * - test_compression_disabled
      - With COMP_EN at 0 every line is stored RAW, a zero line included
+   * - test_thirty_two_requests_at_once
+     - With the downstream AR held, no more than 32 reads and writes of cached pages are accepted at once, and all complete once it is released. The number accepted is reported
    * - test_backpressure_mix
      - 600 random requests to six pages with back-pressure on both ports
 
@@ -242,7 +244,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in ``build/test
 - ``latency_zero_max`` and ``latency_added_size1`` to ``latency_added_size4`` from test_read_latency
 - ``lookups_per_cycle`` and ``downstream_reads_per_cycle`` from test_lookup_per_cycle
 - ``footprint_blocks_class0`` to ``footprint_blocks_class3``, ``footprint_bytes`` and ``footprint_ratio`` from test_m1_footprint_mix
-- ``md_fills`` and ``md_writebacks`` from test_many_pages, ``class0_spills`` and ``class0_refills`` from test_m4_refill_waits_for_spill, and ``ready_after_reset`` after every reset
+- ``requests_accepted_with_memory_held`` from test_thirty_two_requests_at_once, ``md_fills`` and ``md_writebacks`` from test_many_pages, ``class0_spills`` and ``class0_refills`` from test_m4_refill_waits_for_spill, and ``ready_after_reset`` after every reset
 
 Limits
 ------

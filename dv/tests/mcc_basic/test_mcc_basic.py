@@ -205,6 +205,25 @@ async def test_compression_disabled(dut):
 
 
 @cocotb.test()
+async def test_thirty_two_requests_at_once(dut):
+    env, rng = await started(dut)
+    await env.wait([env.write_line(line_addr(0, line), line_of_size(rng, 2), identifier=line % 4) for line in range(48)])
+    await env.wait([env.read(line_addr(0, 0))])
+    await env.settle()
+    env.hold_downstream(["ar"])
+    issued = [env.read(line_addr(0, index), identifier=index, length=0) for index in range(40)]
+    issued += [env.write_line(line_addr(0, index), line_of_size(rng, 2), identifier=index) for index in range(40, 48)]
+    await env.cycles(400)
+    accepted = sum(transaction.handshake_cycle is not None for transaction in issued)
+    env.result("requests_accepted_with_memory_held", accepted, "requests")
+    if accepted > 32:
+        env.error(f"{accepted} requests accepted at once, the specification allows 32")
+    env.hold_downstream(["ar"], held=False)
+    await env.wait(issued)
+    await env.finish()
+
+
+@cocotb.test()
 async def test_backpressure_mix(dut):
     env, rng = await started(dut, blocks=(24, 24, 24, 24))
     env.set_upstream_pauses(0.3, 3)
