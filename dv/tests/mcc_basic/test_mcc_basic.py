@@ -213,8 +213,12 @@ async def test_thirty_two_requests_at_once(dut):
     env.hold_downstream(["ar"])
     issued = [env.read(line_addr(0, index), identifier=index, length=0) for index in range(40)]
     issued += [env.write_line(line_addr(0, index), line_of_size(rng, 2), identifier=index) for index in range(40, 48)]
-    await env.cycles(400)
-    accepted = sum(transaction.handshake_cycle is not None for transaction in issued)
+    accepted = 0
+    for _ in range(400):
+        await env.cycles(1)
+        open_now = sum(transaction.handshake_cycle is not None and not transaction.on_done.is_set()
+                       for transaction in issued)
+        accepted = max(accepted, open_now)
     env.result("requests_accepted_with_memory_held", accepted, "requests")
     if accepted > 32:
         env.error(f"{accepted} requests accepted at once, the specification allows 32")
