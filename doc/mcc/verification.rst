@@ -256,5 +256,6 @@ Limits
 - A push is refused past FL_CAP when FL_COUNT + FL_CACHED would exceed FL_CAP. The specification says "the list", which we read as all its free blocks.
 - Whether an entry whose write-back failed stays cached is not specified, so test_md_writeback_error resets the controller before it reads the page again.
 - A request accepted in the cycle that completes a CMD write is taken as accepted before the command.
+- CNT_INFLATIONS counts "writes placed in an inflation slot", which may or may not take in the in-place writes to a line that already holds a slot. The model accepts either count.
 - A failed free-list transfer loses numbers that the ports do not name. test_free_list_transfer_error takes the stack in memory after FLUSH as the list, once it has lost one to eight numbers and gained none.
 - Repacks of different pages that compete for the last blocks take them in a free order. The tests that empty a list keep such writes apart.

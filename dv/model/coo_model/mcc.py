@@ -222,12 +222,14 @@ class LoggedError:
 
 @dataclass
 class Expected:
-    """A register value of which only the bits in mask are fixed."""
+    """A register value of which only the bits in mask are fixed, or one of several readings."""
     value: int
     mask: int = 0xFFFFFFFF
+    others: tuple = ()
 
     def matches(self, value):
-        return value is not None and (value ^ self.value) & self.mask == 0
+        return value is not None and any((value ^ expected) & self.mask == 0
+                                         for expected in (self.value, *self.others))
 
 
 # REFERENCE MODEL
@@ -266,6 +268,7 @@ class MccModel:
         self.busy = False
         self.cnt_mapped = [0] * CLASSES
         self.cnt_inflations = 0
+        self.cnt_inflated_writes = 0  # the same, with in-place writes to lines that hold a slot
         self.cnt_repacks = 0
         self.cnt_pool_empty = 0
         self.errors = []  # every error logged since the log was last cleared
@@ -425,6 +428,8 @@ class MccModel:
 
         if entry.mapped and (entry.inflation_slot(line) is not None or size <= entry.slot[line]):
             entry.stored[line] = size
+            if entry.inflation_slot(line) is not None:
+                self.cnt_inflated_writes = (self.cnt_inflated_writes + 1) & COUNTER_MASK
             return self._write_payload(page, line, line_addr, data, size, payload, "in_place")
 
         taken = entry.inflations
@@ -433,6 +438,7 @@ class MccModel:
             entry.inflation[taken] = line
             entry.stored[line] = size
             self.cnt_inflations = (self.cnt_inflations + 1) & COUNTER_MASK
+            self.cnt_inflated_writes = (self.cnt_inflated_writes + 1) & COUNTER_MASK
             return self._write_payload(page, line, line_addr, data, size, payload, "inflation")
 
         return self._repack(page, line, request_addr, data, size, payload, entry)
@@ -586,7 +592,7 @@ class MccModel:
         if name == "CTRL":
             return Expected(self.ctrl)
         if name == "STATUS":
-            return Expected(STATUS_BUSY if self.busy else 0, 0 if self.busy else STATUS_BUSY)
+            return Expected(STATUS_BUSY if self.busy else 0, 0 if self.busy else STATUS_BUSY | STATUS_REPACK)
         if name == "MD_BASE_LO":
             return Expected(self.md_base & register.mask)
         if name == "MD_BASE_HI":
@@ -603,7 +609,8 @@ class MccModel:
         if name in ("ERR_ADDR_LO", "ERR_ADDR_HI", "CMD"):
             return Expected(0, 0)
         if name == "CNT_INFLATIONS":
-            return Expected(self.cnt_inflations)
+            # "Writes placed in an inflation slot" may also count in-place writes to a line that holds one.
+            return Expected(self.cnt_inflations, others=(self.cnt_inflated_writes,))
         if name == "CNT_REPACKS":
             return Expected(self.cnt_repacks)
         if name == "CNT_POOL_EMPTY":

@@ -736,7 +736,7 @@ class MccEnv:
 
     async def check_registers(self):
         """Counters, log, interrupt and free counts against the model, with the controller at rest."""
-        for name in ("CTRL", "PAGE_COUNT", "MD_BASE_LO", "MD_BASE_HI", "IRQ_ENABLE", "IRQ_STATUS",
+        for name in ("CTRL", "STATUS", "PAGE_COUNT", "MD_BASE_LO", "MD_BASE_HI", "IRQ_ENABLE", "IRQ_STATUS",
                      "CNT_INFLATIONS", "CNT_REPACKS", "CNT_POOL_EMPTY", "ID", "VERSION"):
             await self.reg_read(name)
         for cls in range(CLASSES):
