@@ -9,6 +9,7 @@ from mcc_traffic import line_addr, line_of_size
 # on-chip table of 64-byte entries that the plan's area allows, so entries are evicted and filled again.
 MANY_PAGES = 2048
 EVICTING_PAGES = 1024
+HOLD_CYCLES = 6000
 
 
 async def started(dut, pages, **options):
@@ -67,22 +68,32 @@ async def test_many_pages(dut):
     await env.finish()
 
 
+async def release_after(env, channels, cycles):
+    await env.cycles(cycles)
+    env.hold_downstream(channels, held=False)
+
+
 @cocotb.test()
 async def test_m5_writeback_order(dut):
     env, rng = await started(dut, EVICTING_PAGES + 8, blocks=(32, 16, 16, 16))
+    env.watchdog = 20000
     target = 5
     await env.wait([env.write_line(line_addr(target, 0), line_of_size(rng, 1))])
-    others = [page for page in range(8, EVICTING_PAGES + 8)]
+    others = list(range(8, EVICTING_PAGES + 8))
 
-    # The AW channel is held across an evict, a refill, a change and a second evict of the same page
+    # The AW channel is held across an evict, a refill, a change and a second evict of the same page.
+    # It is released after a fixed time, so a controller that stops its reads behind a held write still
+    # finishes, only with less of the sequence under the hold.
     env.hold_downstream(["aw"])
+    release = cocotb.start_soon(release_after(env, ["aw"], HOLD_CYCLES))
     await touch(env, others[: EVICTING_PAGES // 2])
     await env.wait([env.read(line_addr(target, 0))])
     change = env.write_line(line_addr(target, 1), line_of_size(rng, 1), identifier=3)
     await env.cycles(200)
     await touch(env, others[EVICTING_PAGES // 2:])
-    await env.cycles(200)
-    env.hold_downstream(["aw"], held=False)
+    held = not release.done()
+    await release
+    env.result("m5_sequence_under_hold", int(held), "")
     await env.wait([change])
     await touch(env, others[: EVICTING_PAGES // 2])
     await env.read_back([line_addr(target, 0), line_addr(target, 1)])

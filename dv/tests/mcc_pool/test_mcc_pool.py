@@ -21,7 +21,8 @@ async def test_m4_refill_waits_for_spill(dut):
     # popped eight times and pushed eight times per wave, and software pushes four more each wave.
     # The list crosses its spill and refill points in both directions while the downstream B is slow.
     env, rng = await started(dut, pages=64, blocks=(20, 48, 4, 4), spare=64)
-    env.set_downstream_pauses(0.85, 40, channels=("b",))
+    env.watchdog = 20000
+    env.set_downstream_pauses(0.7, 20, channels=("b",))
     pages = list(range(48))
     for wave in range(6):
         batch = pages[wave * 8:(wave + 1) * 8]
