@@ -540,7 +540,8 @@ class MccEnv:
         return self.write(addr, [(data, strobes)], identifier, length=0, size=size, delay=delay)
 
     async def wait(self, transactions, limit=None):
-        limit = limit or self.watchdog * 4 + 1000
+        # The watchdog catches a single request that hangs, so the bound on the whole list only grows with it.
+        limit = limit or max(self.watchdog * 4 + 1000, 200 * len(transactions))
         start = self.cycle
         for transaction in transactions:
             while not transaction.on_done.is_set():

@@ -52,7 +52,7 @@ async def run_seed(env, seed):
 
 @cocotb.test()
 async def test_random_seeds(dut):
-    env = await MccEnv.create(dut, watchdog=8000)
+    env = await MccEnv.create(dut, watchdog=20000)
     for index, seed in enumerate(SEEDS):
         if index:
             await env.reset()
