@@ -220,7 +220,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
    * - mcc.write.case
      - every placement case, POOL_EMPTY, each error case, refused and DECERR writes
    * - mcc.repack.classes
-     - old class (or unmapped) and new class of every repack
+     - old class (unmapped, 0, 1 or 2, since a class 3 page never repacks) and new class of every repack
    * - mcc.read.stored
      - reads of unmapped pages and of lines of each stored size
    * - mcc.error.logged

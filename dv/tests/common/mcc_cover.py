@@ -51,8 +51,9 @@ def sample_write_case(case):
     pass
 
 
+# A class 3 page never repacks, so no bin starts there.
 @CoverPoint("mcc.repack.classes", xf=lambda old, new: (old, new),
-            bins=[(old, new) for old in (None, *range(CLASSES)) for new in range(CLASSES) if old is None or new >= old - 1])
+            bins=[(old, new) for old in (None, 0, 1, 2) for new in range(CLASSES)])
 def sample_repack(old, new):
     pass
 
