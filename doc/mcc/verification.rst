@@ -79,7 +79,7 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_first_write_to_unmapped_page
      - The first nonzero write maps the page by a repack, for every size
    * - test_in_place_writes
-     - Writes of every size up to a line's slot stay in place without a repack
+     - Writes of every size up to a line's slot stay in place without a repack. Done one at a time, each write and the read after it cover exactly the line's STORED segments, with strobes on exactly those segments
    * - test_inflation_until_exhausted
      - Seven inflation slots above one packed line in class 0, eight in a class 2 page, in-place writes to inflated lines, and the repack once slots or room run out
    * - test_repack_same_class_and_class_change
@@ -187,7 +187,7 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - Test
      - Checks
    * - test_read_latency
-     - With the entry cached, a zero line or an unmapped page answers within 10 cycles, and a stored line of size s takes one fixed number of cycles over the memory's own latency for each s, at most 14
+     - With the entry cached, a zero line or an unmapped page answers within 10 cycles without a memory access, and a stored line of size s takes one fixed number of cycles over the memory's own latency for each s, at most 14. Each line read covers exactly the line's STORED segments
    * - test_lookup_per_cycle
      - 1,024 single-beat reads of one-beat lines with cached entries, offered one per cycle on 32 IDs, are accepted at one per cycle and go downstream at one per cycle (2% allowed for filling and draining)
    * - test_m1_footprint_mix

@@ -832,6 +832,29 @@ class MccEnv:
         entry = self.page_entry(page)
         return entry.address(line), entry.address(line) + mcc.SEGMENT_BYTES * entry.stored[line]
 
+    def line_burst(self, page, line):
+        """Address, beats and strobes of the downstream burst of a stored line, from the model's layout."""
+        entry = self.model.entry(page)
+        low = entry.address(line)
+        high = low + mcc.SEGMENT_BYTES * entry.stored[line]
+        start = low & ~(BEAT_BYTES - 1)
+        beats = (high - start + BEAT_BYTES - 1) // BEAT_BYTES
+        strobes = []
+        for beat in range(beats):
+            base = start + BEAT_BYTES * beat
+            strobes.append(sum(1 << lane for lane in range(BEAT_BYTES) if low <= base + lane < high))
+        return start, beats, strobes
+
+    def check_line_burst(self, burst, page, line):
+        """The burst covers exactly the line's STORED segments (block number aside)."""
+        start, beats, strobes = self.line_burst(page, line)
+        offset = start - (self.model.entry(page).block << 9)
+        seen = burst.addr & (mcc.class_bytes(self.model.entry(page).cls) - 1)
+        if seen != offset or burst.beats != beats or (burst.kind == "write" and burst.strobes != strobes):
+            self.error(f"page {page} line {line}: {burst.kind} of {burst.beats} beats at block offset {seen:#x}"
+                       f" strobes {[f'{strobe:#x}' for strobe in burst.strobes]}, expected {beats} beats at"
+                       f" {offset:#x}" + (f" strobes {[f'{strobe:#x}' for strobe in strobes]}" if burst.kind == "write" else ""))
+
     def block_range(self, page):
         entry = self.page_entry(page)
         return entry.block << 9, (entry.block << 9) + mcc.class_bytes(entry.cls)

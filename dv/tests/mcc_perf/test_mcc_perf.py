@@ -38,6 +38,7 @@ async def test_read_latency(dut):
                     for line, size in enumerate(sizes)])
     await env.wait([env.write_line(line_addr(0, line), line_of_size(rng, 4)) for line in (41, 42)])
     await env.settle()
+    await env.flush_and_check()
     # Warm the entries of the mapped and an unmapped page
     await env.wait([env.read(line_addr(0, 0)), env.read(line_addr(1, 0))])
     await env.settle()
@@ -67,6 +68,7 @@ async def test_read_latency(dut):
             if len(bursts) != 1:
                 env.error(f"a read of a stored line (page {page} line {line}) made {len(bursts)} line reads")
                 continue
+            env.check_line_burst(bursts[0], page, line)
             memory = bursts[0].last - bursts[0].start
             added[stored].add(read.latency - memory)
 

@@ -60,8 +60,21 @@ async def test_in_place_writes(dut):
         expect_case(env, transaction, "in_place")
     if env.model.cnt_repacks != repacks:
         env.error("an in-place write repacked")
-    if any(burst.beats > 3 for burst in env.block_traffic(start)):
-        env.error("a line access took more than 3 beats")
+    await env.settle()
+
+    # One at a time, each in-place write and its read cover exactly the line's STORED segments
+    for line in range(0, 24, 5):
+        for size in range(1, 1 + mapped(env, 0).slot[line]):
+            start = env.cycle
+            await env.wait([env.write_line(line_addr(0, line), line_of_size(rng, size))])
+            await env.wait([env.read(line_addr(0, line))])
+            await env.settle()
+            bursts = env.block_traffic(start)
+            if [burst.kind for burst in bursts] != ["write", "read"]:
+                env.error(f"page 0 line {line} size {size}: downstream line traffic {[burst.kind for burst in bursts]}")
+                continue
+            for burst in bursts:
+                env.check_line_burst(burst, 0, line)
     await env.read_back([line_addr(0, line) for line in range(24)])
     await env.finish()
 
