@@ -8,7 +8,7 @@ build="${MODEL_BUILD:-$here/../build/model}"
 limit="${MODEL_TIME_LIMIT:-300}"
 models=("$@")
 if [ ${#models[@]} -eq 0 ]; then
-  models=(protocol tag_pipe)
+  models=(protocol tag_pipe mcc_protocol mcc_freelist)
 fi
 
 if ! command -v rumur >/dev/null 2>&1; then
