@@ -247,6 +247,7 @@ class MccModel:
         self.payloads = {}  # line address -> (size, payload) as last stored
         self.undefined = set()  # lines whose last store met a write error
         self.pages = {}  # page -> Entry, unmapped when absent
+        self.loose_pages = set()  # pages whose layout depends on a placement order the controller chooses
         self.faults = set()  # ("md_fill", page) or (kind, page, line) of injected downstream errors
         self.fault_hits = []
         self.error_codes = {}
@@ -271,6 +272,7 @@ class MccModel:
         self.cnt_inflated_writes = 0  # the same, with in-place writes to lines that hold a slot
         self.cnt_repacks = 0
         self.cnt_pool_empty = 0
+        self.loose_counters = False  # CNT_MAPPED, CNT_INFLATIONS and CNT_REPACKS follow a free order
         self.errors = []  # every error logged since the log was last cleared
         self.outcomes = []  # (request, case) of every write, for cover points and tests
         self.last_repack = None  # (old class or None, new class) of the latest repack
@@ -295,6 +297,7 @@ class MccModel:
         self._watch_low_water()
 
     def format(self):
+        self.loose_pages.clear()
         self.pages.clear()
         self.lines.clear()
         self.payloads.clear()
@@ -331,6 +334,17 @@ class MccModel:
         entry = Entry(True, cls, block, list(sizes), list(sizes) if cls < TOP_CLASS else [RAW_SIZE] * LINES)
         self.pages[page] = entry
         return entry
+
+    # FREE PLACEMENT ORDER
+    def mark_loose(self, page):
+        """Writes to different lines of the page met in flight, so the controller may place them in another
+        order than the model. Sizes and contents stay exact, while the class, slots, inflation slots and the
+        counters are taken from memory at the next image check."""
+        self.loose_pages.add(page)
+        self.loose_counters = True
+
+    def total_free(self):
+        return sum(len(blocks) for blocks in self.free)
 
     # FAULTS
     def _fault(self, *key):
@@ -608,6 +622,8 @@ class MccModel:
             return self.error_info()[0]
         if name in ("ERR_ADDR_LO", "ERR_ADDR_HI", "CMD"):
             return Expected(0, 0)
+        if name in ("CNT_INFLATIONS", "CNT_REPACKS") and self.loose_counters:
+            return Expected(0, 0)
         if name == "CNT_INFLATIONS":
             # "Writes placed in an inflation slot" may also count in-place writes to a line that holds one.
             return Expected(self.cnt_inflations, others=(self.cnt_inflated_writes,))
@@ -620,7 +636,7 @@ class MccModel:
         cls = int(name[-1])
         field_name = name[:-1]
         if field_name == "CNT_MAPPED":
-            return Expected(self.cnt_mapped[cls])
+            return Expected(self.cnt_mapped[cls], 0 if self.loose_pages else 0xFFFFFFFF)
         if field_name == "FL_BASE_LO":
             return Expected(self.fl_base[cls] & register.mask)
         if field_name == "FL_BASE_HI":
@@ -658,12 +674,27 @@ class MccModel:
                 write(self.fl_base[cls], words)
 
     def bind_blocks(self, read, fl_count):
-        """Adopt the block numbers that the memory image holds, after check_image has passed."""
-        for page, entry in self.pages.items():
-            if entry.mapped:
-                entry.block = Entry.decode(read(self.md_base + ENTRY_BYTES * page, ENTRY_BYTES))[0].block
+        """Adopt the block numbers that the memory image holds, after check_image has passed, and the
+        layouts of the pages whose placement order was free."""
+        for page, entry in list(self.pages.items()):
+            if not entry.mapped:
+                continue
+            stored = Entry.decode(read(self.md_base + ENTRY_BYTES * page, ENTRY_BYTES))[0]
+            if page in self.loose_pages:
+                self.cnt_mapped[entry.cls] = (self.cnt_mapped[entry.cls] - 1) & COUNTER_MASK
+                self.cnt_mapped[stored.cls] = (self.cnt_mapped[stored.cls] + 1) & COUNTER_MASK
+                self.pages[page] = stored
+            else:
+                entry.block = stored.block
+        self.loose_pages.clear()
         for cls in range(CLASSES):
             self.free[cls] = free_list_words(read, self.fl_base[cls], fl_count[cls])
+
+    def rebase_counters(self, inflations, repacks):
+        """After a free placement order, carry on from the counts that the controller reached."""
+        self.cnt_inflations = self.cnt_inflated_writes = inflations
+        self.cnt_repacks = repacks
+        self.loose_counters = False
 
     def load_image(self, read, fl_count):
         """Rebuild the contents from a memory image, as after a reset of a flushed controller."""
@@ -703,6 +734,7 @@ def check_image(model, read, fl_count, fl_cached, universe=None):
     """
     problems = []
     owners = {}  # 512-byte unit -> owner
+    free = [0] * CLASSES
 
     def claim(block, cls, owner):
         if block % (1 << cls) or block >= BLOCK_LIMIT:
@@ -723,10 +755,9 @@ def check_image(model, read, fl_count, fl_cached, universe=None):
             problems.append(f"FL_COUNT{cls} {fl_count[cls]} exceeds FL_CAP {model.fl_cap[cls]}")
             continue
         words = free_list_words(read, model.fl_base[cls], fl_count[cls])
+        free[cls] = len(words)
         for index, block in enumerate(words):
             claim(block, cls, f"free list {cls} entry {index}")
-        if len(words) != model.free_count(cls):
-            problems.append(f"free list {cls} holds {len(words)} blocks, the model expects {model.free_count(cls)}")
 
     # PAGES
     mapped = [0] * CLASSES
@@ -737,7 +768,11 @@ def check_image(model, read, fl_count, fl_cached, universe=None):
         name = f"page {page}"
         if reserved:
             problems.append(f"{name}: reserved entry bits are {reserved:#x}")
-        if entry.layout() != expected.layout():
+        if page in model.loose_pages:
+            same = entry.mapped == expected.mapped and (not entry.mapped or entry.stored == expected.stored)
+        else:
+            same = entry.layout() == expected.layout()
+        if not same:
             problems.append(f"{name}: memory holds {entry.describe()}, the model expects {expected.describe()}")
         if not entry.mapped:
             if entry.encode() != 0 or int.from_bytes(read(entry_addr, ENTRY_BYTES), "little"):
@@ -767,10 +802,18 @@ def check_image(model, read, fl_count, fl_cached, universe=None):
                 problems.append(f"{name} line {line}: memory at {entry.address(line):#x} holds"
                                 f" {raw.hex()}, expected payload {payload:0{32 * size}x}")
 
+    # BLOCK COUNTS
+    # A block never changes class, so the free and owned blocks of a class add up to the same number
+    # whatever class each page took.
     for cls in range(CLASSES):
         expected = sum(1 for entry in model.pages.values() if entry.mapped and entry.cls == cls)
-        if mapped[cls] != expected:
-            problems.append(f"{mapped[cls]} pages of class {cls} in memory, the model expects {expected}")
+        if model.loose_pages:
+            if free[cls] + mapped[cls] != model.free_count(cls) + expected:
+                problems.append(f"class {cls}: {free[cls]} free and {mapped[cls]} owned blocks in memory, the model"
+                                f" expects {model.free_count(cls) + expected} in all")
+        elif free[cls] != model.free_count(cls) or mapped[cls] != expected:
+            problems.append(f"class {cls}: {free[cls]} free blocks and {mapped[cls]} pages in memory, the model"
+                            f" expects {model.free_count(cls)} and {expected}")
     return problems
 
 

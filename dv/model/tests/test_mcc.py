@@ -462,3 +462,31 @@ def test_payload_matches_compression_module():
     model.write_line(line_addr(0, 0), data)
     assert model.payloads[line_addr(0, 0)] == compress(data)
     assert class_bytes(3) == 4096
+
+
+def test_free_placement_order_is_accepted():
+    rng = random.Random(12)
+    writes = [(line_addr(0, line), random_line(rng) if line % 3 else small_integer_line(rng)) for line in range(24)]
+    ours = model_with(pages=2)
+    for addr, data in writes:
+        ours.write_line(addr, data)
+    theirs = model_with(pages=2)
+    shuffled = list(writes)
+    rng.shuffle(shuffled)
+    for addr, data in shuffled:
+        theirs.write_line(addr, data)
+    memory, counts = image_of(theirs)
+    assert check_image(ours, memory.read, counts, [0] * 4, universe()) != [] or \
+        ours.entry(0).layout() == theirs.entry(0).layout()
+    ours.mark_loose(0)
+    assert check_image(ours, memory.read, counts, [0] * 4, universe()) == []
+    ours.bind_blocks(memory.read, counts)
+    assert ours.entry(0) == theirs.entry(0) and not ours.loose_pages
+    assert ours.cnt_mapped == theirs.cnt_mapped
+
+    # Sizes stay exact under a free order
+    bad = theirs.entry(0).copy()
+    bad.stored[1] ^= 1
+    memory.write(MD_BASE, bad.to_bytes())
+    ours.mark_loose(0)
+    assert any("page 0" in problem for problem in check_image(ours, memory.read, counts, [0] * 4, universe()))

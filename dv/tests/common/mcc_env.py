@@ -364,6 +364,7 @@ class MccEnv:
     def _handshake(self, transaction):
         request = transaction.request
         if transaction.kind == "write":
+            self._watch_page_order(transaction)
             case = self.model.outcomes[-1][1] if self.model.outcomes else None
             transaction.case = case
             transaction.full = full_line_write(request, [strobe for _, strobe in transaction.beats]) \
@@ -377,6 +378,18 @@ class MccEnv:
             mcc_cover.sample_read_stored(entry.stored[line] if entry.mapped else "unmapped")
         if self.extra_handshake is not None:
             self.extra_handshake(transaction)
+
+    def _watch_page_order(self, transaction):
+        request = transaction.request
+        if not (self.model.enabled and mcc.supported(request) and self.model.in_range(request.addr)):
+            return
+        page = request.addr >> mcc.PAGE_SHIFT
+        for other in self.upstream.pending:
+            if other is transaction or other.kind != "write" or other.handshake_cycle is None:
+                continue
+            if other.request.addr >> mcc.PAGE_SHIFT == page and other.request.line != request.line:
+                self.model.mark_loose(page)
+                return
 
     # CLOCK LOOP
     async def _run(self):
@@ -746,10 +759,15 @@ class MccEnv:
         if misses != self.downstream.md_fills & 0xFFFFFFFF:
             self.error(f"CNT_MD_MISSES reads {misses}, {self.downstream.md_fills} metadata fills were issued")
         counts, cached = await self.free_counts()
-        for cls in range(CLASSES):
-            if counts[cls] + cached[cls] != self.model.free_count(cls):
-                self.error(f"free list {cls}: FL_COUNT {counts[cls]} + FL_CACHED {cached[cls]}, the model"
-                           f" expects {self.model.free_count(cls)} free blocks")
+        if self.model.loose_pages:
+            if sum(counts) + sum(cached) != self.model.total_free():
+                self.error(f"FL_COUNT {counts} + FL_CACHED {cached}, the model expects {self.model.total_free()} free"
+                           f" blocks in all")
+        else:
+            for cls in range(CLASSES):
+                if counts[cls] + cached[cls] != self.model.free_count(cls):
+                    self.error(f"free list {cls}: FL_COUNT {counts[cls]} + FL_CACHED {cached[cls]}, the model"
+                               f" expects {self.model.free_count(cls)} free blocks")
         await self.check_error_log()
         self.check_irq()
 
@@ -785,7 +803,13 @@ class MccEnv:
             self.error(f"irq is {irq}, expected {'1' if must else '0' if not may else '0 or 1'}")
 
     async def flush_and_check(self, traffic=False):
-        """FLUSH, then walk the memory image through the table and assert the invariants."""
+        """FLUSH with ENABLE cleared, then walk the memory image through the table and assert the invariants.
+
+        ENABLE is cleared first because an enabled controller may refill its free-list caches at once after
+        FLUSH, and then memory alone no longer holds the state. CTRL is restored afterwards."""
+        ctrl = self.model.ctrl
+        if ctrl & ENABLE:
+            await self.reg_write("CTRL", ctrl & ~ENABLE)
         await self.command(CMD_FLUSH, traffic)
         counts, cached = await self.free_counts()
         problems = mcc.check_image(self.model, self._ram_read, counts, cached, self.universe)
@@ -794,6 +818,11 @@ class MccEnv:
         if not problems:
             self.model.bind_blocks(self._ram_read, counts)
             self.flushed = [list(blocks) for blocks in self.model.free]
+            if self.model.loose_counters:
+                self.model.rebase_counters(await self.reg_read("CNT_INFLATIONS", check=False),
+                                           await self.reg_read("CNT_REPACKS", check=False))
+        if ctrl & ENABLE:
+            await self.reg_write("CTRL", ctrl)
         self.check()
         return counts
 

@@ -56,12 +56,15 @@ async def test_m2_pool_empty_traffic_continues(dut):
         env.error(f"a write with no block free got {refused.resp}")
     await env.check_registers()
 
-    # Traffic to the refused page and to mapped pages keeps flowing, well past 32 requests in flight
+    # Traffic to the refused page and to mapped pages keeps flowing, well past 32 requests in flight. Writes
+    # to mapped pages rewrite line 0 in place, because with no block left the outcome of other writes would
+    # depend on the order in which the controller places writes to different lines of a page.
     issued = []
     for index in range(160):
         page = (victim, 0, 1)[index % 3]
         line = rng.randrange(64) if page != victim else rng.randrange(4)
         if index % 4 == 0:
+            line = line if page == victim else 0
             issued.append(env.write_line(line_addr(page, line), line_of_size(rng, 1 if page != victim else 2),
                                          identifier=index % 16))
         else:
