@@ -142,17 +142,17 @@ async def test_m1_small_integer_page_packs_to_2k(dut):
     env, rng = await started(dut)
     lines = [small_integer_line(rng) for _ in range(64)]
     await env.wait([env.write_line(line_addr(3, line), data, identifier=line % 8) for line, data in enumerate(lines)])
-    # A repack from scratch with all 64 lines present packs 128 segments into exactly 2 KiB
+    # Every line takes 2 segments, so whatever order the lines are placed in, the page ends with all 128
+    # segments packed into exactly 2 KiB
     await env.flush_and_check()
+    packed = env.page_entry(3)
+    if packed.cls != 2 or packed.packed_bytes != 2048 or packed.inflations:
+        env.error(f"64 small-integer lines are held as {packed.describe()}, expected 2,048 B packed in class 2")
     big = line_of_size(rng, 4)
     await write(env, 3, 0, big)
     await write(env, 3, 0, lines[0])
-    entry = mapped(env, 3)
-    env.log.info("small-integer page: %s", entry.describe())
+    env.log.info("small-integer page after a RAW line: %s", mapped(env, 3).describe())
     await env.read_pages([3])
-    await env.flush_and_check()
-    if sum(entry.stored) == 128 and entry.cls == 2 and entry.packed_bytes != 2048:
-        env.error(f"a small-integer page in class 2 packs {entry.packed_bytes} B")
     await env.finish()
 
 
