@@ -28,4 +28,5 @@ rtl/compress/coo_decompressor.sv
 // data path and AXI master
 // repack engine and allocator
 // registers
+rtl/mcc/regs/coo_mcc_regs.sv
 rtl/mcc/top/coo_mcc.sv
