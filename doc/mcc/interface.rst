@@ -322,7 +322,7 @@ The register block is an APB4 slave with a 12-bit address and 32-bit registers a
      - ERR_INFO
      - RW1C
      - 0x0
-     - [3:0] CODE, [8] VALID, [9] OVERFLOW (a further error while VALID). Writing 1 to VALID clears the log
+     - [3:0] CODE (1 DATA_READ, 2 DATA_WRITE, 3 MD_FILL, 4 MD_WRITEBACK, 5 REPACK_READ, 6 REPACK_WRITE, 7 POOL_EMPTY, 8 PUSH_REFUSED, 9 FREE_LIST), [8] VALID, [9] OVERFLOW (a further error while VALID). Writing 1 to VALID clears the log
    * - 0x02C
      - ERR_ADDR_LO
      - RO
