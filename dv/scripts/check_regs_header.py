@@ -15,6 +15,7 @@ SECTION = "Registers"
 TABLE_TITLE = "Register map"
 COLUMNS = ("Offset", "Name", "Access", "Reset", "Fields")
 PREFIX = "COO_LLC_"
+NUMBER = r"0x[0-9A-Fa-f]+|[0-9]+"
 
 
 class MapError(Exception):
@@ -46,10 +47,20 @@ class Register:
     reset: int
     fields: list
     line: int
+    index: str = ""  # letter of a register repeated per index, as in "0x100 + 0x20 c" and "FL_CAP[c]"
+    stride: int = 0
+    count: int = 1
+    same_as: str = ""  # register whose fields this one repeats
 
     @property
     def mask(self):
         return sum(item.mask for item in self.fields)
+
+    def instances(self):
+        """(name, offset) of every copy, FL_CAP[0] to FL_CAP[3] for an indexed register."""
+        if not self.index:
+            return [(self.name, self.offset)]
+        return [(f"{self.name}[{number}]", self.offset + number * self.stride) for number in range(self.count)]
 
     def writable_fields(self):
         return [item for item in self.fields if item.access in WRITABLE]
@@ -154,14 +165,20 @@ def parse_fields(text, access):
         msb = int(match.group(1))
         lsb = int(match.group(2)) if match.group(2) is not None else msb
         rest = match.group(3)
-        name_match = re.fullmatch(r"([A-Z][A-Z0-9_]*)(?:\s+\((.*)\))?", rest)
+        # A name may be followed by its values or a note in parentheses, then by a sentence after a
+        # colon or a full stop, or by a phrase that opens with a preposition ("LOW_WATER for classes
+        # 0 to 3"). Any other lower-case text makes the whole cell a description ("LOW_WATER is set
+        # when ..." names a field of another register).
+        name_match = re.fullmatch(r"([A-Z][A-Z0-9_]*)(?:\s+\((.*?)\))?(?:[:.]\s+\S.*|\s+(?:for|of|in|per)\s.*)?",
+                                  rest)
         if name_match:
+            note = name_match.group(2)
             try:
-                values = parse_values(name_match.group(2)) if name_match.group(2) else {}
+                values = parse_values(note) if note and re.match(r"[0-9]", note) else {}
             except ValueError:
-                raise ValueError(f"values of {name_match.group(1)}: {name_match.group(2)!r}") from None
+                raise ValueError(f"values of {name_match.group(1)}: {note!r}") from None
             fields.append(Field(name_match.group(1), msb, lsb, access, values))
-        elif re.match(r"[A-Z][A-Z0-9_]*(\s|$)", rest):
+        elif re.match(r"[A-Z][A-Z0-9_]*(\s+[^a-z\s]|$)", rest):
             raise ValueError(f"text after field {rest.split()[0]}: {rest!r}")
         elif rest:
             fields.append(Field("", msb, lsb, access))
@@ -193,16 +210,37 @@ def parse_access(text, fields):
     return parts[0]
 
 
-def read_register_map(path):
-    """Registers of the register map tables, or MapError with one line per problem."""
-    registers, problems, _ = parse_register_map(path)
+def read_register_map(path, counts=None):
+    """Registers of the register map tables, or MapError with one line per problem.
+
+    counts gives the number of copies of registers repeated per index letter, {"c": 4}.
+    """
+    registers, problems, _ = parse_register_map(path, counts)
     if problems:
         raise MapError("\n".join(problems))
     return registers
 
 
-def parse_register_map(path):
+def parse_offset(text, name, counts):
+    """Offset, index letter, stride and copies of a row, from "0x014" or "0x100 + 0x20 c" with "FL_CAP[c]"."""
+    name_match = re.fullmatch(r"([A-Z][A-Z0-9_]*)(?:\[([a-z])\])?", name)
+    if not name_match:
+        raise ValueError(f"name {name!r}")
+    index = name_match.group(2) or ""
+    if not index:
+        return name, number(text), "", 0, 1
+    offset_match = re.fullmatch(rf"({NUMBER})\s*\+\s*(?:({NUMBER})\s+)?([a-z])", text)
+    if not offset_match or offset_match.group(3) != index:
+        raise ValueError(f"offset {text!r} of {name} does not step by index {index}")
+    if index not in counts:
+        raise ValueError(f"{name} repeats per index {index}, whose count is not given")
+    stride = int(offset_match.group(2), 0) if offset_match.group(2) else 1
+    return name_match.group(1), int(offset_match.group(1), 0), index, stride, counts[index]
+
+
+def parse_register_map(path, counts=None):
     """Registers that parsed and the problems of the tables, or MapError when there is no table."""
+    counts = counts or {}
     path = Path(path)
     if not path.is_file():
         raise MapError(f"{path}: missing")
@@ -232,17 +270,28 @@ def parse_register_map(path):
                 continue
             offset_text, name, access_text, reset_text, fields_text = cells
             try:
-                offset = number(offset_text)
+                name, offset, index, stride, count = parse_offset(offset_text, name, counts)
                 reset = number(reset_text)
-                if not re.fullmatch(r"[A-Z][A-Z0-9_]*", name):
-                    raise ValueError(f"name {name!r}")
-                fields = parse_fields(fields_text, "")
+                same = re.fullmatch(r"same fields as ([A-Z][A-Z0-9_]*)", fields_text)
+                fields = [] if same else parse_fields(fields_text, "")
                 access = parse_access(access_text, fields)
             except ValueError as error:
                 problems.append(f"{path}:{line}: unparsed row: {error}")
-                unparsed.append(name)
+                unparsed.append(re.sub(r"\[.*", "", name))
                 continue
-            registers.append(Register(offset, name, access, reset, fields, line))
+            registers.append(Register(offset, name, access, reset, fields, line, index, stride, count,
+                                      same.group(1) if same else ""))
+    by_name = {register.name: register for register in registers}
+    for register in registers:
+        if not register.same_as:
+            continue
+        model = by_name.get(register.same_as)
+        if model is None or model.same_as:
+            problems.append(f"{path}:{register.line}: {register.name} repeats the fields of {register.same_as},"
+                            " which has no fields of its own in the table")
+            continue
+        register.fields = [Field(item.name, item.msb, item.lsb, register.access, dict(item.values))
+                           for item in model.fields]
     for register in registers:
         problems += [f"{path}:{register.line}: {text}" for text in check_register(register)]
     problems += duplicates(registers, "the document", lambda text: f"{path}: {text}")
@@ -251,8 +300,9 @@ def parse_register_map(path):
 
 def check_register(register):
     name = register.name
-    if register.offset % 4 or register.offset >= ADDRESS_SPACE:
-        yield f"{name}: offset {register.offset:#05x} is not a word-aligned APB offset"
+    for copy, offset in register.instances():
+        if offset % 4 or offset >= ADDRESS_SPACE:
+            yield f"{copy}: offset {offset:#05x} is not a word-aligned APB offset"
     used = 0
     for item in register.fields:
         label = f"{name}.{item.name or f'[{item.msb}:{item.lsb}]'}"
@@ -280,7 +330,8 @@ def duplicates(registers, where, describe):
     by_offset = {}
     by_name = {}
     for register in registers:
-        by_offset.setdefault(register.offset, []).append(register.name)
+        for copy, offset in register.instances():
+            by_offset.setdefault(offset, []).append(copy)
         by_name.setdefault(register.name, []).append(register.offset)
     for offset, names in sorted(by_offset.items()):
         if len(names) > 1:
@@ -292,8 +343,12 @@ def duplicates(registers, where, describe):
 
 
 # HEADER
-def read_header(path):
-    """Defines of the header as {name: (value, line)}, or MapError naming every unparsed line."""
+def read_header(path, prefix=PREFIX):
+    """Defines of the header as {name: (value, line)}, or MapError naming every unparsed line.
+
+    A register repeated per index is a macro of the index, "#define P_FL_CAP(c) (0x108u + 0x20u * (c))",
+    whose value is the pair (offset, stride).
+    """
     path = Path(path)
     if not path.is_file():
         raise MapError(f"{path}: missing")
@@ -319,16 +374,22 @@ def read_header(path):
             continue
         if text == f"#define {guard}" or text == "#endif":
             continue
-        match = re.fullmatch(r"#define\s+(\w+)\s+(0x[0-9A-Fa-f]+|[0-9]+)[uU]?", text)
-        if not match or not match.group(1).startswith(PREFIX):
+        match = re.fullmatch(rf"#define\s+(\w+)\s+({NUMBER})[uU]?", text)
+        indexed = re.fullmatch(rf"#define\s+(\w+)\((\w+)\)\s+\(\s*({NUMBER})[uU]?\s*\+\s*({NUMBER})[uU]?"
+                               r"\s*\*\s*\(\2\)\s*\)", text)
+        match = match or indexed
+        if not match or not match.group(1).startswith(prefix):
             problems.append(f"{path}:{line_number}: unparsed line {raw.strip()!r}")
             continue
-        name = match.group(1)[len(PREFIX):]
+        name = match.group(1)[len(prefix):]
         if name in defines:
-            problems.append(f"{path}:{line_number}: {PREFIX}{name} is defined again"
+            problems.append(f"{path}:{line_number}: {prefix}{name} is defined again"
                             f" (first on line {defines[name][1]})")
             continue
-        defines[name] = (int(match.group(2), 0), line_number)
+        if indexed:
+            defines[name] = ((int(indexed.group(3), 0), int(indexed.group(4), 0)), line_number)
+        else:
+            defines[name] = (int(match.group(2), 0), line_number)
     if in_comment:
         problems.append(f"{path}: comment not closed")
     if guard is None:
@@ -366,7 +427,7 @@ def spelled(word, meaning):
     return word in ("_".join(words), "".join(words), "".join(item[0] for item in words))
 
 
-def compare(registers, defines, header="header", unparsed=()):
+def compare(registers, defines, header="header", unparsed=(), prefix=PREFIX):
     """Mismatches between the registers and the defines, leaving out registers whose row did not parse."""
     by_name = {register.name: register for register in registers}
     problems = []
@@ -380,14 +441,32 @@ def compare(registers, defines, header="header", unparsed=()):
 
     header_offsets = {}
     for name, (value, line) in sorted(defines.items(), key=lambda item: item[1][1]):
-        full = PREFIX + name
+        full = prefix + name
         if any(name == skip or name.startswith(skip + "_") for skip in unparsed):
             continue
         if name in by_name:
-            header_offsets.setdefault(value, []).append(name)
-            if value != by_name[name].offset:
-                fail(line, f"{full} is {value:#05x}, the document gives offset {by_name[name].offset:#05x}")
+            register = by_name[name]
             found.add((name, None))
+            if register.index:
+                if not isinstance(value, tuple):
+                    fail(line, f"{full} is a number, but {name} repeats per index {register.index}"
+                               f" ({register.offset:#05x} + {register.stride:#x} {register.index})")
+                    continue
+                if value != (register.offset, register.stride):
+                    fail(line, f"{full} is {value[0]:#05x} + {value[1]:#x} {register.index}, the document gives"
+                               f" {register.offset:#05x} + {register.stride:#x} {register.index}")
+                for copy in range(register.count):
+                    header_offsets.setdefault(value[0] + copy * value[1], []).append(f"{name}[{copy}]")
+                continue
+            if isinstance(value, tuple):
+                fail(line, f"{full} takes an index, but the document gives {name} one offset")
+                continue
+            header_offsets.setdefault(value, []).append(name)
+            if value != register.offset:
+                fail(line, f"{full} is {value:#05x}, the document gives offset {register.offset:#05x}")
+            continue
+        if isinstance(value, tuple):
+            unmatched.append(f"{header}:{line}: {full} takes an index but names no register of the document")
             continue
 
         suffix_match = re.fullmatch(r"(\w+)_(SHIFT|MASK)", name)
@@ -481,7 +560,7 @@ def compare(registers, defines, header="header", unparsed=()):
         problems += unmatched
     for register in registers:
         if (register.name, None) not in found:
-            problems.append(f"{header}: no offset for {register.name} ({PREFIX}{register.name})")
+            problems.append(f"{header}: no offset for {register.name} ({prefix}{register.name})")
         for item in register.fields:
             if item.name and (register.name, item.name) not in found:
                 problems.append(f"{header}: no _SHIFT and _MASK for field {register.name}.{item.name}")
@@ -495,20 +574,29 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--doc", default="doc/interface.rst")
     parser.add_argument("--header", default="include/coo_llc_regs.h")
+    parser.add_argument("--prefix", default=PREFIX, help="prefix of every define of the header")
+    parser.add_argument("--index", action="append", default=[], metavar="LETTER=COUNT",
+                        help="copies of the registers repeated per index LETTER, for example c=4")
     args = parser.parse_args()
+    counts = {}
+    for item in args.index:
+        match = re.fullmatch(r"([a-z])=([1-9][0-9]*)", item)
+        if not match:
+            parser.error(f"--index {item!r} is not LETTER=COUNT")
+        counts[match.group(1)] = int(match.group(2))
     problems = []
     registers = defines = None
     unparsed = []
     try:
-        registers, problems, unparsed = parse_register_map(args.doc)
+        registers, problems, unparsed = parse_register_map(args.doc, counts)
     except MapError as error:
         problems += str(error).splitlines()
     try:
-        defines = read_header(args.header)
+        defines = read_header(args.header, args.prefix)
     except MapError as error:
         problems += str(error).splitlines()
     if registers is not None and defines is not None:
-        problems += compare(registers, defines, args.header, unparsed)
+        problems += compare(registers, defines, args.header, unparsed, args.prefix)
     problems = list(dict.fromkeys(problems))
     for problem in problems:
         print(f"registers: {problem}")
