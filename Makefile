@@ -16,13 +16,47 @@ VERILATOR_CACHE ?= $(CURDIR)/build/verilator
 include tools/tools.mk
 
 # PRODUCT BUILD
-TOP := coo_llc
-TOP_FILE := rtl/top/coo_llc.sv
-PRODUCT_LIST := rtl/coo_llc.f
-CHECKER_LIST := $(wildcard rtl/coo_llc_chk.f)
+# Two blocks share the repository: the slice (llc) and the compression controller (mcc). BLOCK picks
+# one for lint, elab and synth. Without it, lint and elab check both and synth takes the slice.
+BLOCKS := llc mcc
+BLOCK ?=
+ifneq ($(filter-out $(BLOCKS),$(BLOCK)),)
+$(error BLOCK=$(BLOCK) is not one of $(BLOCKS))
+endif
+BUILD_BLOCK := $(or $(BLOCK),llc)
+
+llc_TOP := coo_llc
+llc_TOP_FILE := rtl/top/coo_llc.sv
+llc_PRODUCT_LIST := rtl/coo_llc.f
+llc_CHECKER_LIST := rtl/coo_llc_chk.f
+llc_LINT_WAIVERS := rtl/lint/coo_llc.vlt
+llc_REGS_DOC := doc/interface.rst
+llc_REGS_HEADER := include/coo_llc_regs.h
+llc_REGS_OPTIONS :=
+llc_UNITS :=
+
+# The controller reuses the slice's package, RAM wrappers and codec, whose waivers stay with the slice.
+mcc_TOP := coo_mcc
+mcc_TOP_FILE := rtl/mcc/top/coo_mcc.sv
+mcc_PRODUCT_LIST := rtl/coo_mcc.f
+mcc_CHECKER_LIST := rtl/coo_mcc_chk.f
+mcc_LINT_WAIVERS := rtl/lint/coo_llc.vlt rtl/lint/coo_mcc.vlt
+mcc_REGS_DOC := doc/mcc/interface.rst
+mcc_REGS_HEADER := include/coo_mcc_regs.h
+mcc_REGS_OPTIONS := --prefix COO_MCC_ --index c=4
+mcc_UNITS := coo_mcc_frontend coo_mcc_meta coo_mcc_datapath coo_mcc_axi_master coo_mcc_repack coo_mcc_alloc \
+	coo_mcc_regs
+
+TOP := $($(BUILD_BLOCK)_TOP)
+TOP_FILE := $($(BUILD_BLOCK)_TOP_FILE)
+PRODUCT_LIST := $($(BUILD_BLOCK)_PRODUCT_LIST)
+CHECKER_LIST := $(wildcard $($(BUILD_BLOCK)_CHECKER_LIST))
 MODEL_LIST := $(wildcard rtl/ram/models.f)
-LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
+LINT_WAIVERS := $($(BUILD_BLOCK)_LINT_WAIVERS)
 SLANG_OPTIONS := $(wildcard rtl/lint/slang.f)
+REGS_CHECK = $(PYTHON) dv/scripts/check_regs_header.py --doc $($(BUILD_BLOCK)_REGS_DOC) \
+	--header $($(BUILD_BLOCK)_REGS_HEADER) $($(BUILD_BLOCK)_REGS_OPTIONS)
+UNITS := $($(BUILD_BLOCK)_UNITS)
 INFRA := $(BUILD)/infra
 
 # RAM MACROS
@@ -40,27 +74,35 @@ endif
 # Suites named gl_ run on the netlist of make pnr and stay out of make test and make coverage.
 CI_SUITES := $(filter-out gl_%,$(SUITES))
 KNOWN_ISSUES := dv/known_issues.txt
-# The longest suites start first, so that they do not finish alone at the end of a parallel run.
+# The longest suites start first, so that they do not finish alone at the end of a parallel run. The
+# slice's top-level suites come next, then the controller's (dv/tests/mcc_*), then every unit suite.
 LONG_SUITES := top_capacity top_stress top_compaction top_bounds top_review top_compress
-ORDERED_SUITES := $(filter $(LONG_SUITES),$(CI_SUITES)) $(filter-out $(LONG_SUITES),$(filter top_%,$(CI_SUITES))) \
-	$(filter-out top_%,$(CI_SUITES))
+TOP_SUITES := $(filter $(notdir $(patsubst %/suite.mk,%,$(filter dv/tests/%,$(SUITE_FILES)))),$(CI_SUITES))
+MCC_SUITES := $(filter mcc_%,$(CI_SUITES))
+LLC_SUITES := $(filter-out $(MCC_SUITES),$(CI_SUITES))
+ORDERED_SUITES := $(strip $(filter $(LONG_SUITES),$(CI_SUITES)) $(filter-out $(LONG_SUITES),$(filter top_%,$(CI_SUITES))) \
+	$(filter-out $(LONG_SUITES) top_%,$(TOP_SUITES)) $(filter-out $(TOP_SUITES) top_%,$(CI_SUITES)))
 CHECK_RESULTS := $(PYTHON) dv/scripts/check_results.py
 
 # A list file names paths from the repository root, so runs in other folders get absolute paths.
 absolute_list = sed -E -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
 	-e 's|^[[:space:]]*(\+incdir\+)?([^/+-])|\1$(CURDIR)/\2|' $(1)
 
-.PHONY: help lint elab synth test coverage model formal mutants ci venv clean suite-run versions
+.PHONY: help lint lint-units elab elab-units synth test coverage model formal mutants ci venv clean suite-run \
+	versions
 
 help:
 	@echo "Targets:"
-	@echo "  make lint             Verilator -Wall and slang on the shipped build, and the register header check"
-	@echo "  make elab             synthesis reads the design and refuses latches, loops, undriven and multiply driven nets"
-	@echo "  make synth            synthesis at the slow corner and 533 MHz, failing on negative setup slack"
-	@echo "  make pnr              layout at 512 sets, routed-netlist equivalence and the netlist suites (not in ci)"
-	@echo "  make test             every suite in parallel (JOBS=$(JOBS)), with a summary"
+	@echo "  make lint             Verilator -Wall and slang on the shipped build of every block, and the register header checks"
+	@echo "  make elab             synthesis reads every block and refuses latches, loops, undriven and multiply driven nets"
+	@echo "  make synth            synthesis of the slice at the slow corner and 533 MHz, failing on negative setup slack"
+	@echo "  BLOCK=llc|mcc         lint, elab or synthesize one block: the slice (llc) or the compression controller (mcc)"
+	@echo "  make lint-units       with BLOCK=mcc, lint each controller unit found on its own, also before the top builds"
+	@echo "  make elab-units       with BLOCK=mcc, the elaboration check of each controller unit found, on its own"
+	@echo "  make pnr              layout of the slice at 512 sets, routed-netlist equivalence and the netlist suites (not in ci)"
+	@echo "  make test             every suite of both blocks in parallel (JOBS=$(JOBS)), with a summary"
 	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
-	@echo "  make coverage         every suite under Verilator, merged line, branch and cover-point coverage"
+	@echo "  make coverage         the slice's suites under Verilator, merged line, branch and cover-point coverage"
 	@echo "  make mutants          run every row of dv/mutants/mutants.tsv against its suite"
 	@echo "  make ci               lint, test, elab, coverage, formal and mutants, stopping at the first failure"
 	@echo "  make model            protocol models (not part of ci)"
@@ -69,17 +111,56 @@ help:
 	@echo "  make versions         versions of the team tools"
 	@echo "  make clean            remove $(BUILD)/ but the Python environment"
 	@echo "Suites: $(or $(SUITES),none found)"
+	@echo "Controller suites (mcc_*), not yet in make coverage: $(or $(MCC_SUITES),none found)"
+
+# UNITS OF A BLOCK
+# A block whose top names units (UNITS) is checked whole only when every unit is defined in its product
+# list. Until then lint and elab check the units that exist on their own, with the top's file left out,
+# and fail naming the units that are missing. The unit waivers cover only the interface signals that the
+# absent other side would drive or read.
+UNIT_LIST := $(INFRA)/$(BUILD_BLOCK)_units.f
+UNIT_LINT_WAIVERS := rtl/lint/$(TOP)_unit.vlt
+list_sources = sed -E -e 's|//.*||' -e '/^[[:space:]]*$$/d' -e '/^[[:space:]]*[+-]/d' $(PRODUCT_LIST)
+# Prints the units that no file of the product list defines.
+missing_units = for unit in $(UNITS); do $(list_sources) | xargs grep -lqE "^[[:space:]]*module[[:space:]]+$$unit\b" \
+	2> /dev/null || printf '%s ' $$unit; done
+
+$(UNIT_LIST): $(PRODUCT_LIST)
+	@mkdir -p $(INFRA)
+	grep -vxF $(TOP_FILE) $(PRODUCT_LIST) > $@
 
 # LINT
 lint:
+ifeq ($(BLOCK),)
+	@rc=0; for block in $(BLOCKS); do $(MAKE) --no-print-directory lint BLOCK=$$block || rc=1; done; \
+		if [ $$rc = 0 ]; then echo "lint: every block clean"; else echo "lint: failed"; fi; exit $$rc
+else
 	@test -f $(PRODUCT_LIST) || { echo "lint: $(PRODUCT_LIST) is missing"; exit 1; }
 	@test -f $(TOP_FILE) || { echo "lint: $(TOP_FILE) is missing, so the shipped build cannot be checked"; exit 1; }
+	@missing=$$($(missing_units)); if [ -n "$$missing" ]; then \
+		$(MAKE) --no-print-directory lint-units BLOCK=$(BLOCK); $(REGS_CHECK); \
+		echo "lint: $(TOP) cannot be checked whole, these units are missing: $$missing"; exit 1; fi
 	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(PRODUCT_LIST) \
 		$(addprefix -f ,$(MODEL_LIST) $(CHECKER_LIST))
 	slang --quiet --top $(TOP) -Wextra -Werror $(addprefix -f ,$(SLANG_OPTIONS)) -f $(PRODUCT_LIST) \
 		$(addprefix -f ,$(MODEL_LIST) $(CHECKER_LIST))
-	$(PYTHON) dv/scripts/check_regs_header.py --doc doc/interface.rst --header include/coo_llc_regs.h
-	@echo "lint: clean"
+	$(REGS_CHECK)
+	@echo "lint: $(BLOCK) clean"
+endif
+
+lint-units: $(UNIT_LIST)
+	@test -n "$(UNITS)" || { echo "lint-units: BLOCK=$(BUILD_BLOCK) names no units, run make lint"; exit 1; }
+	@test -f $(UNIT_LINT_WAIVERS) || { echo "lint-units: $(UNIT_LINT_WAIVERS) is missing"; exit 1; }
+	@missing=$$($(missing_units)); rc=0; found=0; for unit in $(UNITS); do \
+		case " $$missing " in *" $$unit "*) continue;; esac; found=1; \
+		echo "lint-units: $$unit"; \
+		verilator --lint-only -Wall --top-module $$unit $(LINT_WAIVERS) $(UNIT_LINT_WAIVERS) -f $(UNIT_LIST) \
+			$(addprefix -f ,$(MODEL_LIST) $(CHECKER_LIST)) || rc=1; \
+		slang --quiet --top $$unit --allow-toplevel-iface-ports -Wextra -Werror $(addprefix -f ,$(SLANG_OPTIONS)) \
+			-f $(UNIT_LIST) $(addprefix -f ,$(MODEL_LIST) $(CHECKER_LIST)) || rc=1; done; \
+		test $$found = 1 || { echo "lint-units: no unit of $(TOP) is defined in $(PRODUCT_LIST)"; rc=1; }; \
+		test -z "$$missing" || echo "lint-units: not checked, not yet in $(PRODUCT_LIST):" $$missing; \
+		if [ $$rc = 0 ]; then echo "lint-units: clean"; else echo "lint-units: failed"; fi; exit $$rc
 
 # ELABORATION
 $(INFRA)/macros.v:
@@ -88,12 +169,33 @@ $(INFRA)/macros.v:
 	@mkdir -p $(INFRA)
 	yosys -q -p "read_liberty -lib $(MACRO_LIBS); write_verilog -blackboxes $@"
 
+ELAB_LOG := $(INFRA)/elab$(if $(BLOCK),_$(BLOCK)).log
+
 elab: $(INFRA)/macros.v
+ifeq ($(BLOCK),)
+	@rc=0; for block in $(BLOCKS); do $(MAKE) --no-print-directory elab BLOCK=$$block || rc=1; done; \
+		if [ $$rc = 0 ]; then echo "elab: every block clean"; else echo "elab: failed"; fi; exit $$rc
+else
 	@test -f $(PRODUCT_LIST) || { echo "elab: $(PRODUCT_LIST) is missing"; exit 1; }
 	@test -f $(TOP_FILE) || { echo "elab: $(TOP_FILE) is missing, so the design cannot be read"; exit 1; }
-	$(call elab_check,$(TOP),$(PRODUCT_LIST),$(INFRA)/macros.v,$(ELAB_BLACKBOXES)) > $(INFRA)/elab.log 2>&1 \
-		|| { cat $(INFRA)/elab.log; echo "elab: refused, see $(INFRA)/elab.log"; exit 1; }
-	@echo "elab: clean"
+	@missing=$$($(missing_units)); if [ -n "$$missing" ]; then \
+		$(MAKE) --no-print-directory elab-units BLOCK=$(BLOCK); \
+		echo "elab: $(TOP) cannot be read whole, these units are missing: $$missing"; exit 1; fi
+	$(call elab_check,$(TOP),$(PRODUCT_LIST),$(INFRA)/macros.v,$(ELAB_BLACKBOXES)) > $(ELAB_LOG) 2>&1 \
+		|| { cat $(ELAB_LOG); echo "elab: refused, see $(ELAB_LOG)"; exit 1; }
+	@echo "elab: $(BLOCK) clean"
+endif
+
+elab-units: $(INFRA)/macros.v $(UNIT_LIST)
+	@test -n "$(UNITS)" || { echo "elab-units: BLOCK=$(BUILD_BLOCK) names no units, run make elab"; exit 1; }
+	@missing=$$($(missing_units)); rc=0; found=0; for unit in $(UNITS); do \
+		case " $$missing " in *" $$unit "*) continue;; esac; found=1; \
+		log=$(INFRA)/elab_$$unit.log; \
+		if $(call elab_check,$$unit,$(UNIT_LIST),$(INFRA)/macros.v,$(ELAB_BLACKBOXES)) > $$log 2>&1; then \
+			echo "elab-units: $$unit clean"; else cat $$log; echo "elab-units: $$unit refused, see $$log"; rc=1; fi; \
+		done; \
+		test $$found = 1 || { echo "elab-units: no unit of $(TOP) is defined in $(PRODUCT_LIST)"; rc=1; }; \
+		test -z "$$missing" || echo "elab-units: not checked, not yet in $(PRODUCT_LIST):" $$missing; exit $$rc
 
 # SYNTHESIS
 # Slow-corner RVT cells as the platform lists them, with its own cells not to use.
@@ -144,6 +246,7 @@ pnr:
 		if [ $$rc = 0 ]; then echo "pnr: passed"; else echo "pnr: failed"; fi; exit $$rc
 
 pnr-synth:
+	@test "$(BUILD_BLOCK)" = llc || { echo "pnr: only the slice has a layout flow (syn/config.mk)"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
 	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "pnr: missing $$lib"; exit 1; }; done
 	@rm -rf $(PNR_SYNTH_DIR) && mkdir -p $(PNR_SYNTH_DIR)
@@ -264,10 +367,11 @@ endif
 endif
 
 # COVERAGE
-# The top-level model is built first with every job, and the suites then share it.
+# The top-level model is built first with every job, and the suites then share it. Only the slice's
+# suites are measured, because the controller's coverage plan does not exist yet.
 COVERAGE_DIR := $(BUILD)/cov
-COVERAGE_SUITES := $(ORDERED_SUITES)
-COVERAGE_MODEL_SUITE := $(firstword $(filter top_%,$(CI_SUITES)))
+COVERAGE_SUITES := $(filter $(LLC_SUITES),$(ORDERED_SUITES))
+COVERAGE_MODEL_SUITE := $(firstword $(filter top_%,$(LLC_SUITES)))
 
 coverage:
 	@test -n "$(CI_SUITES)" || { echo "coverage: no suite.mk found under $(SUITE_ROOTS)"; exit 1; }

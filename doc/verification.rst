@@ -545,7 +545,9 @@ The proofs leave out the following:
 Coverage
 --------
 
-``make coverage`` runs every suite under Verilator in parallel, merges the coverage data of all runs with ``verilator_coverage`` and reports line and branch coverage for each unit (one folder under ``rtl/``) and in total. The checker modules and the RAM models are left out. The merged data, an annotated copy of the sources and the list of uncovered lines and branches (``uncovered.txt``) are written to ``build/cov/``.
+``make coverage`` runs every suite of the slice under Verilator in parallel, merges the coverage data of all runs with ``verilator_coverage`` and reports line and branch coverage for each unit (one folder under ``rtl/``) and in total. The checker modules and the RAM models are left out. The merged data, an annotated copy of the sources and the list of uncovered lines and branches (``uncovered.txt``) are written to ``build/cov/``.
+
+The compression controller's suites (named ``mcc_``) run in ``make test`` but not yet in ``make coverage``, because the controller has no coverage plan yet, so the Makefile names the slice's suites and its model suite for coverage.
 
 We count as follows:
 
@@ -608,7 +610,7 @@ Continuous integration
 
 ``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in that order, stops at the first step that fails and prints the wall-clock time of each. ``.ci/run`` installs the system packages and the Python environment and then calls it.
 
-``make lint`` ends with ``dv/scripts/check_regs_header.py``, which compares the C header ``include/coo_llc_regs.h`` with the register map table in the section Registers of the interface specification. It reads offsets, field positions, access types and reset values from the table, and offsets, ``_SHIFT`` and ``_MASK`` pairs and value constants from the header. The step fails on every difference, on a mask that is not contiguous, on two registers at one offset and on a table row or ``#define`` that it cannot parse. A header field named by a prefix that several registers share (``COO_LLC_IRQ_FILL_ERR_MASK`` for IRQ_STATUS and IRQ_ENABLE) must match the field in each of them. The unit test ``test_register_table`` of the regs suite reads the same table through the script, checks the reset value of every register and writes and reads back every writable field of the register block.
+``make lint`` ends with ``dv/scripts/check_regs_header.py``, which compares the C header ``include/coo_llc_regs.h`` with the register map table in the section Registers of the interface specification. It reads offsets, field positions, access types and reset values from the table, and offsets, ``_SHIFT`` and ``_MASK`` pairs and value constants from the header. The step fails on every difference, on a mask that is not contiguous, on two registers at one offset and on a table row or ``#define`` that it cannot parse. A header field named by a prefix that several registers share (``COO_LLC_IRQ_FILL_ERR_MASK`` for IRQ_STATUS and IRQ_ENABLE) must match the field in each of them. The unit test ``test_register_table`` of the regs suite reads the same table through the script, checks the reset value of every register and writes and reads back every writable field of the register block. The same step compares ``include/coo_mcc_regs.h`` with the register map of the compression controller's interface specification. Its rows that repeat per class (offset ``0x100 + 0x20 c``, name ``FL_CAP[c]``) are read for classes 0 to 3 and must appear in the header as a macro of the class (``COO_MCC_FL_CAP(c)``).
 
 We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on the 8-core build machine, while an equivalence check finished beside it in the first minute. The run started with no Verilator model, no simulator build and no Python environment, and took 16.5 minutes from the package install to the end of ``mutants``. The 2-core figures are estimates from the CPU time of an earlier run that built every model, before the top_ports suite (about 70 s of simulation) was added, and are not measurements.
 
