@@ -287,7 +287,7 @@ module coo_mcc
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
+      .m_axi_rready(m_axi_rready)
   );
 
   // REGISTERS
