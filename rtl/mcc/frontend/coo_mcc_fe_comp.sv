@@ -46,13 +46,29 @@ module coo_mcc_fe_comp
     end
   end
 
+  // The pick is registered before the RAM read, which keeps the age matrix off the macro pins.
+  logic                 read_valid;
+  logic [REQ_IDX_W-1:0] read_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= |grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|grant) read_tag <= pick_tag;
+  end
+
   coo_ram_1r1w #(
       .DEPTH(Entries),
       .WIDTH(LINE_W)
   ) u_wdata_ram (
       .clk    (clk),
-      .rd_en  (|grant),
-      .rd_addr(pick_tag),
+      .rd_en  (read_valid),
+      .rd_addr(read_tag),
       .rd_data(wdata),
       .wr_en  (beat_valid),
       .wr_addr(beat_entry),
@@ -72,12 +88,12 @@ module coo_mcc_fe_comp
     if (!rst_n) begin
       merge_valid <= 1'b0;
     end else begin
-      merge_valid <= |grant;
+      merge_valid <= read_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (|grant) merge_tag <= pick_tag;
+    if (read_valid) merge_tag <= read_tag;
   end
 
   // Bytes without a strobe hold stale W data, so they take the old line or zero.
