@@ -124,6 +124,38 @@ class Bench:
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
+    async def reset(self, cycles=3):
+        """Reset in the middle of traffic. Every outstanding transfer on both sides is dropped."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.drive_idle()
+        self.ar_queue.clear()
+        self.aw_queue.clear()
+        self.w_queue.clear()
+        self.ar_cur = self.aw_cur = self.w_cur = None
+        self.reads_by_id = {}
+        self.writes_by_id = {}
+        self.r_burst = None
+        self.results.clear()
+        for table in (self.rd_ret, self.rd_err, self.wr_done, self.rp_done):
+            table.clear()
+        self.tag_busy = set()
+        self.read_flight = {}
+        self.write_flight = {}
+        self.force_next.clear()
+        self.mshr_busy_until = [0] * MSHRS
+        self.mshr_err = [0] * MSHRS
+        self.mshr_full_until = self.repack_busy_until = self.pool_until = 0
+        self.lock = None
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+        dut.rst_n.value = 1
+        # Writes still unanswered may or may not have reached the store, so the checks after a reset
+        # use lines that were never written.
+        self.history = {}
+
     def drive_idle(self):
         dut = self.dut
         for name in ("s_axi_arvalid", "s_axi_awvalid", "s_axi_wvalid", "result_valid", "rd_ret_valid",

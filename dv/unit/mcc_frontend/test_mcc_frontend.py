@@ -302,3 +302,27 @@ async def test_hold_and_idle(dut):
     bench.hold = 0
     await bench.run_until_idle()
     assert len(bench.completed) == 8
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """A reset in the middle of random traffic, and requests from the first cycle after it."""
+    bench = Bench(dut, cocotb.RANDOM_SEED)
+    bench.replay_rate = 0.1
+    bench.r_ready_rate = 0.7
+    await bench.start()
+    rng = bench.rng
+    lines = [page * 64 + line for page in (1, 2) for line in (0, 3)]
+    for _ in range(200):
+        random_request(bench, rng, lines, range(4))
+    for _ in range(150):
+        await bench.step()
+    assert bench.completed, "no request answered before the reset"
+    await bench.reset()
+    answered = len(bench.completed)
+    assert not int(dut.s_axi_rvalid.value) and not int(dut.s_axi_bvalid.value)
+    fresh = [page * 64 + line for page in (3, 4) for line in (0, 3)]
+    for _ in range(200):
+        random_request(bench, rng, fresh, range(4))
+    await bench.run_until_idle(40000)
+    assert len(bench.completed) == answered + 200
