@@ -166,14 +166,21 @@ module coo_mcc_frontend_chk
   logic r_order_ok;
   logic b_order_ok;
 
+  // At most 32 requests are live, so the wrapped difference of two numbers gives their order.
+  function automatic logic older(logic [SeqW-1:0] first, logic [SeqW-1:0] second);
+    logic [SeqW-1:0] difference;
+    difference = first - second;
+    return difference[SeqW-1];
+  endfunction
+
   always_comb begin
     r_order_ok = 1'b1;
     b_order_ok = 1'b1;
     for (int j = 0; j < Entries; j++) begin
-      if (live_read[j] && live_id[j] == s_axi_rid && seq[j] < seq[r_out_tag]) begin
+      if (live_read[j] && live_id[j] == s_axi_rid && older(seq[j], seq[r_out_tag])) begin
         r_order_ok = 1'b0;
       end
-      if (live_write[j] && live_id[j] == s_axi_bid && seq[j] < seq[b_out_tag]) begin
+      if (live_write[j] && live_id[j] == s_axi_bid && older(seq[j], seq[b_out_tag])) begin
         b_order_ok = 1'b0;
       end
     end
