@@ -46,14 +46,16 @@ module coo_mcc_frontend_chk
     input logic        [TAG_ID_W-1:0] full_idx,
 
     // Internal state
-    input fe_state_t [REQ_ENTRIES-1:0]      state,
-    input logic      [REQ_ENTRIES-1:0]      valid,
-    input logic      [REQ_ENTRIES-1:0]      ar_slot,
-    input logic      [REQ_ENTRIES-1:0]      aw_slot,
-    input logic      [REQ_ENTRIES-1:0][7:0] len,
-    input req_idx_t                         r_out_tag,
-    input req_idx_t                         b_out_tag,
-    input logic      [    REQ_IDX_W:0]      w_queue_count
+    input fe_state_t  [REQ_ENTRIES-1:0]      state,
+    input logic       [REQ_ENTRIES-1:0]      valid,
+    input logic       [REQ_ENTRIES-1:0]      is_write,
+    input line_addr_t [REQ_ENTRIES-1:0]      line,
+    input logic       [REQ_ENTRIES-1:0]      ar_slot,
+    input logic       [REQ_ENTRIES-1:0]      aw_slot,
+    input logic       [REQ_ENTRIES-1:0][7:0] len,
+    input req_idx_t                          r_out_tag,
+    input req_idx_t                          b_out_tag,
+    input logic       [    REQ_IDX_W:0]      w_queue_count
 );
 
   localparam int unsigned Entries = REQ_ENTRIES;
@@ -243,6 +245,26 @@ module coo_mcc_frontend_chk
         outstanding[i] |-> wait_cycles[i] < 7'(RESULT_LIMIT));
   end
 
+  // LINE HAZARDS AT THE PIPELINE
+  // A read lookup finds no write of its line at the pipeline or the data path, and a write lookup
+  // finds no other request of its line there.
+  logic [Entries-1:0] line_busy;
+  logic               lookup_clear;
+
+  always_comb begin
+    lookup_clear = 1'b1;
+    for (int j = 0; j < Entries; j++) begin
+      line_busy[j] = line[j] == line[lookup_op.tag] && REQ_IDX_W'(j) != lookup_op.tag
+          && state[j] inside {ST_LOOKUP, ST_DATA};
+      if (line_busy[j] && (is_write[j] || lookup_op.kind != MOP_READ)) begin
+        lookup_clear = 1'b0;
+      end
+    end
+  end
+
+  a_lookup_line_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_take |-> lookup_clear);
+
   // COMPLETIONS
   a_rd_err_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -307,6 +329,8 @@ bind coo_mcc_frontend coo_mcc_frontend_chk u_frontend_chk (
     .full_idx(full_line.line.dst_idx),
     .state(state),
     .valid(valid),
+    .is_write(u_table.is_write),
+    .line(line),
     .ar_slot(ar_slot),
     .aw_slot(aw_slot),
     .len(len),
