@@ -326,3 +326,29 @@ async def test_reset_in_traffic(dut):
         random_request(bench, rng, fresh, range(4))
     await bench.run_until_idle(40000)
     assert len(bench.completed) == answered + 200
+
+
+@cocotb.test()
+async def test_full_table(dut):
+    """The port takes at most 32 requests, and takes more once responses leave."""
+    bench = Bench(dut, cocotb.RANDOM_SEED)
+    bench.data_delay = (20, 40)
+    await bench.start()
+    rng = bench.rng
+    for index in range(48):
+        bench.read(index % 4, 0x40000 + 64 * index, length=rng.randrange(2))
+    for index in range(16):
+        bench.write(index % 4, 0x48000 + 64 * index, full_beats(pattern(rng, "small")))
+    bench.r_ready_rate = 0.0
+    bench.b_ready_rate = 0.0
+    most = 0
+    for _ in range(300):
+        await bench.step()
+        held = bench.seq - len(bench.completed)
+        most = max(most, held)
+        assert held <= 32, f"{held} requests held"
+    assert most == 32, f"at most {most} requests held"
+    bench.r_ready_rate = 0.5
+    bench.b_ready_rate = 0.5
+    await bench.run_until_idle()
+    assert len(bench.completed) == 64
