@@ -45,6 +45,9 @@ module coo_mcc_frontend_chk
     input logic                       full_valid,
     input logic        [TAG_ID_W-1:0] full_idx,
 
+    // Command drain
+    input logic fe_idle,
+
     // Internal state
     input fe_state_t  [REQ_ENTRIES-1:0]      state,
     input logic       [REQ_ENTRIES-1:0]      valid,
@@ -101,6 +104,10 @@ module coo_mcc_frontend_chk
 
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_wready |-> w_queue_count != '0);
+
+  a_idle_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_idle |-> !(|valid) && !s_axi_arready && !s_axi_awready);
 
   // REQUEST LIMIT
   // The checker counts requests from their address handshake to their last R beat or B.
@@ -327,6 +334,7 @@ bind coo_mcc_frontend coo_mcc_frontend_chk u_frontend_chk (
     .byp_idx(byp_line.line.dst_idx),
     .full_valid(full_line.valid && full_line.line.dst inside {coo_pkg::DST_R, coo_pkg::DST_MERGE}),
     .full_idx(full_line.line.dst_idx),
+    .fe_idle(ctl.fe_idle),
     .state(state),
     .valid(valid),
     .is_write(u_table.is_write),
