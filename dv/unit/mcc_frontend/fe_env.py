@@ -51,7 +51,6 @@ class Request:
         self.burst = burst
         self.beats = beats or []  # writes: (data as int, strobes as int)
         self.seq = None
-        self.resp = None  # response decided at the handshake, or None for OKAY
         self.accept_cycle = None
         self.first_r_cycle = None
         self.done = False
@@ -105,14 +104,11 @@ class Bench:
         self.pool_until = 0
         self.data_delay = (2, 12)
         self.repack_rate = 0.2
-        self.zero_read_fail = {}  # tag -> resp for reads and merges to fail
         self.lookups = []  # (cycle, kind, tag, page, line)
         self.tag_busy = set()
         self.read_flight = {}  # line -> set of tags
         self.write_flight = {}  # line -> set of tags
-        self.force = {}  # tag -> forced outcome for the next lookup of that tag
         self.force_next = deque()  # forced outcomes for the next lookups in order
-        self.errors = []
 
     # SET-UP
     async def start(self):

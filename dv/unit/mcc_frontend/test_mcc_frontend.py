@@ -1,9 +1,9 @@
-"""Front end tests against a pipeline stand-in written from the unit contracts."""
+"""Front end tests against a stand-in of the metadata pipeline, the data path and the codec side."""
 
 import cocotb
 
-from fe_env import (DECERR, FIXED, FULL_STRB, INCR, MOP_MREAD, MOP_READ, MOP_WRITE, MRES_ERROR, MRES_REPLAY,
-                    MRSN_LOCKED, MRSN_MD_MISS, MRSN_MSHR_FULL, MRSN_POOL_WAIT, MRSN_REPACK_BUSY, OKAY, SLVERR,
+from fe_env import (FIXED, FULL_STRB, INCR, MOP_MREAD, MOP_READ, MOP_WRITE, MRES_ERROR, MRES_REPLAY,
+                    MRSN_LOCKED, MRSN_MD_MISS, MRSN_MSHR_FULL, MRSN_POOL_WAIT, MRSN_REPACK_BUSY, SLVERR,
                     WRAP, Bench)
 
 LATENCY_ZERO = 10  # AR handshake to first R beat, zero line
