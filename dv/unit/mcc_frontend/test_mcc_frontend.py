@@ -352,3 +352,26 @@ async def test_full_table(dut):
     bench.b_ready_rate = 0.5
     await bench.run_until_idle()
     assert len(bench.completed) == 64
+
+
+@cocotb.test()
+async def test_read_write_same_cycle(dut):
+    """An AR and an AW to one line in one cycle are ordered read first."""
+    bench = Bench(dut, cocotb.RANDOM_SEED)
+    bench.data_delay = (5, 10)
+    await bench.start()
+    rng = bench.rng
+    bench.write(0, 0x6000, full_beats(pattern(rng, "random")))
+    await bench.run_until_idle()
+    pairs = []
+    for round_index in range(6):
+        read = bench.read(1, 0x6000, length=1)
+        if round_index % 2:
+            write = bench.write(2, 0x6000, full_beats(pattern(rng, "small")))
+        else:
+            write = bench.write(2, 0x6020, [(rng.getrandbits(256), rng.getrandbits(32))])
+        pairs.append((read, write))
+        await bench.run_until_idle()
+    for read, write in pairs:
+        assert read.accept_cycle == write.accept_cycle, "the AR and AW were not taken in one cycle"
+        assert read.seq < write.seq
