@@ -201,6 +201,7 @@ class Bench:
 
     # MEMORY IMAGE
     def preload(self, page, entry):
+        check_layout(entry)
         self.entries[page] = entry
         self.mem.words[page] = entry.pack()
 
@@ -526,7 +527,7 @@ async def test_write_placement(dut):
     await bench.start()
     page = page_of(9, 1)
     stored = [1] * PAGE_LINES
-    bench.preload(page, layout(stored, 0, bench.fresh_block(0)))
+    bench.preload(page, layout(stored, 1, bench.fresh_block(1)))
     for line in range(16):
         bench.request("WRITE", page, line, 4)
     await bench.run_until_idle()

@@ -1,0 +1,1 @@
+rtl/mcc/chk/coo_mcc_meta_chk.sv
