@@ -270,6 +270,7 @@ module coo_mcc_meta_chk
   logic                  layout_ok;
   logic [PAGE_SEG_W+1:0] packed_segs;
   logic [  INFL_IDX_W:0] taken;
+  logic [PAGE_SEG_W+5:0] used_bytes;
 
   always_comb begin
     logic order_ok;
@@ -299,10 +300,8 @@ module coo_mcc_meta_chk
       end
     end
     if (!order_ok) layout_ok = 1'b0;
-    if ((PAGE_SEG_W + 6)'({packed_segs, 4'd0}) + (PAGE_SEG_W + 6)'({taken, 6'd0})
-        > (PAGE_SEG_W + 6)'(class_bytes(
-            store_entry.cls
-        ))) begin
+    used_bytes = {packed_segs, 4'd0} + (PAGE_SEG_W + 6)'({taken, 6'd0});
+    if (used_bytes > (PAGE_SEG_W + 6)'(class_bytes(store_entry.cls))) begin
       layout_ok = 1'b0;
     end
   end

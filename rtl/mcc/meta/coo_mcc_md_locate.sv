@@ -4,7 +4,9 @@ module coo_mcc_md_locate
   import coo_mcc_pkg::*;
   import coo_mcc_md_pkg::*;
 (
-    input md_entry_t entry,
+    input logic [PAGE_LINES-1:0][SIZE_W-1:0] slot,
+    input logic [PAGE_LINES-1:0][SIZE_W-1:0] stored,
+    input infl_t [INFL_SLOTS-1:0] infl,
     input page_line_t line,
     output logic [GROUPS-1:0][GROUP_SUM_W-1:0] slot_before,  // slots of the lines below line
     output logic [GROUPS-1:0][GROUP_SUM_W-1:0] slot_group,
@@ -30,12 +32,12 @@ module coo_mcc_md_locate
       for (int member = 0; member < GROUP_LINES; member++) begin
         int index;
         index = group * GROUP_LINES + member;
-        slot_group[group] += GROUP_SUM_W'(entry.slot[index]);
+        slot_group[group] += GROUP_SUM_W'(slot[index]);
         if (below[index]) begin
-          slot_before[group] += GROUP_SUM_W'(entry.slot[index]);
+          slot_before[group] += GROUP_SUM_W'(slot[index]);
         end
         if (page_line_t'(index) != line) begin
-          stored_other[group] += GROUP_SUM_W'(entry.stored[index]);
+          stored_other[group] += GROUP_SUM_W'(stored[index]);
         end
       end
     end
@@ -45,10 +47,10 @@ module coo_mcc_md_locate
   always_comb begin
     infl_hit = 1'b0;
     infl_idx = '0;
-    for (int slot = INFL_SLOTS - 1; slot >= 0; slot--) begin
-      if (entry.infl[slot].valid && entry.infl[slot].line == line) begin
+    for (int index = INFL_SLOTS - 1; index >= 0; index--) begin
+      if (infl[index].valid && infl[index].line == line) begin
         infl_hit = 1'b1;
-        infl_idx = INFL_IDX_W'(slot);
+        infl_idx = INFL_IDX_W'(index);
       end
     end
   end

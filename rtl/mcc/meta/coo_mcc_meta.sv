@@ -275,7 +275,9 @@ module coo_mcc_meta
 
   // M2 LOCATE
   coo_mcc_md_locate u_locate (
-      .entry       (m2.entry),
+      .slot        (m2.entry.slot),
+      .stored      (m2.entry.stored),
+      .infl        (m2.entry.infl),
       .line        (m2.line),
       .slot_before (slot_before),
       .slot_group  (slot_group),
