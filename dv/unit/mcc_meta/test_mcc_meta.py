@@ -72,6 +72,8 @@ class Memory:
         self.aw_ready = 1
         self.w_ready = 1
         self.latency = (4, 30)
+        self.b_latency = (4, 30)
+        self.aw_hold = False
 
     def page(self, addr):
         offset = addr - MD_BASE
@@ -80,7 +82,7 @@ class Memory:
 
     def drive(self, dut):
         self.ar_ready = int(self.rng.random() < 0.8)
-        self.aw_ready = int(self.rng.random() < 0.8)
+        self.aw_ready = int(self.rng.random() < 0.8 and not self.aw_hold)
         self.w_ready = int(self.rng.random() < 0.8)
         dut.ar_ready.value = self.ar_ready
         dut.aw_ready.value = self.aw_ready
@@ -141,10 +143,11 @@ class Memory:
                 if page in self.wb_errors:
                     self.wb_errors.discard(page)
                     resp = 2
+                    self.bench.entries[page] = Entry.unpack(self.words.get(page, 0))
                 else:
                     self.words[page] = image
                 self.written_pages.append(page)
-                self.bresps.append([now + self.rng.randint(*self.latency), ident, resp])
+                self.bresps.append([now + self.rng.randint(*self.b_latency), ident, resp])
 
     def idle(self):
         return not self.reads and not self.aw_queue and not self.bresps
@@ -174,6 +177,7 @@ class Bench:
         self.retry = {}
         self.last_candidate = None   # (cycle, page) of a write that may have locked its page
         self.stats = dict(ISSUED=0, ZERO=0, DONE=0, REPACK=0, REPLAY=0, ERROR=0, INFL=0, SLVERR=0)
+        self.reasons = {name: 0 for name in MRSN}
         self.errors = []
         self.counts = dict(inflation=0, pool_empty=0, md_miss=0, md_hit=0)
         self.pulse_format = 0
@@ -363,6 +367,7 @@ class Bench:
 
         if kind == MRES["REPLAY"]:
             reason = res["reason"]
+            self.reasons[[k for k, v in MRSN.items() if v == reason][0]] += 1
             assert not dp_valid, f"{name}: replay with a data path command"
             if reason == MRSN["LOCKED"]:
                 ahead = self.last_candidate == (self.cycle - 1, req["page"])
@@ -640,7 +645,7 @@ async def test_random(dut):
     bench.check_image(pages)
     for page in pages:
         check_layout(bench.entries[page])
-    dut._log.info(f"outcomes {bench.stats}, fills {len(bench.mem.read_pages)}, "
+    dut._log.info(f"outcomes {bench.stats}, replays {bench.reasons}, fills {len(bench.mem.read_pages)}, "
                   f"write-backs {len(bench.mem.written_pages)}")
     assert bench.stats["INFL"] > 0 and bench.stats["REPACK"] > 0
     assert bench.counts["inflation"] == bench.stats["INFL"]
@@ -671,3 +676,153 @@ async def test_format(dut):
         bench.entries[page] = Entry() if page < 64 else bench.entries[page]
         bench.request("READ", page, 0)
     await bench.run_until_idle()
+
+
+class SetModel:
+    """RRIP state of one cache set: insert 2, hit 0, victim the first way at 3 after aging."""
+
+    def __init__(self):
+        self.pages = [None] * 4
+        self.rrpv = [0] * 4
+
+    def access(self, page):
+        """Install of a missing page, then the hit of its retry. Returns the page evicted."""
+        evicted = None
+        if page not in self.pages:
+            if None in self.pages:
+                way = self.pages.index(None)
+            else:
+                top = max(self.rrpv)
+                self.rrpv = [value + 3 - top for value in self.rrpv]
+                way = self.rrpv.index(3)
+                evicted = self.pages[way]
+            self.pages[way] = page
+            self.rrpv[way] = 2
+        self.rrpv[self.pages.index(page)] = 0
+        return evicted
+
+
+async def settle(bench):
+    await bench.run_until_idle()
+    for _ in range(2000):
+        await bench.step()
+        if bench.mem.idle() and not bench.mem.reads:
+            return
+    raise AssertionError("memory did not settle")
+
+
+@cocotb.test()
+async def test_rrip_victims(dut):
+    """Serial writes to pages of one set evict the victims that RRIP names."""
+    bench = Bench(dut, 7)
+    await bench.start()
+    pages = [page_of(11, tag) for tag in range(7)]
+    for page in pages:
+        bench.preload(page, bench.random_entry())
+    model = SetModel()
+    for step in range(60):
+        page = bench.rng.choice(pages)
+        written = len(bench.mem.written_pages)
+        bench.request("WRITE", page, 0, 0)
+        await settle(bench)
+        evicted = model.access(page)
+        got = bench.mem.written_pages[written:]
+        want = [evicted] if evicted is not None else []
+        assert got == want, f"step {step}: access to {page:#x} wrote back {got}, model {want}"
+    await bench.flush()
+    bench.check_image(pages)
+
+
+@cocotb.test()
+async def test_writeback_take_back(dut):
+    """A page evicted while its write-back waits behind a held AW is taken back, changed and evicted again."""
+    bench = Bench(dut, 8)
+    await bench.start()
+    pages = [page_of(30, tag) for tag in range(6)]
+    for page in pages:
+        bench.preload(page, bench.random_entry())
+    bench.mem.aw_hold = True
+    model = SetModel()
+    evicted = []
+    # The first write-back takes the write channel and holds it, so later ones stay queued.
+    for page in pages + [pages[1], pages[2], pages[3]]:
+        bench.request("WRITE", page, 1, 0)
+        await bench.run_until_idle()
+        evicted.append(model.access(page))
+    assert evicted[4:6] == [pages[0], pages[1]], f"victims {evicted}"
+    assert not bench.mem.written_pages, "a write-back went out while AW was held"
+    for page in pages[1:4]:
+        assert bench.mem.read_pages.count(page) == 1, f"page {page:#x} read again, not taken back"
+    bench.mem.aw_hold = False
+    await bench.flush()
+    bench.check_image(pages)
+
+    bench.mem.b_latency = (200, 200)
+    written = len(bench.mem.written_pages)
+    for page in pages:
+        bench.request("WRITE", page, 2, 0)
+        await bench.run_until_idle()
+    assert len(bench.mem.written_pages) > written
+    await bench.flush()
+    bench.check_image(pages)
+
+
+@cocotb.test()
+async def test_writeback_error_and_mshr_full(dut):
+    """A failed write-back loses the entry's changes, and misses past 8 pages wait for an MSHR."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    pages = [page_of(50, tag) for tag in range(5)]
+    for page in pages:
+        bench.preload(page, bench.random_entry())
+    for page in pages[:4]:
+        bench.request("WRITE", page, 4, 1)
+        await bench.run_until_idle()
+    model = SetModel()
+    for page in pages[:4]:
+        model.access(page)
+    victim = model.access(pages[4])
+    bench.mem.wb_errors.add(victim)
+    bench.request("READ", pages[4], 0)
+    await settle(bench)
+    for _ in range(4):
+        await bench.step()
+    assert (ERR["MD_WRITEBACK"], MD_BASE + 64 * victim) in bench.errors
+    bench.request("READ", victim, 4)
+    await bench.run_until_idle()
+
+    bench.mem.latency = (60, 80)
+    many = [page_of(set_index, 3) for set_index in range(90, 106)]
+    for page in many:
+        bench.preload(page, bench.random_entry())
+        bench.request("READ", page, 7)
+    await bench.run_until_idle()
+    assert bench.reasons["MSHR_FULL"] > 0, "no lookup met full MSHRs"
+
+
+@cocotb.test()
+async def test_locked_page_traffic(dut):
+    """Requests to a page under repack wait for the lock and then see the new layout."""
+    bench = Bench(dut, 10)
+    await bench.start()
+    page = page_of(70, 0)
+    other = page_of(71, 0)
+    bench.preload(page, layout([4] * 8 + [0] * 56, 0, bench.fresh_block(0)))
+    bench.preload(other, bench.random_entry())
+    bench.unlock_rate = 0.0
+    bench.request("READ", page, 0)
+    bench.request("READ", other, 0)
+    await bench.run_until_idle()
+    bench.request("WRITE", page, 30, 4)
+    for line in range(20):
+        bench.request("READ" if line % 2 else "WRITE", page, 40 + line, line % 5)
+        bench.request("READ", other, line)
+    await bench.run_until_idle()
+    assert bench.reasons["LOCKED"] > 0, "no request waited for the lock"
+    assert bench.stats["REPACK"] >= 1
+    bench.unlock_rate = 1.0
+    bench.request("WRITE", page, 1, 4)
+    bench.request("READ", page, 1)
+    await bench.run_until_idle()
+    await bench.flush()
+    bench.check_image([page, other])
