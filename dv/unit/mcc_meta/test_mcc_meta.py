@@ -826,3 +826,77 @@ async def test_locked_page_traffic(dut):
     await bench.run_until_idle()
     await bench.flush()
     bench.check_image([page, other])
+
+
+@cocotb.test()
+async def test_random_errors(dut):
+    """Random traffic with failed fills and write-backs, little data path space and repacks that abandon."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    pages = mixed_pages(bench, [2, 66], 6)
+    bench.dp_space_rate = 0.6
+    bench.unlock_rate = 0.4
+    bench.mem.latency = (2, 12)
+    bench.mem.b_latency = (2, 60)
+    for round_index in range(4):
+        for _ in range(250):
+            random_request(bench, pages)
+        for _ in range(300):
+            await bench.step()
+            if bench.rng.random() < 0.01:
+                bench.mem.fill_errors.add(bench.rng.choice(pages))
+            if bench.rng.random() < 0.01:
+                bench.mem.wb_errors.add(bench.rng.choice(pages))
+        bench.mem.fill_errors.clear()
+        bench.mem.wb_errors.clear()
+        await bench.run_until_idle(40000)
+    await settle(bench)
+    await bench.flush()
+    bench.check_image(pages)
+    codes = {code for code, _ in bench.errors}
+    dut._log.info(f"outcomes {bench.stats}, replays {bench.reasons}, errors {len(bench.errors)}")
+    assert ERR["MD_FILL"] in codes and bench.stats["SLVERR"] > 0
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in mid-traffic loses the cached entries, and memory then describes every page."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    pages = mixed_pages(bench, [4, 68], 6)
+    for _ in range(200):
+        random_request(bench, pages)
+    for _ in range(150):
+        await bench.step()
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.lookup_valid.value = 0
+    dut.rp_valid.value = 0
+    dut.r_valid.value = 0
+    dut.b_valid.value = 0
+    await FallingEdge(dut.clk)
+    bench.requests.clear()
+    bench.in_flight.clear()
+    bench.presented = None
+    bench.free_tags = list(range(TAGS))
+    bench.lock = bench.repack = bench.rp_drive = None
+    bench.trigger_busy = 0
+    bench.mem.reads.clear()
+    bench.mem.aw_queue.clear()
+    bench.mem.w_beats = []
+    bench.mem.bresps.clear()
+    bench.entries = {page: Entry.unpack(bench.mem.words.get(page, 0)) for page in pages}
+    dut.rst_n.value = 1
+
+    # A lookup in the first cycle after reset is taken.
+    bench.request("READ", pages[0], 0)
+    await bench.step()
+    assert bench.in_flight or not bench.requests, "first lookup after reset not taken"
+    for _ in range(200):
+        random_request(bench, pages)
+    await bench.run_until_idle(40000)
+    await bench.flush()
+    bench.check_image(pages)
