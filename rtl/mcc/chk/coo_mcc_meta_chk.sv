@@ -1,4 +1,4 @@
-// Handshakes, result order, MSHR and write-back uniqueness, the page lock and entry layouts of the metadata pipeline.
+// Assertions of the metadata pipeline, bound to every instance.
 module coo_mcc_meta_chk
   import coo_pkg::SIZE_W;
   import coo_mcc_pkg::*;
