@@ -401,6 +401,13 @@ module coo_mcc_meta
         mshr_free_idx = mshr_idx_t'(mshr);
       end
     end
+
+    // An MSHR whose fill failed is reused last, so that its waiters have time to see the error.
+    for (int mshr = MD_MSHRS - 1; mshr >= 0; mshr--) begin
+      if (!mshr_busy[mshr] && !mshr_err[mshr]) begin
+        mshr_free_idx = mshr_idx_t'(mshr);
+      end
+    end
   end
 
   // M4 POOL CHECK
