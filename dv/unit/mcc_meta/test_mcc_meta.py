@@ -900,3 +900,31 @@ async def test_reset_mid_traffic(dut):
     await bench.run_until_idle(40000)
     await bench.flush()
     bench.check_image(pages)
+
+
+@cocotb.test()
+async def test_install_forwarding(dut):
+    """Lookups that reach a page right behind its install take the filled entry from the pipeline."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    pages = [page_of(90, tag) for tag in range(3)]
+    for page in pages:
+        bench.preload(page, layout([2] * 40 + [1] * 24, 2, bench.fresh_block(2)))
+    bench.mem.latency = (20, 20)
+    for page in pages:
+        hits_before = bench.counts["md_hit"]
+        bench.request("READ", page, 0)
+        while not (page in bench.mem.read_pages and not bench.mem.reads):
+            await bench.step()
+        # The stream starts as the fill data arrive, so its first lookups meet the install.
+        for line in range(1, PAGE_LINES):
+            if line % 3 == 2:
+                bench.request("WRITE", page, line, bench.rng.choice([1, 2, 3]))
+            else:
+                bench.request("READ", page, line)
+        await bench.run_until_idle()
+        await bench.step()
+        assert bench.counts["md_hit"] - hits_before >= PAGE_LINES
+    assert bench.counts["md_miss"] == len(pages), f"{bench.counts['md_miss']} fills"
+    await bench.flush()
+    bench.check_image(pages)
