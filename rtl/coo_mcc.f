@@ -26,6 +26,11 @@ rtl/compress/coo_decompressor.sv
 // front end
 // metadata pipeline
 // data path and AXI master
+rtl/mcc/datapath/coo_mcc_dp_pkg.sv
+rtl/mcc/datapath/coo_mcc_dp_read.sv
+rtl/mcc/datapath/coo_mcc_dp_write.sv
+rtl/mcc/datapath/coo_mcc_datapath.sv
+rtl/mcc/axi/coo_mcc_axi_master.sv
 // repack engine and allocator
 // registers
 rtl/mcc/top/coo_mcc.sv
