@@ -118,6 +118,109 @@ class FaultRam(Memory):
             yield rng.random() < busy
 
 
+class ReorderMemory:
+    """AXI memory that answers IDs out of order and interleaves the beats of read bursts."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.mem = bytearray(MEM_BYTES)
+        self.faults = set()
+        self.busy = 0.0
+        self.reads = {}  # ID -> open bursts in order
+        self.aws = deque()  # AW bursts waiting for their W beats
+        self.w_bursts = deque()  # complete W bursts waiting for their AW
+        self.w_current = []
+        self.responses = {}  # ID -> B responses in order
+        self.r_beat = None
+        self.b_beat = None
+        self.hold = False  # present no response
+        self.together = False  # present a read beat only with a write response
+
+    def read(self, address, length):
+        return bytes(self.mem[address : address + length])
+
+    def write(self, address, data):
+        self.mem[address : address + len(data)] = data
+
+    def set_backpressure(self, rng, busy):
+        self.busy = busy
+
+    def ready(self):
+        return int(self.rng.random() >= self.busy)
+
+    def drive(self):
+        dut = self.dut
+        dut.m_axi_arready.value = self.ready()
+        dut.m_axi_awready.value = self.ready()
+        dut.m_axi_wready.value = self.ready()
+        reads = [ident for ident, bursts in self.reads.items() if bursts]
+        writes = [ident for ident, queue in self.responses.items() if queue]
+        self.r_beat = None
+        self.b_beat = None
+        if self.together:
+            if reads and writes:
+                self.r_beat = self.rng.choice(reads)
+                self.b_beat = self.rng.choice(writes)
+                self.together = False
+        elif not self.hold:
+            if reads and self.ready():
+                self.r_beat = self.rng.choice(reads)
+            if writes and self.ready():
+                self.b_beat = self.rng.choice(writes)
+        dut.m_axi_rvalid.value = int(self.r_beat is not None)
+        if self.r_beat is not None:
+            burst = self.reads[self.r_beat][0]
+            addr = burst["addr"] + BEAT_BYTES * burst["next"]
+            fault = addr // BEAT_BYTES in self.faults
+            data = 0 if fault else int.from_bytes(self.mem[addr : addr + BEAT_BYTES], "little")
+            dut.m_axi_rid.value = self.r_beat
+            dut.m_axi_rdata.value = data
+            dut.m_axi_rresp.value = SLVERR if fault else OKAY
+            dut.m_axi_rlast.value = int(burst["next"] == burst["beats"] - 1)
+        dut.m_axi_bvalid.value = int(self.b_beat is not None)
+        if self.b_beat is not None:
+            dut.m_axi_bid.value = self.b_beat
+            dut.m_axi_bresp.value = self.responses[self.b_beat][0]
+
+    def sample(self):
+        dut = self.dut
+        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+            assert int(dut.m_axi_arsize.value) == 5 and int(dut.m_axi_arburst.value) == 1
+            ident = int(dut.m_axi_arid.value)
+            burst = {"addr": int(dut.m_axi_araddr.value), "beats": int(dut.m_axi_arlen.value) + 1, "next": 0}
+            self.reads.setdefault(ident, deque()).append(burst)
+        if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+            assert int(dut.m_axi_awsize.value) == 5 and int(dut.m_axi_awburst.value) == 1
+            self.aws.append((int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value) + 1))
+        if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+            self.w_current.append((int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value)))
+            if int(dut.m_axi_wlast.value):
+                self.w_bursts.append(self.w_current)
+                self.w_current = []
+        while self.aws and self.w_bursts:
+            ident, addr, beats = self.aws.popleft()
+            data = self.w_bursts.popleft()
+            assert len(data) == beats, f"{len(data)} W beats for an AW of {beats}"
+            resp = OKAY
+            for index, (word, strb) in enumerate(data):
+                beat_addr = addr + BEAT_BYTES * index
+                if beat_addr // BEAT_BYTES in self.faults:
+                    resp = SLVERR
+                    continue
+                for i in range(BEAT_BYTES):
+                    if strb >> i & 1:
+                        self.mem[beat_addr + i] = word >> (8 * i) & 0xFF
+            self.responses.setdefault(ident, deque()).append(resp)
+        if self.r_beat is not None:
+            burst = self.reads[self.r_beat][0]
+            burst["next"] += 1
+            if burst["next"] == burst["beats"]:
+                self.reads[self.r_beat].popleft()
+        if self.b_beat is not None:
+            self.responses[self.b_beat].popleft()
+
+
 class Client:
     """Metadata or free-list client: one burst at a time with its own IDs."""
 
@@ -142,9 +245,10 @@ class Client:
         self.state = "idle"
 
     def new_op(self):
+        # Metadata entries are 2-beat lines, free-list transfers single beats.
         beats = self.rng.randint(1, 2)
-        beat = self.rng.randrange(self.region[0] // BEAT_BYTES, self.region[1] // BEAT_BYTES - 1)
-        addr = beat * BEAT_BYTES
+        step = BEAT_BYTES * beats
+        addr = self.rng.randrange(self.region[0] // step, self.region[1] // step) * step
         ident = self.rng.randrange(16)
         if self.rng.random() < 0.5:
             data = [self.rng.getrandbits(256) for _ in range(beats)]
@@ -220,10 +324,11 @@ class Client:
 
 
 class Bench:
-    def __init__(self, dut):
+    def __init__(self, dut, reorder=False):
         self.dut = dut
         self.rng = random.Random(cocotb.RANDOM_SEED)
-        self.ram = FaultRam(dut)
+        self.reorder = reorder
+        self.ram = ReorderMemory(dut, random.Random(self.rng.getrandbits(32))) if reorder else FaultRam(dut)
         self.image = bytearray(MEM_BYTES)
         self.cycle = 0
         self.admitted = deque()  # (cycle to send, command)
@@ -291,7 +396,9 @@ class Bench:
 
     def drive(self):
         dut = self.dut
-        # Pipeline model: a command is admitted when space is high and leaves PIPELINE_DEPTH later.
+        # Pipeline model: a command is admitted when space is high in this cycle and leaves
+        # PIPELINE_DEPTH cycles later, so four commands can be in flight.
+        self.space = int(dut.dp_cmd_space.value)
         if self.waiting and self.space:
             self.admitted.append((self.cycle + PIPELINE_DEPTH, self.waiting.popleft()))
         if self.admitted and self.admitted[0][0] == self.cycle:
@@ -321,6 +428,8 @@ class Bench:
         dut.rp_drain_page.value = self.drain_page
         self.meta.drive()
         self.pool.drive()
+        if self.reorder:
+            self.ram.drive()
 
     def apply_write(self, addr, size, payload):
         if any((addr + SEG_BYTES * k) // BEAT_BYTES in self.ram.faults for k in range(size)):
@@ -329,7 +438,9 @@ class Bench:
 
     def sample(self):
         dut = self.dut
-        self.space = int(dut.dp_cmd_space.value)
+        # Outputs seen while reset is driven belong to traffic that the reset drops.
+        if not int(dut.rst_n.value):
+            return
         if self.rp_waiting and int(dut.rp_cmd_ready.value):
             command = self.rp_waiting.popleft()
             self.rp_open[command["line"]] = command
@@ -386,6 +497,8 @@ class Bench:
         assert not int(dut.count_any.value)
         self.meta.sample()
         self.pool.sample()
+        if self.reorder:
+            self.ram.sample()
 
     def finish(self, tag):
         assert tag in self.open, f"completion for tag {tag} with nothing open"
@@ -466,8 +579,8 @@ class Bench:
         self.image[low:high] = data
 
 
-async def start_bench(dut):
-    bench = Bench(dut)
+async def start_bench(dut, reorder=False):
+    bench = Bench(dut, reorder)
     await bench.start()
     bench.fill(0, 0xA0000)
     return bench
@@ -495,12 +608,18 @@ async def test_write_then_read(dut):
 async def test_random_traffic(dut):
     """Mixed reads, writes, gathers and write-outs under backpressure, with the other clients busy."""
     bench = await start_bench(dut)
+    await random_traffic(bench)
+
+
+async def random_traffic(bench, steps=1500):
     bench.ram.set_backpressure(bench.rng, 0.3)
     bench.meta.enabled = True
     bench.pool.enabled = True
     lines, _ = packed_layout(bench.rng, 0x4000, 200)
+    # Repack commands work on a region of their own, one command per line at a time.
+    region, _ = packed_layout(bench.rng, 0x40000, 64)
     in_flight = {}
-    for step in range(1500):
+    for _ in range(steps):
         for addr in [a for a, c in in_flight.items() if bench.open.get(c["tag"]) is not c]:
             del in_flight[addr]
         addr, size = bench.rng.choice(lines)
@@ -510,27 +629,25 @@ async def test_random_traffic(dut):
                 in_flight[addr] = await bench.write(addr, size, random_payload(bench.rng, size))
             elif roll < 0.9:
                 in_flight[addr] = await bench.read(addr, size, merge=bench.rng.random() < 0.5)
+        line = bench.rng.randrange(len(region))
+        queued = {command["line"] for command in bench.rp_waiting}
+        if bench.rng.random() < 0.2 and line not in bench.rp_open and line not in queued:
+            addr, size = region[line]
+            if bench.rng.random() < 0.5:
+                bench.writeout(line, addr, size, random_payload(bench.rng, size))
+            else:
+                bench.gather(line, addr, size)
         if bench.rng.random() < 0.3:
-            await FallingEdge(dut.clk)
-    await bench.drain()
-    await settle_and_check(bench)
-    # Repack traffic on a region of its own, one command per line at a time.
-    region, _ = packed_layout(bench.rng, 0x40000, 64)
-    for line, (addr, size) in enumerate(region):
-        if bench.rng.random() < 0.5:
-            bench.writeout(line, addr, size, random_payload(bench.rng, size))
-        else:
-            bench.gather(line, addr, size)
+            await FallingEdge(bench.dut.clk)
+    await bench.settle_clients()
     await bench.drain()
     bench.ram.set_backpressure(bench.rng, 0)
     bench.check_image(0, 0x80000)
     assert not bench.errors, f"unexpected error events {bench.errors}"
-    dut._log.info("meta client %d bursts, pool client %d bursts", bench.meta.done, bench.pool.done)
-
-
-async def settle_and_check(bench):
-    await bench.settle_clients()
-    await bench.drain()
+    bench.dut._log.info(
+        "%d completions, meta client %d bursts, pool client %d bursts",
+        bench.completed, bench.meta.done, bench.pool.done,
+    )
 
 
 @cocotb.test()
@@ -725,3 +842,29 @@ async def test_reset_mid_traffic(dut):
         await bench.read(addr, size)
     await bench.drain()
     bench.check_image(0, 0x80000)
+
+
+@cocotb.test()
+async def test_reordered_memory(dut):
+    """Random traffic against a memory that answers IDs out of order and interleaves read bursts."""
+    bench = await start_bench(dut, reorder=True)
+    await random_traffic(bench, steps=2500)
+
+
+@cocotb.test()
+async def test_errors_same_cycle(dut):
+    """A failing read and a failing write completing in one cycle give two error events."""
+    bench = await start_bench(dut, reorder=True)
+    read_addr, write_addr = 0xD000, 0xD100
+    bench.ram.faults.update({read_addr // BEAT_BYTES, write_addr // BEAT_BYTES})
+    for _ in range(3):
+        bench.ram.hold = True
+        await bench.read(read_addr, 2)
+        await bench.write(write_addr, 2, random_payload(bench.rng, 2))
+        for _ in range(20):
+            await FallingEdge(dut.clk)
+        bench.ram.together = True
+        bench.ram.hold = False
+        await bench.drain()
+    expected = [(ERR_DATA_READ, read_addr), (ERR_DATA_WRITE, write_addr)] * 3
+    assert bench.errors == expected, f"events {bench.errors}"
