@@ -14,6 +14,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mcc/if/coo_mcc_dn_if.sv" -match "*'w_las
 // always zero. The bound checker asserts that.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mcc/datapath/coo_mcc_dp_read.sv" -match "*'r_id'*"
 
-// A completing command's page is read by the drain check from the table, not at completion.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mcc/datapath/coo_mcc_dp_read.sv" -match "*'beat_cmd'*"
+
+// A completing write's page is read by the drain check from the table, not at its response.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mcc/datapath/coo_mcc_dp_write.sv" -match "*'resp_info'*"
+
+// The master's client arrays have a fourth slot for the unused client code, tied idle, so a
+// client field never indexes past an array. Its grant goes nowhere.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mcc/axi/coo_mcc_axi_master.sv" -match "*Bits of signal are not used: '*_grant'*"

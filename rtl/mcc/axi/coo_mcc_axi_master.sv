@@ -49,6 +49,7 @@ module coo_mcc_axi_master
 
   localparam int unsigned CLIENTS = 3;
   localparam int unsigned CLIENT_W = 2;
+  localparam int unsigned SLOTS = 2 ** CLIENT_W;  // the unused client code reads as idle
   localparam int unsigned ORDER_W = $clog2(W_ORDER_DEPTH);
   localparam int unsigned ORDER_COUNT_W = $clog2(W_ORDER_DEPTH + 1);
   localparam logic [2:0] BEAT_SIZE = 3'($clog2(AXI_STRB_W));
@@ -56,7 +57,7 @@ module coo_mcc_axi_master
   typedef logic [CLIENT_W-1:0] client_t;
 
   // Round robin: the first requester after the last grant, in client order.
-  function automatic client_t rr_pick(logic [CLIENTS-1:0] request, client_t last);
+  function automatic client_t rr_pick(logic [SLOTS-1:0] request, client_t last);
     client_t pick;
     pick = last;
     for (int step = CLIENTS; step >= 1; step--) begin
@@ -82,20 +83,20 @@ module coo_mcc_axi_master
   assign m_axi_bready  = 1'b1;
 
   // CLIENT REQUESTS
-  logic      [CLIENTS-1:0]                 ar_request;
-  logic      [CLIENTS-1:0][   DN_ID_W-1:0] ar_id;
-  mem_addr_t [CLIENTS-1:0]                 ar_addr;
-  logic      [CLIENTS-1:0][  DN_LEN_W-1:0] ar_len;
-  logic      [CLIENTS-1:0]                 ar_grant;
-  logic      [CLIENTS-1:0]                 aw_request;
-  logic      [CLIENTS-1:0][   DN_ID_W-1:0] aw_id;
-  mem_addr_t [CLIENTS-1:0]                 aw_addr;
-  logic      [CLIENTS-1:0][  DN_LEN_W-1:0] aw_len;
-  logic      [CLIENTS-1:0]                 aw_grant;
-  logic      [CLIENTS-1:0]                 w_offer;
-  logic      [CLIENTS-1:0][AXI_DATA_W-1:0] w_data;
-  logic      [CLIENTS-1:0][AXI_STRB_W-1:0] w_strb;
-  logic      [CLIENTS-1:0]                 w_grant;
+  logic      [SLOTS-1:0]                 ar_request;
+  logic      [SLOTS-1:0][   DN_ID_W-1:0] ar_id;
+  mem_addr_t [SLOTS-1:0]                 ar_addr;
+  logic      [SLOTS-1:0][  DN_LEN_W-1:0] ar_len;
+  logic      [SLOTS-1:0]                 ar_grant;
+  logic      [SLOTS-1:0]                 aw_request;
+  logic      [SLOTS-1:0][   DN_ID_W-1:0] aw_id;
+  mem_addr_t [SLOTS-1:0]                 aw_addr;
+  logic      [SLOTS-1:0][  DN_LEN_W-1:0] aw_len;
+  logic      [SLOTS-1:0]                 aw_grant;
+  logic      [SLOTS-1:0]                 w_offer;
+  logic      [SLOTS-1:0][AXI_DATA_W-1:0] w_data;
+  logic      [SLOTS-1:0][AXI_STRB_W-1:0] w_strb;
+  logic      [SLOTS-1:0]                 w_grant;
 
   assign ar_request[DN_CLIENT_DATA] = data_dn.ar_valid;
   assign ar_request[DN_CLIENT_META] = meta_dn.ar_valid;
@@ -109,6 +110,10 @@ module coo_mcc_axi_master
   assign ar_len[DN_CLIENT_DATA]     = data_dn.ar_len;
   assign ar_len[DN_CLIENT_META]     = meta_dn.ar_len;
   assign ar_len[DN_CLIENT_POOL]     = pool_dn.ar_len;
+  assign ar_request[SLOTS-1]        = 1'b0;
+  assign ar_id[SLOTS-1]             = '0;
+  assign ar_addr[SLOTS-1]           = '0;
+  assign ar_len[SLOTS-1]            = '0;
   assign data_dn.ar_ready           = ar_grant[DN_CLIENT_DATA];
   assign meta_dn.ar_ready           = ar_grant[DN_CLIENT_META];
   assign pool_dn.ar_ready           = ar_grant[DN_CLIENT_POOL];
@@ -125,6 +130,10 @@ module coo_mcc_axi_master
   assign aw_len[DN_CLIENT_DATA]     = data_dn.aw_len;
   assign aw_len[DN_CLIENT_META]     = meta_dn.aw_len;
   assign aw_len[DN_CLIENT_POOL]     = pool_dn.aw_len;
+  assign aw_request[SLOTS-1]        = 1'b0;
+  assign aw_id[SLOTS-1]             = '0;
+  assign aw_addr[SLOTS-1]           = '0;
+  assign aw_len[SLOTS-1]            = '0;
   assign data_dn.aw_ready           = aw_grant[DN_CLIENT_DATA];
   assign meta_dn.aw_ready           = aw_grant[DN_CLIENT_META];
   assign pool_dn.aw_ready           = aw_grant[DN_CLIENT_POOL];
@@ -138,6 +147,9 @@ module coo_mcc_axi_master
   assign w_strb[DN_CLIENT_DATA]     = data_dn.w_strb;
   assign w_strb[DN_CLIENT_META]     = meta_dn.w_strb;
   assign w_strb[DN_CLIENT_POOL]     = pool_dn.w_strb;
+  assign w_offer[SLOTS-1]           = 1'b0;
+  assign w_data[SLOTS-1]            = '0;
+  assign w_strb[SLOTS-1]            = '0;
   assign data_dn.w_ready            = w_grant[DN_CLIENT_DATA];
   assign meta_dn.w_ready            = w_grant[DN_CLIENT_META];
   assign pool_dn.w_ready            = w_grant[DN_CLIENT_POOL];

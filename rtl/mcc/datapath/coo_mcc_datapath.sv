@@ -38,36 +38,36 @@ module coo_mcc_datapath
   assign read_valid = dp_cmd.valid && dp_cmd.cmd.dst != DPD_WRITE;
   assign write_valid = dp_cmd.valid && dp_cmd.cmd.dst == DPD_WRITE;
 
-  assign read_cmd.repack = 1'b0;
-  assign read_cmd.merge = dp_cmd.cmd.dst == DPD_MERGE;
-  assign read_cmd.tag = dp_cmd.cmd.tag;
-  assign read_cmd.line = '0;
+  assign read_cmd.info.repack = 1'b0;
+  assign read_cmd.info.merge = dp_cmd.cmd.dst == DPD_MERGE;
+  assign read_cmd.info.tag = dp_cmd.cmd.tag;
+  assign read_cmd.info.line = '0;
   assign read_cmd.page = dp_cmd.cmd.page;
-  assign read_cmd.addr = dp_cmd.cmd.addr;
-  assign read_cmd.size = dp_cmd.cmd.size;
+  assign read_cmd.info.addr = dp_cmd.cmd.addr;
+  assign read_cmd.info.size = dp_cmd.cmd.size;
 
-  assign write_cmd.info.repack = 1'b0;
-  assign write_cmd.info.tag = dp_cmd.cmd.tag;
-  assign write_cmd.info.line = '0;
-  assign write_cmd.info.page = dp_cmd.cmd.page;
-  assign write_cmd.info.addr = dp_cmd.cmd.addr;
-  assign write_cmd.size = dp_cmd.cmd.size;
+  assign write_cmd.head.info.repack = 1'b0;
+  assign write_cmd.head.info.tag = dp_cmd.cmd.tag;
+  assign write_cmd.head.info.line = '0;
+  assign write_cmd.head.info.page = dp_cmd.cmd.page;
+  assign write_cmd.head.info.addr = dp_cmd.cmd.addr;
+  assign write_cmd.head.size = dp_cmd.cmd.size;
   assign write_cmd.payload = dp_cmd.cmd.payload;
 
-  assign gather_cmd.repack = 1'b1;
-  assign gather_cmd.merge = 1'b0;
-  assign gather_cmd.tag = '0;
-  assign gather_cmd.line = rp_dp.cmd.line;
+  assign gather_cmd.info.repack = 1'b1;
+  assign gather_cmd.info.merge = 1'b0;
+  assign gather_cmd.info.tag = '0;
+  assign gather_cmd.info.line = rp_dp.cmd.line;
   assign gather_cmd.page = '0;
-  assign gather_cmd.addr = rp_dp.cmd.addr;
-  assign gather_cmd.size = rp_dp.cmd.size;
+  assign gather_cmd.info.addr = rp_dp.cmd.addr;
+  assign gather_cmd.info.size = rp_dp.cmd.size;
 
-  assign writeout_cmd.info.repack = 1'b1;
-  assign writeout_cmd.info.tag = '0;
-  assign writeout_cmd.info.line = rp_dp.cmd.line;
-  assign writeout_cmd.info.page = '0;
-  assign writeout_cmd.info.addr = rp_dp.cmd.addr;
-  assign writeout_cmd.size = rp_dp.cmd.size;
+  assign writeout_cmd.head.info.repack = 1'b1;
+  assign writeout_cmd.head.info.tag = '0;
+  assign writeout_cmd.head.info.line = rp_dp.cmd.line;
+  assign writeout_cmd.head.info.page = '0;
+  assign writeout_cmd.head.info.addr = rp_dp.cmd.addr;
+  assign writeout_cmd.head.size = rp_dp.cmd.size;
   assign writeout_cmd.payload = rp_dp.cmd.payload;
 
   assign dp_cmd.space = read_space && write_space;

@@ -26,9 +26,14 @@ package coo_mcc_dp_pkg;
     logic              merge;   // old line of a partial write, else a read for R
     req_idx_t          tag;
     page_line_t        line;    // repack line
-    page_t             page;
     mem_addr_t         addr;
     logic [SIZE_W-1:0] size;
+  } dp_read_info_t;
+
+  // The page is kept apart from the rest, because only the drain check reads it.
+  typedef struct packed {
+    page_t         page;
+    dp_read_info_t info;
   } dp_read_t;
 
   typedef struct packed {
@@ -42,7 +47,11 @@ package coo_mcc_dp_pkg;
   typedef struct packed {
     dp_write_info_t    info;
     logic [SIZE_W-1:0] size;
-    line_t             payload;  // segment 0 in bits [127:0]
+  } dp_write_head_t;
+
+  typedef struct packed {
+    dp_write_head_t head;
+    line_t          payload;  // segment 0 in bits [127:0]
   } dp_write_t;
 
   // BURST ARITHMETIC
@@ -82,7 +91,7 @@ package coo_mcc_dp_pkg;
 
   // One write beat of a line placed at its byte lanes, with strobes on its segments only.
   function automatic beat_t place_beat(line_t payload, beat_idx_t index, logic offset);
-    logic [BURST_SEGS-1:0][SEG_BITS-1:0] window;
+    logic [BEAT_SEGS*(2**BEAT_IDX_W)-1:0][SEG_BITS-1:0] window;
     beat_t beat;
     window = '0;
     for (int j = 0; j < RAW_SEGS; j++) window[j+int'(offset)] = payload[SEG_BITS*j+:SEG_BITS];

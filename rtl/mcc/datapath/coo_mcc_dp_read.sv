@@ -112,15 +112,16 @@ module coo_mcc_dp_read
   // OUTSTANDING TABLE
   // Entries are taken in ring order and their ID is the low bits of the index, so the reads
   // of one ID sit at a fixed stride and complete in the order they were taken.
-  logic     [     ENTRIES-1:0] busy;
-  dp_read_t                    entry    [ENTRIES];
-  logic     [     ENTRY_W-1:0] alloc;
-  logic     [ENTRY_W-ID_W-1:0] ret_round[    IDS];
+  logic          [     ENTRIES-1:0] busy;
+  dp_read_info_t                    entry     [ENTRIES];
+  page_t                            entry_page[ENTRIES];
+  logic          [     ENTRY_W-1:0] alloc;
+  logic          [ENTRY_W-ID_W-1:0] ret_round [    IDS];
 
   assign ar_valid = (!queue_empty || in_any) && !busy[alloc];
   assign ar_fire  = ar_valid && ar_ready;
-  assign ar_addr  = burst_addr(issue.addr);
-  assign ar_len   = burst_len(issue.addr, issue.size);
+  assign ar_addr  = burst_addr(issue.info.addr);
+  assign ar_len   = burst_len(issue.info.addr, issue.info.size);
 
   always_comb begin
     ar_id = '0;
@@ -128,19 +129,22 @@ module coo_mcc_dp_read
   end
 
   always_ff @(posedge clk) begin
-    if (ar_fire) entry[alloc] <= issue;
+    if (ar_fire) begin
+      entry[alloc]      <= issue.info;
+      entry_page[alloc] <= issue.page;
+    end
   end
 
   // BEAT COLLECTION
-  logic      [   ID_W-1:0] beat_id;
-  logic      [ENTRY_W-1:0] beat_entry;
-  dp_read_t                beat_cmd;
-  logic                    done;
-  logic                    failed;
-  line_t                   line;
-  beat_idx_t               beat_index [IDS];
-  logic      [    IDS-1:0] beat_error;
-  beat_t     [        1:0] beat_early [IDS];
+  logic          [   ID_W-1:0] beat_id;
+  logic          [ENTRY_W-1:0] beat_entry;
+  dp_read_info_t               beat_cmd;
+  logic                        done;
+  logic                        failed;
+  line_t                       line;
+  beat_idx_t                   beat_index [IDS];
+  logic          [    IDS-1:0] beat_error;
+  beat_t         [        1:0] beat_early [IDS];
 
   assign beat_id = r_id[ID_W-1:0];
   assign beat_entry = {ret_round[beat_id], beat_id};
@@ -234,10 +238,10 @@ module coo_mcc_dp_read
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      queue_match[i] = queue_used[i] && !queue[i].repack && queue[i].page == drain_page;
+      queue_match[i] = queue_used[i] && !queue[i].info.repack && queue[i].page == drain_page;
     end
     for (int i = 0; i < ENTRIES; i++) begin
-      entry_match[i] = busy[i] && !entry[i].repack && entry[i].page == drain_page;
+      entry_match[i] = busy[i] && !entry[i].repack && entry_page[i] == drain_page;
     end
   end
 

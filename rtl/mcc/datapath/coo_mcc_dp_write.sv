@@ -52,22 +52,23 @@ module coo_mcc_dp_write
   // PAYLOAD QUEUE
   // Entries leave in order: AW is issued at queue_aw and W beats are sent from queue_head,
   // so W bursts follow AW order.
-  dp_write_t                   queue                                         [QUEUE_DEPTH];
-  logic      [QUEUE_DEPTH-1:0] queue_used;
-  logic      [    QUEUE_W-1:0] queue_head;
-  logic      [    QUEUE_W-1:0] queue_aw;
-  logic      [    QUEUE_W-1:0] queue_tail;
-  logic      [    COUNT_W-1:0] queue_count;
-  logic      [    COUNT_W-1:0] aw_count;  // entries whose AW is not yet sent
-  logic      [    COUNT_W-1:0] queue_free;
-  logic                        rp_fire;
-  logic                        push_a;
-  logic                        push_b;
-  dp_write_t                   push_a_cmd;
-  logic      [    COUNT_W-1:0] pushes;
-  logic                        aw_fire;
-  logic                        w_fire;
-  logic                        w_done;
+  dp_write_head_t                   queue                                         [QUEUE_DEPTH];
+  line_t                            queue_payload                                 [QUEUE_DEPTH];
+  logic           [QUEUE_DEPTH-1:0] queue_used;
+  logic           [    QUEUE_W-1:0] queue_head;
+  logic           [    QUEUE_W-1:0] queue_aw;
+  logic           [    QUEUE_W-1:0] queue_tail;
+  logic           [    COUNT_W-1:0] queue_count;
+  logic           [    COUNT_W-1:0] aw_count;  // entries whose AW is not yet sent
+  logic           [    COUNT_W-1:0] queue_free;
+  logic                             rp_fire;
+  logic                             push_a;
+  logic                             push_b;
+  dp_write_t                        push_a_cmd;
+  logic           [    COUNT_W-1:0] pushes;
+  logic                             aw_fire;
+  logic                             w_fire;
+  logic                             w_done;
 
   assign queue_free = COUNT_W'(QUEUE_DEPTH) - queue_count;
   assign rp_ready   = queue_free >= COUNT_W'(RESERVE + 1) + COUNT_W'(cmd_valid);
@@ -102,8 +103,14 @@ module coo_mcc_dp_write
   end
 
   always_ff @(posedge clk) begin
-    if (push_a) queue[queue_tail] <= push_a_cmd;
-    if (push_b) queue[queue_tail+1'b1] <= rp_cmd;
+    if (push_a) begin
+      queue[queue_tail]         <= push_a_cmd.head;
+      queue_payload[queue_tail] <= push_a_cmd.payload;
+    end
+    if (push_b) begin
+      queue[queue_tail+1'b1]         <= rp_cmd.head;
+      queue_payload[queue_tail+1'b1] <= rp_cmd.payload;
+    end
   end
 
   // WRITE ADDRESS
@@ -133,15 +140,17 @@ module coo_mcc_dp_write
   end
 
   // WRITE DATA
-  dp_write_t w_cmd;
-  beat_idx_t w_index;
+  dp_write_head_t w_cmd;
+  line_t          w_payload;
+  beat_idx_t      w_index;
 
-  assign w_cmd   = queue[queue_head];
+  assign w_cmd = queue[queue_head];
+  assign w_payload = queue_payload[queue_head];
   assign w_valid = queue_count != aw_count;
-  assign w_fire  = w_valid && w_ready;
-  assign w_data  = place_beat(w_cmd.payload, w_index, seg_offset(w_cmd.info.addr));
-  assign w_strb  = place_strb(w_index, seg_offset(w_cmd.info.addr), w_cmd.size);
-  assign w_last  = w_index == burst_len(w_cmd.info.addr, w_cmd.size);
+  assign w_fire = w_valid && w_ready;
+  assign w_data = place_beat(w_payload, w_index, seg_offset(w_cmd.info.addr));
+  assign w_strb = place_strb(w_index, seg_offset(w_cmd.info.addr), w_cmd.size);
+  assign w_last = w_index == burst_len(w_cmd.info.addr, w_cmd.size);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -225,6 +234,6 @@ module coo_mcc_dp_write
     end
   end
 
-  assign drain_busy = |queue_match || |entry_match || (cmd_valid && cmd.info.page == drain_page);
+  assign drain_busy = |queue_match || |entry_match || (cmd_valid && cmd.head.info.page == drain_page);
 
 endmodule
