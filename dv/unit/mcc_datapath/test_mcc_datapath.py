@@ -22,6 +22,7 @@ OKAY, SLVERR = 0, 2
 ERR_DATA_READ, ERR_DATA_WRITE = 1, 2
 PIPELINE_DEPTH = 3  # cycles from admission to the command, so four commands in flight
 RESERVE = 4
+MEMORY_LATENCY = 53  # cycles, about 100 ns
 CLIENT_META, CLIENT_POOL = 1, 2
 
 # Fixed latencies of the data path and the master together, in cycles.
@@ -121,9 +122,13 @@ class FaultRam(Memory):
 class ReorderMemory:
     """AXI memory that answers IDs out of order and interleaves the beats of read bursts."""
 
-    def __init__(self, dut, rng):
+    def __init__(self, dut, rng, latency=0, in_order=False):
         self.dut = dut
         self.rng = rng
+        self.latency = latency  # cycles from AR to the first beat
+        self.in_order = in_order  # answer the oldest read first
+        self.cycle = 0
+        self.sequence = 0
         self.mem = bytearray(MEM_BYTES)
         self.faults = set()
         self.busy = 0.0
@@ -154,7 +159,13 @@ class ReorderMemory:
         dut.m_axi_arready.value = self.ready()
         dut.m_axi_awready.value = self.ready()
         dut.m_axi_wready.value = self.ready()
-        reads = [ident for ident, bursts in self.reads.items() if bursts]
+        self.cycle += 1
+        reads = [
+            ident for ident, bursts in self.reads.items()
+            if bursts and (bursts[0]["next"] or bursts[0]["due"] <= self.cycle)
+        ]
+        if self.in_order and reads:
+            reads = [min(reads, key=lambda ident: self.reads[ident][0]["order"])]
         writes = [ident for ident, queue in self.responses.items() if queue]
         self.r_beat = None
         self.b_beat = None
@@ -188,7 +199,11 @@ class ReorderMemory:
         if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
             assert int(dut.m_axi_arsize.value) == 5 and int(dut.m_axi_arburst.value) == 1
             ident = int(dut.m_axi_arid.value)
-            burst = {"addr": int(dut.m_axi_araddr.value), "beats": int(dut.m_axi_arlen.value) + 1, "next": 0}
+            burst = {
+                "addr": int(dut.m_axi_araddr.value), "beats": int(dut.m_axi_arlen.value) + 1, "next": 0,
+                "due": self.cycle + self.latency, "order": self.sequence,
+            }
+            self.sequence += 1
             self.reads.setdefault(ident, deque()).append(burst)
         if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
             assert int(dut.m_axi_awsize.value) == 5 and int(dut.m_axi_awburst.value) == 1
@@ -324,17 +339,23 @@ class Client:
 
 
 class Bench:
-    def __init__(self, dut, reorder=False):
+    def __init__(self, dut, reorder=False, latency=0):
         self.dut = dut
         self.rng = random.Random(cocotb.RANDOM_SEED)
         self.reorder = reorder
-        self.ram = ReorderMemory(dut, random.Random(self.rng.getrandbits(32))) if reorder else FaultRam(dut)
+        self.drain_page = 0
+        if reorder:
+            self.ram = ReorderMemory(dut, random.Random(self.rng.getrandbits(32)), latency, in_order=latency > 0)
+        else:
+            self.ram = FaultRam(dut)
         self.image = bytearray(MEM_BYTES)
         self.cycle = 0
         self.admitted = deque()  # (cycle to send, command)
         self.waiting = deque()  # commands not yet admitted
         self.free_tags = list(range(TAGS))
-        self.open = {}  # tag -> command
+        self.open = {}  # tag -> commands in order
+        self.reuse_tags = False  # tags repeat, and completions come in order per tag
+        self.next_tag = 0
         self.rp_waiting = deque()
         self.rp_open = {}  # line -> command
         self.space = 0
@@ -349,7 +370,6 @@ class Bench:
         self.failures = []
         self.meta = Client(self, "meta", (0x80000, 0x90000), random.Random(self.rng.getrandbits(32)))
         self.pool = Client(self, "pool", (0x90000, 0xA0000), random.Random(self.rng.getrandbits(32)))
-        self.drain_page = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -372,7 +392,10 @@ class Bench:
         dut.rp_cmd_addr.value = 0
         dut.rp_cmd_size.value = 1
         dut.rp_cmd_payload.value = 0
-        dut.rp_drain_page.value = self.drain_page if hasattr(self, "drain_page") else 0
+        dut.rp_drain_page.value = self.drain_page
+        if self.reorder:
+            for name in ("arready", "awready", "wready", "rvalid", "bvalid"):
+                getattr(dut, f"m_axi_{name}").value = 0
         self.meta.idle()
         self.pool.idle()
 
@@ -502,8 +525,11 @@ class Bench:
 
     def finish(self, tag):
         assert tag in self.open, f"completion for tag {tag} with nothing open"
-        command = self.open.pop(tag)
-        self.free_tags.append(tag)
+        command = self.open[tag].popleft()
+        if not self.open[tag]:
+            del self.open[tag]
+        if not self.reuse_tags:
+            self.free_tags.append(tag)
         self.completed += 1
         return command
 
@@ -512,6 +538,9 @@ class Bench:
         return any((addr + SEG_BYTES * k) // BEAT_BYTES in self.ram.faults for k in range(size))
 
     async def get_tag(self):
+        if self.reuse_tags:
+            self.next_tag = (self.next_tag + 1) % TAGS
+            return self.next_tag
         while not self.free_tags:
             await FallingEdge(self.dut.clk)
         return self.free_tags.pop(self.rng.randrange(len(self.free_tags)))
@@ -521,7 +550,7 @@ class Bench:
         command = {"dst": DPD_MERGE if merge else DPD_READ, "tag": tag, "page": page, "addr": addr,
                    "size": size, "fault": self.faulty(addr, size)}
         command["expected"] = expected_line(self.image, addr, size)
-        self.open[tag] = command
+        self.open.setdefault(tag, deque()).append(command)
         self.waiting.append(command)
         return command
 
@@ -529,7 +558,7 @@ class Bench:
         tag = await self.get_tag()
         command = {"dst": DPD_WRITE, "tag": tag, "page": page, "addr": addr, "size": size,
                    "payload": payload, "fault": self.faulty(addr, size)}
-        self.open[tag] = command
+        self.open.setdefault(tag, deque()).append(command)
         self.waiting.append(command)
         return command
 
@@ -544,6 +573,9 @@ class Bench:
                    "fault": self.faulty(addr, size)}
         self.rp_waiting.append(command)
         return command
+
+    def is_open(self, command):
+        return any(c is command for c in self.open.get(command["tag"], ()))
 
     def busy(self):
         return bool(self.open or self.rp_open or self.rp_waiting or self.waiting or self.admitted)
@@ -579,8 +611,8 @@ class Bench:
         self.image[low:high] = data
 
 
-async def start_bench(dut, reorder=False):
-    bench = Bench(dut, reorder)
+async def start_bench(dut, reorder=False, latency=0):
+    bench = Bench(dut, reorder, latency)
     await bench.start()
     bench.fill(0, 0xA0000)
     return bench
@@ -620,7 +652,7 @@ async def random_traffic(bench, steps=1500):
     region, _ = packed_layout(bench.rng, 0x40000, 64)
     in_flight = {}
     for _ in range(steps):
-        for addr in [a for a, c in in_flight.items() if bench.open.get(c["tag"]) is not c]:
+        for addr in [a for a, c in in_flight.items() if not bench.is_open(c)]:
             del in_flight[addr]
         addr, size = bench.rng.choice(lines)
         if addr not in in_flight:
@@ -832,7 +864,7 @@ async def test_reset_mid_traffic(dut):
     tag = bench.free_tags.pop()
     command = {"dst": DPD_READ, "tag": tag, "page": 0, "addr": lines[0][0], "size": lines[0][1],
                "fault": False, "expected": expected_line(bench.image, lines[0][0], lines[0][1])}
-    bench.open[tag] = command
+    bench.open[tag] = deque([command])
     bench.admitted.append((bench.cycle + 1, command))
     await bench.drain()
     for addr, size in lines:
@@ -868,3 +900,18 @@ async def test_errors_same_cycle(dut):
         await bench.drain()
     expected = [(ERR_DATA_READ, read_addr), (ERR_DATA_WRITE, write_addr)] * 3
     assert bench.errors == expected, f"events {bench.errors}"
+
+
+@cocotb.test()
+async def test_stream_memory_latency(dut):
+    """With a memory latency of about 100 ns, a read stream at one command per cycle loses no beat slot."""
+    bench = await start_bench(dut, reorder=True, latency=MEMORY_LATENCY)
+    bench.reuse_tags = True
+    one_beat = [(0x8000 + BEAT_BYTES * i, 2) for i in range(4 * MEMORY_LATENCY)]
+    beats, span = await stream(bench, one_beat)
+    dut._log.info("one-beat lines at %d cycles of latency: %d beats in %d cycles", MEMORY_LATENCY, beats, span)
+    assert span == beats, f"{span - beats} beat slots lost"
+    lines, _ = packed_layout(bench.rng, 0x10000, 4 * MEMORY_LATENCY)
+    beats, span = await stream(bench, lines)
+    dut._log.info("packed lines at %d cycles of latency: %d beats in %d cycles", MEMORY_LATENCY, beats, span)
+    assert span == beats, f"{span - beats} beat slots lost"
