@@ -11,8 +11,6 @@ package coo_mcc_dp_pkg;
   // BEAT GEOMETRY
   localparam int unsigned BEAT_SEGS = AXI_DATA_W / SEG_BITS;  // 2
   localparam int unsigned SEG_STRB = SEG_BITS / 8;  // 16
-  localparam int unsigned BURST_BEATS = 3;
-  localparam int unsigned BURST_SEGS = BURST_BEATS * BEAT_SEGS;  // 6
   localparam int unsigned BEAT_IDX_W = 2;
   localparam int unsigned BEAT_OFFSET_W = $clog2(AXI_STRB_W);  // 5
 
@@ -71,20 +69,31 @@ package coo_mcc_dp_pkg;
     return DN_LEN_W'(last_seg >> 1);
   endfunction
 
-  // Line in segment order from the beats of one burst, segments past size cleared.
-  function automatic line_t align_line(beat_t last_beat, beat_t [1:0] early, beat_idx_t last_index,
+  // Segments of a line that arrive before its last beat, in line order (at most 3).
+  localparam int unsigned EARLY_SEGS = RAW_SEGS - 1;
+  typedef logic [EARLY_SEGS-1:0][SEG_BITS-1:0] early_segs_t;
+
+  // Line segment held by half h of beat index, or an index past the early segments.
+  function automatic int early_index(beat_idx_t index, int h, logic offset);
+    return BEAT_SEGS * int'(index) + h - int'(offset);
+  endfunction
+
+  // Line in segment order from the early segments and the last beat, segments past size cleared.
+  function automatic line_t align_line(beat_t last_beat, early_segs_t early, beat_idx_t last_index,
                                        logic offset, logic [SIZE_W-1:0] size);
-    logic [BURST_SEGS-1:0][SEG_BITS-1:0] window;
     line_t line;
-    for (int b = 0; b < BURST_BEATS; b++) begin
-      beat_t beat;
-      if (beat_idx_t'(b) == last_index) beat = last_beat;
-      else if (b < 2) beat = early[b];
-      else beat = '0;
-      for (int h = 0; h < BEAT_SEGS; h++) window[BEAT_SEGS*b+h] = beat[SEG_BITS*h+:SEG_BITS];
-    end
     for (int j = 0; j < RAW_SEGS; j++) begin
-      line[SEG_BITS*j+:SEG_BITS] = (SIZE_W'(j) < size) ? window[j+int'(offset)] : '0;
+      int position;
+      logic [SEG_BITS-1:0] segment;
+      position = j + int'(offset);
+      if (position / BEAT_SEGS == int'(last_index)) begin
+        segment = last_beat[SEG_BITS*(position%BEAT_SEGS)+:SEG_BITS];
+      end else if (position / BEAT_SEGS < int'(last_index) && j < EARLY_SEGS) begin
+        segment = early[j];
+      end else begin
+        segment = '0;
+      end
+      line[SEG_BITS*j+:SEG_BITS] = (SIZE_W'(j) < size) ? segment : '0;
     end
     return line;
   endfunction

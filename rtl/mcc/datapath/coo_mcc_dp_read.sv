@@ -144,7 +144,7 @@ module coo_mcc_dp_read
   line_t                       line;
   beat_idx_t                   beat_index [IDS];
   logic          [    IDS-1:0] beat_error;
-  beat_t         [        1:0] beat_early [IDS];
+  early_segs_t                 beat_early [IDS];
 
   assign beat_id = r_id[ID_W-1:0];
   assign beat_entry = {ret_round[beat_id], beat_id};
@@ -184,7 +184,13 @@ module coo_mcc_dp_read
   end
 
   always_ff @(posedge clk) begin
-    if (r_valid && !r_last) beat_early[beat_id][beat_index[beat_id][0]] <= r_data;
+    if (r_valid && !r_last) begin
+      for (int h = 0; h < BEAT_SEGS; h++) begin
+        int j;
+        j = early_index(beat_index[beat_id], h, seg_offset(beat_cmd.addr));
+        if (j >= 0 && j < EARLY_SEGS) beat_early[beat_id][j] <= r_data[SEG_BITS*h+:SEG_BITS];
+      end
+    end
   end
 
   // COMPLETIONS
