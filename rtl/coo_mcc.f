@@ -43,6 +43,11 @@ rtl/mcc/meta/coo_mcc_md_fill.sv
 rtl/mcc/meta/coo_mcc_md_wb.sv
 rtl/mcc/meta/coo_mcc_meta.sv
 // data path and AXI master
+rtl/mcc/datapath/coo_mcc_dp_pkg.sv
+rtl/mcc/datapath/coo_mcc_dp_read.sv
+rtl/mcc/datapath/coo_mcc_dp_write.sv
+rtl/mcc/datapath/coo_mcc_datapath.sv
+rtl/mcc/axi/coo_mcc_axi_master.sv
 // repack engine and allocator
 // registers
 rtl/mcc/regs/coo_mcc_regs.sv
