@@ -4,7 +4,7 @@ module coo_mcc_datapath
   import coo_mcc_pkg::*;
   import coo_mcc_dp_pkg::*;
 #(
-    parameter int unsigned DP_CMD_RESERVE = 4,  // commands the pipeline can still send once space falls
+    parameter int unsigned DP_CMD_RESERVE = 5,  // commands the pipeline can still send once space falls
     parameter int unsigned READ_QUEUE = 8,
     parameter int unsigned READ_ENTRIES = 64,
     parameter int unsigned READ_IDS = 8,

@@ -90,10 +90,10 @@ module coo_mcc
 
   // UNIT INTERFACES
   coo_mcc_lookup_if lookup ();
-  coo_mcc_result_if result ();
+  coo_mcc_result_if lookup_result ();
   coo_mcc_dp_cmd_if dp_cmd ();
   coo_mcc_rp_dp_if rp_dp ();
-  coo_mcc_trigger_if trigger ();
+  coo_mcc_trigger_if rp_trigger ();
   coo_mcc_rp_op_if rp_op ();
   coo_mcc_pool_if pool ();
   coo_mcc_done_if rd_err ();
@@ -159,7 +159,7 @@ module coo_mcc
       .s_axi_rvalid(s_axi_rvalid),
       .s_axi_rready(s_axi_rready),
       .lookup(lookup),
-      .result(result),
+      .result(lookup_result),
       .comp_valid(comp_valid),
       .comp_req(comp_req),
       .comp_res_valid(comp_res_valid),
@@ -189,9 +189,9 @@ module coo_mcc
       .rst_n(rst_n),
       .cfg(cfg),
       .lookup(lookup),
-      .result(result),
+      .result(lookup_result),
       .dp_cmd(dp_cmd),
-      .trigger(trigger),
+      .trigger(rp_trigger),
       .rp_op(rp_op),
       .pool(pool),
       .dn(meta_dn),
@@ -225,7 +225,7 @@ module coo_mcc
   coo_mcc_repack u_repack (
       .clk(clk),
       .rst_n(rst_n),
-      .trigger(trigger),
+      .trigger(rp_trigger),
       .rp_op(rp_op),
       .rp_dp(rp_dp),
       .pool(pool),
