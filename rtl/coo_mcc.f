@@ -27,5 +27,10 @@ rtl/compress/coo_decompressor.sv
 // metadata pipeline
 // data path and AXI master
 // repack engine and allocator
+rtl/mcc/repack/coo_mcc_rp_walk.sv
+rtl/mcc/repack/coo_mcc_repack.sv
+rtl/mcc/alloc/coo_mcc_al_list.sv
+rtl/mcc/alloc/coo_mcc_al_port.sv
+rtl/mcc/alloc/coo_mcc_alloc.sv
 // registers
 rtl/mcc/top/coo_mcc.sv

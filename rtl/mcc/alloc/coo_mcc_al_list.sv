@@ -1,0 +1,268 @@
+// One free list: a 16-entry stack of block numbers in flops over the stack in memory.
+module coo_mcc_al_list
+  import coo_pkg::AXI_DATA_W;
+  import coo_pkg::AXI_STRB_W;
+  import coo_mcc_pkg::*;
+#(
+    localparam int unsigned COUNT_W  = $clog2(FL_CACHE_ENTRIES) + 1,
+    localparam int unsigned WORDS_W  = $clog2(FL_BEAT_WORDS) + 1,
+    localparam int unsigned OFFSET_W = $clog2(FL_BEAT_WORDS)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       enable,
+    input  logic                       flushing,
+    input  mem_addr_t                  base,
+    input  logic      [          31:0] cap,
+    input  logic                       count_wr,
+    input  logic      [          31:0] count_wr_value,
+    // Cache port, at most one of take and put per cycle
+    input  logic                       take,
+    output block_t                     top,
+    input  logic                       put,
+    input  block_t                     put_block,
+    output logic                       can_take,
+    output logic                       can_put,
+    output logic                       overfull,
+    // Levels
+    output logic      [   COUNT_W-1:0] cached,
+    output logic      [          31:0] mem_count,
+    output logic                       refilling,
+    output logic                       empty,
+    output logic                       busy,
+    // Memory transfers
+    output logic                       rd_valid,
+    output mem_addr_t                  rd_addr,
+    input  logic                       rd_sent,
+    input  logic                       r_valid,
+    input  logic      [AXI_DATA_W-1:0] r_data,
+    input  logic      [           1:0] r_resp,
+    output logic                       wr_valid,
+    output mem_addr_t                  wr_addr,
+    output logic      [AXI_DATA_W-1:0] wr_data,
+    output logic      [AXI_STRB_W-1:0] wr_strb,
+    input  logic                       wr_sent,
+    input  logic                       b_valid,
+    input  logic      [           1:0] b_resp,
+    output logic                       err_valid,
+    output mem_addr_t                  err_addr
+);
+
+  localparam int unsigned ENTRIES = FL_CACHE_ENTRIES;
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(ENTRIES);
+  localparam logic [COUNT_W-1:0] REFILL_BELOW = COUNT_W'(ENTRIES - FL_BEAT_WORDS);
+
+  typedef enum logic [2:0] {
+    XFER_IDLE       = 3'd0,
+    XFER_READ       = 3'd1,  // AR waits for the port
+    XFER_READ_WAIT  = 3'd2,
+    XFER_INSTALL    = 3'd3,  // beat captured, words go into the cache
+    XFER_WRITE      = 3'd4,  // AW and W wait for the port
+    XFER_WRITE_WAIT = 3'd5
+  } xfer_t;
+
+  xfer_t                      xfer_q;
+  block_t    [   ENTRIES-1:0] entry_q;
+  logic      [   COUNT_W-1:0] count_q;
+  logic      [          31:0] mem_count_q;
+  logic      [   WORDS_W-1:0] words_q;  // words of the transfer in flight
+  mem_addr_t                  beat_addr_q;
+  logic      [AXI_DATA_W-1:0] beat_data_q;
+  logic      [AXI_STRB_W-1:0] beat_strb_q;
+  logic                       beat_ok_q;
+
+  logic      [          31:0] room;
+  logic      [   WORDS_W-1:0] beat_room;
+  logic      [   WORDS_W-1:0] spill_words;
+  logic      [  OFFSET_W-1:0] spill_offset;
+  logic                       spill_go;
+  logic                       refill_go;
+  logic      [          31:0] refill_last;
+  logic      [   WORDS_W-1:0] refill_words;
+  logic                       installing;
+  logic      [   COUNT_W-1:0] reserved;
+  logic      [   COUNT_W-1:0] occupied;
+  logic      [AXI_DATA_W-1:0] spill_data;
+  logic      [AXI_STRB_W-1:0] spill_strb;
+
+  // SPILL SIZE
+  // A spill fills the rest of the beat that holds the next free word, and never takes the stack past cap.
+  assign room = cap > mem_count_q ? cap - mem_count_q : '0;
+  assign spill_offset = mem_count_q[OFFSET_W-1:0];
+  assign beat_room = WORDS_W'(FL_BEAT_WORDS) - WORDS_W'(spill_offset);
+
+  always_comb begin
+    spill_words = beat_room;
+    if (COUNT_W'(spill_words) > count_q) begin
+      spill_words = WORDS_W'(count_q);
+    end
+    if (room < 32'(spill_words)) begin
+      spill_words = WORDS_W'(room);
+    end
+  end
+
+  // TRANSFER START
+  assign installing = xfer_q == XFER_INSTALL;
+  assign spill_go = xfer_q == XFER_IDLE && spill_words != '0 && (count_q == FULL || (flushing && count_q != '0));
+  assign refill_go = xfer_q == XFER_IDLE && enable && !flushing && count_q < REFILL_BELOW && mem_count_q != '0;
+
+  // The refill takes the beat holding the top word, from its first word up to the top.
+  assign refill_last = mem_count_q - 32'd1;
+  assign refill_words = WORDS_W'(refill_last[OFFSET_W-1:0]) + WORDS_W'(1);
+
+  // SPILL BEAT
+  always_comb begin
+    spill_data = '0;
+    spill_strb = '0;
+    for (int word = 0; word < FL_BEAT_WORDS; word++) begin
+      logic [INDEX_W-1:0] index;
+      index = INDEX_W'(count_q) - spill_words + INDEX_W'(word) - INDEX_W'(spill_offset);
+      if (word >= int'(spill_offset) && word < int'(spill_offset) + int'(spill_words)) begin
+        spill_data[word*WORD_W+:WORD_W] = {1'b0, entry_q[index]};
+        spill_strb[word*WORD_BYTES+:WORD_BYTES] = '1;
+      end
+    end
+  end
+
+  // CACHE ROOM
+  // Pushes leave room for the words of a refill in flight, so the beat always fits when it returns.
+  assign reserved = xfer_q == XFER_READ || xfer_q == XFER_READ_WAIT || installing ? COUNT_W'(words_q) : '0;
+  assign occupied = count_q + reserved;
+  assign can_take = count_q != '0 && !installing && !spill_go;
+  assign can_put = occupied < FULL && !installing && !spill_go;
+  assign overfull = count_q == FULL && xfer_q == XFER_IDLE && spill_words == '0;
+  assign top = entry_q[INDEX_W'(count_q-COUNT_W'(1))];
+
+  // TRANSFER STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xfer_q <= XFER_IDLE;
+      words_q <= '0;
+      beat_ok_q <= 1'b0;
+    end else begin
+      case (xfer_q)
+        XFER_IDLE: begin
+          if (spill_go) begin
+            xfer_q  <= XFER_WRITE;
+            words_q <= spill_words;
+          end else if (refill_go) begin
+            xfer_q  <= XFER_READ;
+            words_q <= refill_words;
+          end
+        end
+        XFER_READ: begin
+          if (rd_sent) begin
+            xfer_q <= XFER_READ_WAIT;
+          end
+        end
+        XFER_READ_WAIT: begin
+          if (r_valid) begin
+            xfer_q <= XFER_INSTALL;
+            beat_ok_q <= r_resp == 2'b00;
+          end
+        end
+        XFER_INSTALL: begin
+          xfer_q <= XFER_IDLE;
+        end
+        XFER_WRITE: begin
+          if (wr_sent) begin
+            xfer_q <= XFER_WRITE_WAIT;
+          end
+        end
+        XFER_WRITE_WAIT: begin
+          if (b_valid) begin
+            xfer_q <= XFER_IDLE;
+          end
+        end
+        default: begin
+          xfer_q <= XFER_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // TRANSFER ADDRESS AND DATA
+  always_ff @(posedge clk) begin
+    if (xfer_q == XFER_IDLE && spill_go) begin
+      beat_addr_q <= base + MEM_ADDR_W'({mem_count_q[31:OFFSET_W], {OFFSET_W{1'b0}}, 2'b00});
+      beat_data_q <= spill_data;
+      beat_strb_q <= spill_strb;
+    end else if (xfer_q == XFER_IDLE && refill_go) begin
+      beat_addr_q <= base + MEM_ADDR_W'({refill_last[31:OFFSET_W], {OFFSET_W{1'b0}}, 2'b00});
+    end else if (xfer_q == XFER_READ_WAIT && r_valid) begin
+      beat_data_q <= r_data;
+    end
+  end
+
+  // CACHE AND COUNTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      mem_count_q <= '0;
+    end else begin
+      if (installing) begin
+        if (beat_ok_q) begin
+          count_q <= count_q + COUNT_W'(words_q);
+        end
+      end else if (xfer_q == XFER_IDLE && spill_go) begin
+        count_q <= count_q - COUNT_W'(spill_words);
+      end else if (take) begin
+        count_q <= count_q - COUNT_W'(1);
+      end else if (put) begin
+        count_q <= count_q + COUNT_W'(1);
+      end
+
+      // The words of a failed refill are lost, and a failed spill gives its words back to no one.
+      if (count_wr) begin
+        mem_count_q <= count_wr_value;
+      end else if (installing) begin
+        mem_count_q <= mem_count_q - 32'(words_q);
+      end else if (xfer_q == XFER_IDLE && spill_go) begin
+        mem_count_q <= mem_count_q + 32'(spill_words);
+      end else if (xfer_q == XFER_WRITE_WAIT && b_valid && b_resp != 2'b00) begin
+        mem_count_q <= mem_count_q - 32'(words_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (installing) begin
+        if (beat_ok_q && index >= int'(count_q) && index < int'(count_q) + int'(words_q)) begin
+          entry_q[index] <= beat_data_q[(index-int'(count_q))*WORD_W+:BLOCK_W];
+        end
+      end else if (put && !take && index == int'(count_q)) begin
+        entry_q[index] <= put_block;
+      end
+    end
+  end
+
+  // ERRORS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+    end else begin
+      err_valid <= (installing && !beat_ok_q) || (xfer_q == XFER_WRITE_WAIT && b_valid && b_resp != 2'b00);
+    end
+  end
+
+  assign err_addr = beat_addr_q;
+
+  // OUTPUTS
+  assign cached = count_q;
+  assign mem_count = mem_count_q;
+  assign refilling = xfer_q == XFER_READ || xfer_q == XFER_READ_WAIT || installing
+      || (enable && !flushing && count_q == '0 && mem_count_q != '0);
+  assign empty = count_q == '0 && mem_count_q == '0 && !refilling;
+  assign busy = xfer_q != XFER_IDLE || (count_q != '0 && spill_words != '0);
+  assign rd_valid = xfer_q == XFER_READ;
+  assign rd_addr = beat_addr_q;
+  assign wr_valid = xfer_q == XFER_WRITE;
+  assign wr_addr = beat_addr_q;
+  assign wr_data = beat_data_q;
+  assign wr_strb = beat_strb_q;
+
+endmodule

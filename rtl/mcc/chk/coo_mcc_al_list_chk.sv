@@ -1,0 +1,189 @@
+// Free-list cache bookkeeping: every block number that enters the cache leaves it exactly once.
+module coo_mcc_al_list_chk
+  import coo_pkg::AXI_DATA_W;
+  import coo_pkg::AXI_STRB_W;
+  import coo_mcc_pkg::*;
+#(
+    localparam int unsigned ENTRIES = FL_CACHE_ENTRIES,
+    localparam int unsigned COUNT_W = $clog2(FL_CACHE_ENTRIES) + 1,
+    localparam int unsigned WORDS_W = $clog2(FL_BEAT_WORDS) + 1
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input block_t                  watch,              // block number followed exactly
+    input block_t [   ENTRIES-1:0] entry_q,
+    input logic   [   COUNT_W-1:0] count_q,
+    input logic                    take,
+    input block_t                  top,
+    input logic                    put,
+    input block_t                  put_block,
+    input logic                    installing,
+    input logic                    beat_ok_q,
+    input logic   [   WORDS_W-1:0] words_q,
+    input logic   [AXI_DATA_W-1:0] beat_data_q,
+    input logic                    spill_start,
+    input logic   [AXI_DATA_W-1:0] spill_data,
+    input logic   [AXI_STRB_W-1:0] spill_strb,
+    input logic                    rd_valid,
+    input logic                    wr_valid,
+    input logic                    refill_reserved_ok
+);
+
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned SUM_W = 64;
+  localparam int unsigned WATCH_W = COUNT_W + 1;
+
+  logic [WATCH_W-1:0] watch_held;
+  logic [WATCH_W-1:0] watch_in;
+  logic [WATCH_W-1:0] watch_out;
+  logic [WATCH_W-1:0] watch_shadow_q;
+  logic [  SUM_W-1:0] sum_held;
+  logic [  SUM_W-1:0] square_held;
+  logic [  SUM_W-1:0] sum_in;
+  logic [  SUM_W-1:0] sum_out;
+  logic [  SUM_W-1:0] square_in;
+  logic [  SUM_W-1:0] square_out;
+  logic [  SUM_W-1:0] sum_shadow_q;
+  logic [  SUM_W-1:0] square_shadow_q;
+  logic [  COUNT_W:0] count_shadow_q;
+  logic [  COUNT_W:0] count_in;
+  logic [  COUNT_W:0] count_out;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic logic [SUM_W-1:0] square(block_t value);
+    return SUM_W'(value) * SUM_W'(value);
+  endfunction
+
+  // HELD NUMBERS
+  always_comb begin
+    watch_held = '0;
+    sum_held = '0;
+    square_held = '0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (index < int'(count_q)) begin
+        watch_held += WATCH_W'(entry_q[index] == watch);
+        sum_held += SUM_W'(entry_q[index]);
+        square_held += square(entry_q[index]);
+      end
+    end
+  end
+
+  // NUMBERS IN AND OUT THIS CYCLE
+  always_comb begin
+    watch_in = '0;
+    watch_out = '0;
+    sum_in = '0;
+    sum_out = '0;
+    square_in = '0;
+    square_out = '0;
+    count_in = '0;
+    count_out = '0;
+    if (installing && beat_ok_q) begin
+      for (int word = 0; word < FL_BEAT_WORDS; word++) begin
+        if (word < int'(words_q)) begin
+          watch_in += WATCH_W'(beat_data_q[word*WORD_W+:BLOCK_W] == watch);
+          sum_in += SUM_W'(beat_data_q[word*WORD_W+:BLOCK_W]);
+          square_in += square(beat_data_q[word*WORD_W+:BLOCK_W]);
+          count_in += 1'b1;
+        end
+      end
+    end
+    if (put) begin
+      watch_in += WATCH_W'(put_block == watch);
+      sum_in += SUM_W'(put_block);
+      square_in += square(put_block);
+      count_in += 1'b1;
+    end
+    if (take) begin
+      watch_out += WATCH_W'(top == watch);
+      sum_out += SUM_W'(top);
+      square_out += square(top);
+      count_out += 1'b1;
+    end
+    if (spill_start) begin
+      for (int word = 0; word < FL_BEAT_WORDS; word++) begin
+        if (spill_strb[word*4]) begin
+          watch_out += WATCH_W'(spill_data[word*WORD_W+:BLOCK_W] == watch);
+          sum_out += SUM_W'(spill_data[word*WORD_W+:BLOCK_W]);
+          square_out += square(spill_data[word*WORD_W+:BLOCK_W]);
+          count_out += 1'b1;
+        end
+      end
+    end
+  end
+
+  // SHADOW OF THE CACHE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_shadow_q  <= '0;
+      sum_shadow_q    <= '0;
+      square_shadow_q <= '0;
+      count_shadow_q  <= '0;
+    end else begin
+      watch_shadow_q  <= watch_shadow_q + watch_in - watch_out;
+      sum_shadow_q    <= sum_shadow_q + sum_in - sum_out;
+      square_shadow_q <= square_shadow_q + square_in - square_out;
+      count_shadow_q  <= count_shadow_q + count_in - count_out;
+    end
+  end
+
+  // NOTHING LOST, NOTHING DUPLICATED
+  a_watch_kept :
+  assert property (watch_held == watch_shadow_q)
+  else $error("block %0d held %0d times, %0d expected", watch, watch_held, watch_shadow_q);
+
+  a_count_kept :
+  assert property ((COUNT_W + 1)'(count_q) == count_shadow_q)
+  else $error("cache holds %0d numbers, %0d entered and not left", count_q, count_shadow_q);
+
+  a_sum_kept :
+  assert property (sum_held == sum_shadow_q && square_held == square_shadow_q)
+  else $error("cache contents differ from the numbers that entered and left");
+
+  // CACHE PORT RULES
+  a_capacity :
+  assert property (count_q <= COUNT_W'(ENTRIES))
+  else $error("cache count %0d", count_q);
+
+  a_one_port_op :
+  assert property (!(take && put) && !((installing || spill_start) && (take || put)))
+  else $error("two cache operations in one cycle");
+
+  a_take_nonempty :
+  assert property (take |-> count_q != '0)
+  else $error("take from an empty cache");
+
+  a_refill_room :
+  assert property (installing && beat_ok_q |-> refill_reserved_ok)
+  else $error("refill beat does not fit the cache");
+
+  a_one_transfer :
+  assert property (!(rd_valid && wr_valid))
+  else $error("read and write of one list at once");
+
+endmodule
+
+bind coo_mcc_al_list coo_mcc_al_list_chk u_al_list_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .watch             (BLOCK_W'(8)),
+    .entry_q           (entry_q),
+    .count_q           (count_q),
+    .take              (take),
+    .top               (top),
+    .put               (put),
+    .put_block         (put_block),
+    .installing        (installing),
+    .beat_ok_q         (beat_ok_q),
+    .words_q           (words_q),
+    .beat_data_q       (beat_data_q),
+    .spill_start       (xfer_q == XFER_IDLE && spill_go),
+    .spill_data        (spill_data),
+    .spill_strb        (spill_strb),
+    .rd_valid          (rd_valid),
+    .wr_valid          (wr_valid),
+    .refill_reserved_ok(32'(count_q) + 32'(words_q) <= FL_CACHE_ENTRIES)
+);
