@@ -152,8 +152,9 @@ module coo_mcc_repack_chk
   assert property (cmd_valid |-> popped_q && drained_q)
   else $error("data path access before the block or before the drain");
 
+  // A command loaded in the cycle of a failing response still goes out, so the error is taken a cycle late.
   a_write_after_gather :
-  assert property (cmd_valid && cmd.write |-> gathers_q == '0 && !failed)
+  assert property (cmd_valid && cmd.write && !$past(cmd_valid && !cmd_ready) |-> gathers_q == '0 && !$past(failed))
   else $error("write-out while gathers are in flight or after an error");
 
   a_install_after_writes :
