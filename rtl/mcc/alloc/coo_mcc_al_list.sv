@@ -64,29 +64,30 @@ module coo_mcc_al_list
     XFER_WRITE_WAIT = 3'd5
   } xfer_t;
 
-  xfer_t                      xfer_q;
-  block_t    [   ENTRIES-1:0] entry_q;
-  logic      [   COUNT_W-1:0] count_q;
-  logic      [          31:0] mem_count_q;
-  logic      [   WORDS_W-1:0] words_q;  // words of the transfer in flight
-  mem_addr_t                  beat_addr_q;
-  logic      [AXI_DATA_W-1:0] beat_data_q;
-  logic      [AXI_STRB_W-1:0] beat_strb_q;
-  logic                       beat_ok_q;
+  xfer_t                                      xfer_q;
+  block_t    [      ENTRIES-1:0]              entry_q;
+  logic      [      COUNT_W-1:0]              count_q;
+  logic      [             31:0]              mem_count_q;
+  logic      [      WORDS_W-1:0]              words_q;  // words of the transfer in flight
+  mem_addr_t                                  beat_addr_q;
+  logic      [   AXI_DATA_W-1:0]              beat_data_q;
+  logic      [   AXI_STRB_W-1:0]              beat_strb_q;
+  logic                                       beat_ok_q;
 
-  logic      [          31:0] room;
-  logic      [   WORDS_W-1:0] beat_room;
-  logic      [   WORDS_W-1:0] spill_words;
-  logic      [  OFFSET_W-1:0] spill_offset;
-  logic                       spill_go;
-  logic                       refill_go;
-  logic      [          31:0] refill_last;
-  logic      [   WORDS_W-1:0] refill_words;
-  logic                       installing;
-  logic      [   COUNT_W-1:0] reserved;
-  logic      [   COUNT_W-1:0] occupied;
-  logic      [AXI_DATA_W-1:0] spill_data;
-  logic      [AXI_STRB_W-1:0] spill_strb;
+  logic      [             31:0]              room;
+  logic      [      WORDS_W-1:0]              beat_room;
+  logic      [      WORDS_W-1:0]              spill_words;
+  logic      [     OFFSET_W-1:0]              spill_offset;
+  logic                                       spill_go;
+  logic                                       refill_go;
+  logic      [             31:0]              refill_last;
+  logic      [      WORDS_W-1:0]              refill_words;
+  logic                                       installing;
+  logic      [      COUNT_W-1:0]              reserved;
+  logic      [      COUNT_W-1:0]              occupied;
+  logic      [FL_BEAT_WORDS-1:0][INDEX_W-1:0] spill_index;
+  logic      [   AXI_DATA_W-1:0]              spill_data;
+  logic      [   AXI_STRB_W-1:0]              spill_strb;
 
   // SPILL SIZE
   // A spill fills the rest of the beat that holds the next free word, and never takes the stack past cap.
@@ -114,14 +115,16 @@ module coo_mcc_al_list
   assign refill_words = WORDS_W'(refill_last[OFFSET_W-1:0]) + WORDS_W'(1);
 
   // SPILL BEAT
+  for (genvar word = 0; word < FL_BEAT_WORDS; word++) begin : g_spill_index
+    assign spill_index[word] = INDEX_W'(count_q) - spill_words + INDEX_W'(word) - INDEX_W'(spill_offset);
+  end
+
   always_comb begin
     spill_data = '0;
     spill_strb = '0;
     for (int word = 0; word < FL_BEAT_WORDS; word++) begin
-      logic [INDEX_W-1:0] index;
-      index = INDEX_W'(count_q) - spill_words + INDEX_W'(word) - INDEX_W'(spill_offset);
       if (word >= int'(spill_offset) && word < int'(spill_offset) + int'(spill_words)) begin
-        spill_data[word*WORD_W+:WORD_W] = {1'b0, entry_q[index]};
+        spill_data[word*WORD_W+:WORD_W] = {1'b0, entry_q[spill_index[word]]};
         spill_strb[word*WORD_BYTES+:WORD_BYTES] = '1;
       end
     end

@@ -19,41 +19,45 @@ module coo_mcc_al_port
            coo_mcc_dn_if.client                               dn
 );
 
-  logic   ar_busy_q;
+  logic ar_busy_q;
   class_t ar_owner_q;
   class_t ar_turn_q;
-  logic   ar_pick_valid;
+  class_t [CLASSES-1:0] ar_candidate;
+  class_t [CLASSES-1:0] wr_candidate;
+  logic ar_pick_valid;
   class_t ar_pick;
-  logic   wr_busy_q;
+  logic wr_busy_q;
   class_t wr_owner_q;
   class_t wr_turn_q;
-  logic   wr_pick_valid;
+  logic wr_pick_valid;
   class_t wr_pick;
-  logic   aw_done_q;
-  logic   w_done_q;
-  logic   ar_fire;
-  logic   aw_fire;
-  logic   w_fire;
-  logic   aw_over;
-  logic   w_over;
+  logic aw_done_q;
+  logic w_done_q;
+  logic ar_fire;
+  logic aw_fire;
+  logic w_fire;
+  logic aw_over;
+  logic w_over;
 
   // ROUND ROBIN PICKS
+  for (genvar step = 0; step < CLASSES; step++) begin : g_candidate
+    assign ar_candidate[step] = ar_turn_q + class_t'(step);
+    assign wr_candidate[step] = wr_turn_q + class_t'(step);
+  end
+
   always_comb begin
     ar_pick_valid = 1'b0;
     ar_pick = ar_turn_q;
     wr_pick_valid = 1'b0;
     wr_pick = wr_turn_q;
     for (int step = CLASSES - 1; step >= 0; step--) begin
-      class_t candidate;
-      candidate = ar_turn_q + class_t'(step);
-      if (rd_valid[candidate]) begin
+      if (rd_valid[ar_candidate[step]]) begin
         ar_pick_valid = 1'b1;
-        ar_pick = candidate;
+        ar_pick = ar_candidate[step];
       end
-      candidate = wr_turn_q + class_t'(step);
-      if (wr_valid[candidate]) begin
+      if (wr_valid[wr_candidate[step]]) begin
         wr_pick_valid = 1'b1;
-        wr_pick = candidate;
+        wr_pick = wr_candidate[step];
       end
     end
   end

@@ -201,9 +201,12 @@ module coo_mcc_alloc
   assign fl_regs.push_ok = sw_ok_q;
 
   // CACHE PORTS
+  for (genvar list = 0; list < CLASSES; list++) begin : g_take
+    assign take[list] = pop_take && pop_from == class_t'(list);
+  end
+
   always_comb begin
     for (int list = 0; list < CLASSES; list++) begin
-      take[list] = pop_take && pop_from == class_t'(list);
       put[list] = 1'b0;
       put_block[list] = pool.push_block;
       if (engine_put && pool.push_class == class_t'(list)) begin
