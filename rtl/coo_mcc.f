@@ -49,6 +49,11 @@ rtl/mcc/datapath/coo_mcc_dp_write.sv
 rtl/mcc/datapath/coo_mcc_datapath.sv
 rtl/mcc/axi/coo_mcc_axi_master.sv
 // repack engine and allocator
+rtl/mcc/repack/coo_mcc_rp_walk.sv
+rtl/mcc/repack/coo_mcc_repack.sv
+rtl/mcc/alloc/coo_mcc_al_list.sv
+rtl/mcc/alloc/coo_mcc_al_port.sv
+rtl/mcc/alloc/coo_mcc_alloc.sv
 // registers
 rtl/mcc/regs/coo_mcc_regs.sv
 rtl/mcc/top/coo_mcc.sv

@@ -7,5 +7,8 @@ rtl/mcc/chk/coo_mcc_meta_chk.sv
 rtl/mcc/chk/coo_mcc_datapath_chk.sv
 rtl/mcc/chk/coo_mcc_axi_master_chk.sv
 // repack engine and allocator
+rtl/mcc/chk/coo_mcc_repack_chk.sv
+rtl/mcc/chk/coo_mcc_al_list_chk.sv
+rtl/mcc/chk/coo_mcc_alloc_chk.sv
 // registers
 rtl/mcc/chk/coo_mcc_regs_chk.sv
