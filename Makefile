@@ -40,7 +40,7 @@ mcc_TOP := coo_mcc
 mcc_TOP_FILE := rtl/mcc/top/coo_mcc.sv
 mcc_PRODUCT_LIST := rtl/coo_mcc.f
 mcc_CHECKER_LIST := rtl/coo_mcc_chk.f
-mcc_LINT_WAIVERS := rtl/lint/coo_llc.vlt rtl/lint/coo_mcc.vlt
+mcc_LINT_WAIVERS := rtl/lint/coo_llc.vlt $(filter-out %_unit.vlt,$(sort $(wildcard rtl/lint/coo_mcc*.vlt)))
 mcc_REGS_DOC := doc/mcc/interface.rst
 mcc_REGS_HEADER := include/coo_mcc_regs.h
 mcc_REGS_OPTIONS := --prefix COO_MCC_ --index c=4
