@@ -407,7 +407,7 @@ MD_BASE_LO, MD_BASE_HI, PAGE_COUNT, FL_BASE_LO, FL_BASE_HI, FL_CAP and FL_COUNT 
 Commands
 ~~~~~~~~
 
-FORMAT writes every metadata entry of pages 0 to PAGE_COUNT-1 as an unmapped page, drops the cached entries, and clears CNT_MAPPED. It does not change the free lists. FLUSH writes every cached entry that differs from memory back to memory and moves every cached block number to its stack in memory, so that memory alone describes the compressed state and FL_CACHED reads 0. While a command runs, the upstream port accepts no new request, and the command starts once every request already accepted has its response. BUSY falls when the command has its last downstream response. FORMAT and FLUSH can be issued with ENABLE 0 or 1.
+FORMAT writes every metadata entry of pages 0 to PAGE_COUNT-1 as an unmapped page, drops the cached entries, and clears CNT_MAPPED. It does not change the free lists. FLUSH writes every cached entry that differs from memory back to memory and moves every cached block number to its stack in memory, so that memory alone describes the compressed state and FL_CACHED reads 0. While a command runs, the upstream port accepts no new request, and the command starts once every request already accepted has its response. BUSY falls when the command has its last downstream response. FORMAT and FLUSH can be issued with ENABLE 0 or 1. While ENABLE is 1 the free-list caches refill as soon as FLUSH ends, so software that needs memory alone to describe the state (before a reset, for example) clears ENABLE before the FLUSH.
 
 Counters
 ~~~~~~~~

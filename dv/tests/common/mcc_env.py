@@ -786,7 +786,16 @@ class MccEnv:
 
     async def flush_and_check(self, traffic=False):
         """FLUSH, then walk the memory image through the table and assert the invariants."""
+        # The free-list caches refill as soon as FLUSH ends while ENABLE is 1, so the image is taken disabled.
+        ctrl = None
+        if not traffic and self.model.enabled:
+            ctrl, _, _ = await self.apb_access(False, OFFSET["CTRL"])
+            await self.reg_write("CTRL", ctrl & ~ENABLE)
         await self.command(CMD_FLUSH, traffic)
+        if traffic and self.model.enabled:
+            ctrl, _, _ = await self.apb_access(False, OFFSET["CTRL"])
+            await self.reg_write("CTRL", ctrl & ~ENABLE)
+            await self.command(CMD_FLUSH, False)
         counts, cached = await self.free_counts()
         problems = mcc.check_image(self.model, self._ram_read, counts, cached, self.universe)
         for problem in problems[:40]:
@@ -794,6 +803,8 @@ class MccEnv:
         if not problems:
             self.model.bind_blocks(self._ram_read, counts)
             self.flushed = [list(blocks) for blocks in self.model.free]
+        if ctrl is not None:
+            await self.reg_write("CTRL", ctrl)
         self.check()
         return counts
 
