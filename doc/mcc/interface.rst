@@ -170,7 +170,7 @@ A request takes effect at its address handshake. The order of requests is the or
    * - Write after write, same line
      - Bytes written by both hold the later write's data
    * - Requests to different lines of one page
-     - Independent. Each sees the page's layout as changed by the writes ordered before it, and the order of their responses is free
+     - Independent. Writes to different lines are placed in an order the controller chooses, which can differ from their request order, so the page's layout (slots, inflation slots, class and block) and the counts of CNT_INFLATIONS and CNT_REPACKS can differ from those that request order would give. Every outcome follows Write placement for the order taken, and the order of responses is free
    * - Requests to a page under repack
      - Wait until the repack ends, then are performed with the new layout, in their order
    * - Two writes that both overflow one page
