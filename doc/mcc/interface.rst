@@ -237,9 +237,9 @@ Errors
    * - Unsupported upstream request, ENABLE 0, page at or above PAGE_COUNT
      - SLVERR, SLVERR or DECERR as under Upstream transfers, nothing touched, not logged
    * - Downstream error on a line read
-     - The read gets SLVERR on every beat (a partial write gets BRESP SLVERR and is not applied). Logged as DATA_READ with the downstream address of the first beat of the line's burst
+     - The read gets SLVERR on every beat (a partial write gets BRESP SLVERR and is not applied). Logged as DATA_READ with the downstream address of the line's first segment
    * - Downstream error on a line write
-     - BRESP SLVERR. STORED already holds the new size, so the line's contents are undefined until it is written again. Logged as DATA_WRITE with the downstream address of the first beat of the line's burst
+     - BRESP SLVERR. STORED already holds the new size, so the line's contents are undefined until it is written again. Logged as DATA_WRITE with the downstream address of the line's first segment
    * - Downstream error on a metadata fill
      - Every request waiting for that entry gets SLVERR and nothing is cached. Logged as MD_FILL with the entry's address
    * - Downstream error on a metadata write-back
