@@ -1,4 +1,6 @@
-# Cooma-LLC
+# Cooma-LLC and Cooma-MCC
+
+This repository holds two blocks for the cache hierarchy of a many-core research chip, each usable without the other: Cooma-LLC, a compressed last-level cache slice, and Cooma-MCC, an inline main-memory compression controller (described after the slice, in [Cooma-MCC](#cooma-mcc)). Both share the line compressor and decompressor, the RAM wrappers and the build.
 
 Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a many-core research chip. It has 1,024 sets of 64-byte lines. Each set has 8 super-block tags covering 4 lines each and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16. Lines are stored in runs of 0 to 4 segments, and a set is compacted in place when its free segments suffice but no run fits. The slice faces the L2 crossbar with an AXI4 slave port and the memory controller with an AXI4 master port, both 256 bits wide, and has an APB register port.
 
@@ -125,7 +127,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 - 7 unit suites (`dv/unit`) test the tag pipeline, the data controller, the compaction engine, the segment allocator, the compressor, the decompressor and the register block on their own.
 - The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`.
 - `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, and the compaction layout on four of its 32 line entries at a time.
-- `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`).
+- `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`), and two of the controller's page, repack and free-list protocol (`doc/mcc/models.rst`).
 - `make coverage` runs every suite under Verilator for line, branch and cover-point coverage.
 - `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
 - Tests that fail on a known issue are listed in `dv/known_issues.txt` and are reported, not counted as failures.
@@ -140,6 +142,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 - `doc/synthesis.rst`: constraints, synthesis and layout results.
 - `doc/mutants.rst`: the planted-fault table and how it is run.
 - `tools/README.rst`: the tools behind each make target, with their versions.
+- `doc/mcc/`: the controller's specification (`interface.rst`), microarchitecture, design review, verification and protocol models.
 
 ## Known issues
 
@@ -151,3 +154,88 @@ The testbenches are written in cocotb from the interface specification, and expe
 | Compaction delay of hits in other sets | Hits to other sets offered at one per cycle while one of them holds a sub-array the compacting set shares take up to 3 cycles more than the same stream without compaction, once the hits replayed on the lock retry at the unlock, against the limit of 2 (`top_bounds::test_lock_shared_subarray_other_sets`) |
 | Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
 | Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time. Proofs over all entries did not finish (doc/verification.rst, Formal proofs) |
+
+## Cooma-MCC
+
+Cooma-MCC sits between the last-level caches (or any AXI4 master) and the memory controller and keeps main memory compressed. Upstream it behaves as plain memory of 64-byte lines. Downstream it keeps, for every 4 KiB page, a 64-byte metadata entry and one block of 512 B, 1 KiB, 2 KiB or 4 KiB that holds the page's lines in the slice's encodings. A line that grows is rewritten in place while it fits its slot, then moves to an inflation slot at the top of the block, and a page that overflows is repacked into a fresh block of the class its packed lines need. Free blocks come from four free lists that software sets up in memory.
+
+The controller is not released yet. The VERSION register reads major 0, minor 1 (0x00000001).
+
+### Block diagram
+
+```text
+              AXI4 slave, 256 bits (caches)
+                          |
+  +-------------+   +-----v-----------------+   R data  +----------------+
+  | compressor  |<--| front end             |<----------| decompressor   |
+  | 2 stages    |-->| request table (32),   |           | 2 stages, raw  |
+  +-------------+   | W data, merge, R, B   |           | bypass         |
+                    +-----------------------+           +----------------+
+                       | lookups    ^ results                    ^
+                       v            |                            |
+  +-------------+   +-----------------------+  commands  +----------------+
+  | repack      |<--| metadata pipeline     |----------->| data path      |
+  | engine      |-->| M0 to M4, cache 512,  |            | line reads and |
+  | page buffer |   | MSHRs 8, write-back 4,|            | writes, align  |
+  +-------------+   | locate, placement     |            +----------------+
+     |       |      +-----------------------+                    |
+     |       +---------------------------------------------------+ gather, write-out
+     v                          |                                |
+  +-------------+               |                                |
+  | block       |               |                                |
+  | allocator   |               |                                |
+  | 4 lists     |               |                                |
+  +-------------+               |                                |
+         |                      |                                |
+         v                      v                                v
+  +-------------------------------------------------------------------+
+  | AXI master: data, metadata and free-list clients, 6-bit IDs       |
+  +-------------------------------------------------------------------+
+                                |                      +-------------+
+                                v                      | registers   |<-- APB
+                   AXI4 master, 256 bits (memory)      | irq         |--> irq
+                                                       +-------------+
+```
+
+The front end compresses full-line writes before their lookup and runs partial writes as a read, a merge and a full-line write. The metadata pipeline finds the page's entry, decides each write's placement and sends the data path its line reads and writes. A write that overflows its page locks the page in the pipeline and goes to the repack engine, which gathers the page's lines through the data path into its page buffer and writes them to a fresh block taken from the allocator.
+
+### Features
+
+- Upstream AXI4 slave with 256-bit data and 8-bit IDs, same-ID order, same-line hazards, partial writes by read-modify-write, DECERR outside the page window and SLVERR for unsupported bursts and while disabled.
+- A metadata cache of 512 entries (128 sets of 4 ways, RRIP), one lookup per cycle with forwarding between operations on one entry, 8 metadata MSHRs with merging and a 4-entry write-back buffer with at most one write-back per page in flight.
+- In-place writes, 8 inflation slots per page, and repack into a fresh block with the class chosen from the packed lines alone, abandoned without change on any downstream error.
+- Four free lists with 16-entry on-chip caches, one memory transfer per list in flight, low-water and pool-empty interrupts, and software pushes checked for range, alignment and capacity.
+- FORMAT and FLUSH commands, counters of mapped pages per class, inflations, repacks, metadata hits and misses and refused writes, and an error log with an interrupt.
+- One clock and one synchronous active-low reset. Checker modules with concurrent assertions on every unit, bound in simulation.
+
+### Using the block
+
+The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mcc/interface.rst` is the specification of everything visible at the ports, the registers and the memory image.
+
+| Group | Signals | Use |
+|---|---|---|
+| Clock and reset | `clk`, `rst_n` | 533 MHz, reset synchronous and active low |
+| Upstream AXI4 slave | `s_axi_aw*`, `s_axi_w*`, `s_axi_b*`, `s_axi_ar*`, `s_axi_r*` | requests, 256-bit data, 8-bit IDs |
+| Downstream AXI4 master | `m_axi_aw*`, `m_axi_w*`, `m_axi_b*`, `m_axi_ar*`, `m_axi_r*` | compressed lines, metadata and free lists, 256-bit data, 6-bit IDs |
+| APB4 slave | `s_apb_*` | register access, 12-bit address |
+| Interrupt | `irq` | level, active high |
+
+- `rtl/coo_mcc.f` lists the product sources in compile order, and `rtl/coo_mcc_chk.f` the checker modules. The RAM wrappers and their macro models are the slice's.
+- `include/coo_mcc_regs.h` gives the register offsets and field masks. `make lint` checks it against the register map of `doc/mcc/interface.rst`.
+- `make lint`, `make elab` and `make test` cover both blocks. `make lint BLOCK=mcc`, `make elab BLOCK=mcc` and `make synth BLOCK=mcc` take the controller alone.
+
+### Measured results
+
+| Quantity | Limit | Measured | Target that measured it |
+|---|---|---|---|
+| Read latency, zero line or unmapped page | at most 10 cycles | 7 cycles | `make test-mcc_perf` |
+| Read latency added over the memory's, stored line | fixed per size, at most 14 cycles | 12 cycles for sizes 1 to 3, 10 for a raw line | `make test-mcc_perf` |
+| Lookups with cached metadata | one per cycle | 1.000 per cycle | `make test-mcc_perf` |
+| Memory in use on the generated page mix | at most 1/1.7 of uncompressed | 1/2.87 (42,880 bytes for 30 pages, 20 blocks of 2 KiB) | `make test-mcc_perf` |
+
+### Known issues
+
+| Item | Reason |
+|---|---|
+| Reference model layout order | The reference model places writes to different lines of one page in request order and compares layouts and counters exactly, while the specification leaves that order to the controller. Eleven top-level tests fail on it and are listed in `dv/known_issues.txt` |
+| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only), formal proofs of its locate, placement and free-list logic, synthesis at full size, layout, and the planted-fault rows of its units |
