@@ -170,7 +170,7 @@ A request takes effect at its address handshake. The order of requests is the or
    * - Write after write, same line
      - Bytes written by both hold the later write's data
    * - Requests to different lines of one page
-     - Independent. Each sees the page's layout as changed by the writes ordered before it, and the order of their responses is free
+     - Independent. Writes to different lines are placed in an order the controller chooses, which can differ from their request order, so the page's layout (slots, inflation slots, class and block) and the counts of CNT_INFLATIONS and CNT_REPACKS can differ from those that request order would give. Every outcome follows Write placement for the order taken, and the order of responses is free
    * - Requests to a page under repack
      - Wait until the repack ends, then are performed with the new layout, in their order
    * - Two writes that both overflow one page
@@ -237,9 +237,9 @@ Errors
    * - Unsupported upstream request, ENABLE 0, page at or above PAGE_COUNT
      - SLVERR, SLVERR or DECERR as under Upstream transfers, nothing touched, not logged
    * - Downstream error on a line read
-     - The read gets SLVERR on every beat (a partial write gets BRESP SLVERR and is not applied). Logged as DATA_READ with the request's address
+     - The read gets SLVERR on every beat (a partial write gets BRESP SLVERR and is not applied). Logged as DATA_READ with the downstream address of the line's first segment
    * - Downstream error on a line write
-     - BRESP SLVERR. STORED already holds the new size, so the line's contents are undefined until it is written again. Logged as DATA_WRITE
+     - BRESP SLVERR. STORED already holds the new size, so the line's contents are undefined until it is written again. Logged as DATA_WRITE with the downstream address of the line's first segment
    * - Downstream error on a metadata fill
      - Every request waiting for that entry gets SLVERR and nothing is cached. Logged as MD_FILL with the entry's address
    * - Downstream error on a metadata write-back
@@ -322,7 +322,7 @@ The register block is an APB4 slave with a 12-bit address and 32-bit registers a
      - ERR_INFO
      - RW1C
      - 0x0
-     - [3:0] CODE, [8] VALID, [9] OVERFLOW (a further error while VALID). Writing 1 to VALID clears the log
+     - [3:0] CODE (1 DATA_READ, 2 DATA_WRITE, 3 MD_FILL, 4 MD_WRITEBACK, 5 REPACK_READ, 6 REPACK_WRITE, 7 POOL_EMPTY, 8 PUSH_REFUSED, 9 FREE_LIST), [8] VALID, [9] OVERFLOW (a further error while VALID). Writing 1 to VALID clears the log
    * - 0x02C
      - ERR_ADDR_LO
      - RO
@@ -407,7 +407,7 @@ MD_BASE_LO, MD_BASE_HI, PAGE_COUNT, FL_BASE_LO, FL_BASE_HI, FL_CAP and FL_COUNT 
 Commands
 ~~~~~~~~
 
-FORMAT writes every metadata entry of pages 0 to PAGE_COUNT-1 as an unmapped page, drops the cached entries, and clears CNT_MAPPED. It does not change the free lists. FLUSH writes every cached entry that differs from memory back to memory and moves every cached block number to its stack in memory, so that memory alone describes the compressed state and FL_CACHED reads 0. While a command runs, the upstream port accepts no new request, and the command starts once every request already accepted has its response. BUSY falls when the command has its last downstream response. FORMAT and FLUSH can be issued with ENABLE 0 or 1.
+FORMAT writes every metadata entry of pages 0 to PAGE_COUNT-1 as an unmapped page, drops the cached entries, and clears CNT_MAPPED. It does not change the free lists. FLUSH writes every cached entry that differs from memory back to memory and moves every cached block number to its stack in memory, so that memory alone describes the compressed state and FL_CACHED reads 0. While a command runs, the upstream port accepts no new request, and the command starts once every request already accepted has its response. BUSY falls when the command has its last downstream response. FORMAT and FLUSH can be issued with ENABLE 0 or 1. While ENABLE is 1 the free-list caches refill as soon as FLUSH ends, so software that needs memory alone to describe the state (before a reset, for example) clears ENABLE before the FLUSH.
 
 Counters
 ~~~~~~~~

@@ -28,7 +28,7 @@ The model (``dv/model/coo_model/mcc.py``) has no simulator dependency. It keeps 
 - Unsupported requests, ENABLE at 0 and pages at or above PAGE_COUNT give their SLVERR or DECERR beats and change nothing.
 - A test tells the model which downstream error it injected (data read, data write, metadata fill, repack gather or write-out). The model then predicts the response, what changes and what is logged. A line whose write failed is undefined until it is written again, and its reads are not compared.
 - The model predicts CTRL, PAGE_COUNT, MD_BASE, the free-list registers, IRQ_ENABLE, IRQ_STATUS, ERR_INFO and ERR_ADDR, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and CNT_POOL_EMPTY, and the sum FL_COUNT + FL_CACHED at rest. CNT_MD_MISSES is compared with the metadata fills the monitor saw. A LOW_WATER bit must be set while its count is below the mark, and may be set within 9 blocks of it, because a repack takes its block before it frees the old one and a transfer holds up to 8 numbers.
-- The specification gives no numbers for ERR_INFO.CODE. The environment learns the code of each kind the first time it is logged, and fails when a kind changes its code or two kinds share one.
+- ERR_INFO is predicted with its CODE, VALID and OVERFLOW, and ERR_ADDR with the address the specification names for the first error. A data error logs the downstream address of the line's first segment, which the model knows once an image check has bound the page's block number.
 
 The image checker walks the memory image after a FLUSH issued with ENABLE cleared, because an enabled controller may refill its free-list caches as soon as FLUSH ends (the design review, row P2). CTRL is restored afterwards. The checker reads FL_COUNT and FL_CACHED, the stacks and every entry of the table, and asserts:
 
@@ -134,9 +134,9 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - Test
      - Checks
    * - test_data_read_error
-     - A failing line read gives SLVERR on every beat and logs DATA_READ with the request's address, and a partial write of the line fails unapplied
+     - A failing line read gives SLVERR on every beat and logs DATA_READ with the downstream address of the line's first segment, and a partial write of the line fails unapplied
    * - test_data_write_error
-     - A failing line write gets SLVERR, logs DATA_WRITE and leaves the line undefined until it is written again
+     - A failing line write gets SLVERR, logs DATA_WRITE with the line's downstream address and leaves the line undefined until it is written again
    * - test_md_fill_error
      - A failing metadata fill answers the waiting read and then a write with SLVERR, logs MD_FILL with the entry's address and caches nothing
    * - test_md_writeback_error
@@ -252,7 +252,7 @@ Limits
 
 - The specification leaves the size of the metadata cache open, so eviction tests touch 1,024 or 2,048 pages. test_many_pages fails if no entry was written back. test_m5_writeback_order cannot see whether the evict, refill and second evict happened in the order it aims at, and relies on the image check and the read-back.
 - A read and a write of the same 32-byte beat of a block in flight together are counted but not failed, because two lines of one page can share a beat and the specification speaks of the same bytes. Data integrity there is checked end to end.
-- The numbers of ERR_INFO.CODE are not given by the specification, nor the address logged with DATA_WRITE and PUSH_REFUSED. The tests check consistent and distinct codes and leave those addresses unchecked. A repack error's address is accepted anywhere in the injected range.
+- The specification gives no address for PUSH_REFUSED and FREE_LIST is checked only for its code, so those addresses are not compared. A repack error's address is accepted anywhere in the injected range.
 - The response to an unsupported request to a page at or above PAGE_COUNT is not ordered by the specification, so no test sends one.
 - A push is refused past FL_CAP when FL_COUNT + FL_CACHED would exceed FL_CAP. The specification says "the list", which we read as all its free blocks.
 - Whether an entry whose write-back failed stays cached is not specified, so test_md_writeback_error resets the controller before it reads the page again.

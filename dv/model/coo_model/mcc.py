@@ -203,7 +203,8 @@ ERR_OVERFLOW = 1 << 9
 COUNTER_MASK = 0xFFFFFFFF
 
 ERROR_KINDS = ("DATA_READ", "DATA_WRITE", "MD_FILL", "MD_WRITEBACK", "REPACK_READ", "REPACK_WRITE",
-               "POOL_EMPTY", "FREE_LIST", "PUSH_REFUSED")
+               "POOL_EMPTY", "PUSH_REFUSED", "FREE_LIST")
+ERROR_CODE = {kind: code for code, kind in enumerate(ERROR_KINDS, 1)}
 
 
 def low_water_bit(cls):
@@ -346,6 +347,11 @@ class MccModel:
     def total_free(self):
         return sum(len(blocks) for blocks in self.free)
 
+    @staticmethod
+    def _line_address(entry, line):
+        """Downstream address of the line's first segment, when the block number is known."""
+        return entry.address(line) if entry.block is not None else None
+
     # FAULTS
     def _fault(self, *key):
         if key in self.faults:
@@ -386,7 +392,7 @@ class MccModel:
             self.log_error("MD_FILL", self.md_base + ENTRY_BYTES * page)
             return [(None, SLVERR)] * request.beats
         if entry.mapped and entry.stored[line] and self._fault("data_read", page, line):
-            self.log_error("DATA_READ", request.addr)
+            self.log_error("DATA_READ", self._line_address(entry, line))
             return [(None, SLVERR)] * request.beats
         if request.line in self.undefined:
             return [(None, OKAY)] * request.beats
@@ -411,7 +417,7 @@ class MccModel:
         old = bytearray(self.line(request.line))
         if not full:
             if entry.mapped and entry.stored[line] and self._fault("data_read", page, line):
-                self.log_error("DATA_READ", request.addr)
+                self.log_error("DATA_READ", self._line_address(entry, line))
                 return self._outcome(request, "merge_read_error", SLVERR)
         for half, (data, strobe) in zip(beat_halves(request), beats):
             chunk = data.to_bytes(BEAT_BYTES, "little")
@@ -467,7 +473,7 @@ class MccModel:
             self.lines[line_addr] = bytes(data)
             self.payloads[line_addr] = (size, None)
             self.undefined.add(line_addr)
-            self.log_error("DATA_WRITE")
+            self.log_error("DATA_WRITE", self._line_address(self.entry(page), line))
             return f"{case}_write_error", SLVERR
         self._store(line_addr, data, size, payload)
         return case, OKAY
@@ -590,12 +596,12 @@ class MccModel:
         return False
 
     def error_info(self):
-        """ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI as Expected values. CODE is checked by the caller."""
+        """ERR_INFO as an Expected value, and the first logged error."""
         if not self.errors:
             return Expected(0, ERR_VALID | ERR_OVERFLOW), None
         first = self.errors[0]
-        info = Expected(ERR_VALID | (ERR_OVERFLOW if len(self.errors) > 1 else 0), ERR_VALID | ERR_OVERFLOW)
-        return info, first
+        info = ERROR_CODE[first.kind] | ERR_VALID | (ERR_OVERFLOW if len(self.errors) > 1 else 0)
+        return Expected(info, ERR_CODE_MASK | ERR_VALID | ERR_OVERFLOW), first
 
     def register_read(self, offset):
         """Expected value of a register read, with the bits the specification fixes at rest."""

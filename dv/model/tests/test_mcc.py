@@ -288,7 +288,9 @@ def test_merge_read_error_not_applied():
     model.faults.add(("data_read", 0, 0))
     assert model.write(Burst(line_addr(0, 0), 0, 0), [(0xFF, 1)]) == SLVERR
     assert model.line(line_addr(0, 0)) == rep8(7)
-    assert model.errors[0].kind == "DATA_READ"
+    address = model.entry(0).address(0)
+    assert model.errors[0].kind == "DATA_READ" and model.errors[0].addresses == (address, address + 1)
+    assert model.register_read(OFFSET["ERR_INFO"]).matches(ERR_VALID | 1)
 
 
 def test_md_fill_error_on_read():
@@ -325,7 +327,7 @@ def test_push_refused():
     assert model.push(1, 6)
     assert [error.kind for error in model.errors] == ["PUSH_REFUSED"] * 3
     info = model.register_read(OFFSET["ERR_INFO"])
-    assert info.matches(ERR_VALID | ERR_OVERFLOW | 0x7)
+    assert info.matches(ERR_VALID | ERR_OVERFLOW | 8)
     model.register_write(OFFSET["ERR_INFO"], ERR_VALID)
     assert model.register_read(OFFSET["ERR_INFO"]).matches(0)
 

@@ -17,7 +17,7 @@ from coo_model import Scoreboard, Transaction
 from coo_model import mcc
 from coo_model.axi import BEAT_BYTES, INCR, LINE_BYTES, Burst, lane_strobes
 from coo_model.llc import full_line_write
-from coo_model.mcc import (CLASSES, CMD_FLUSH, CMD_FORMAT, COMP_EN, ENABLE, ENTRY_BYTES, ERR_CODE_MASK, ERR_VALID,
+from coo_model.mcc import (CLASSES, CMD_FLUSH, CMD_FORMAT, COMP_EN, ENABLE, ENTRY_BYTES, ERR_VALID,
                            OFFSET, STATUS_BUSY, MccModel, class_register)
 
 import mcc_cover
@@ -293,7 +293,6 @@ class MccEnv:
         self.completed = []
         self.universe = set()
         self.faults = []
-        self.error_codes = {}
         self.pending_command = None
         self.flushed = None  # free lists as memory held them at the last image check
         self.config = None
@@ -773,17 +772,9 @@ class MccEnv:
 
     async def check_error_log(self):
         info = await self.reg_read("ERR_INFO")
-        expected, first = self.model.error_info()
+        _, first = self.model.error_info()
         if first is None or info is None or not info & ERR_VALID:
             return
-        code = info & ERR_CODE_MASK
-        known = self.error_codes.get(first.kind)
-        if known is not None and known != code:
-            self.error(f"ERR_INFO.CODE {code} for {first.kind}, which logged as {known} before")
-        owner = next((kind for kind, value in self.error_codes.items() if value == code and kind != first.kind), None)
-        if owner is not None:
-            self.error(f"ERR_INFO.CODE {code} for {first.kind} is also the code of {owner}")
-        self.error_codes[first.kind] = code
         mcc_cover.sample_error(first.kind)
         low = await self.reg_read("ERR_ADDR_LO", check=False)
         high = await self.reg_read("ERR_ADDR_HI", check=False)
