@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from coo_model.axi import OKAY, SLVERR
-from coo_model.mcc import CMD_FLUSH, ENTRY_BYTES, IRQ_ERROR, TRANSFER_WORDS, LoggedError, free_list_words
+from coo_model.mcc import CMD_FLUSH, ENABLE, ENTRY_BYTES, IRQ_ERROR, TRANSFER_WORDS, LoggedError, free_list_words
 from mcc_env import FL_BASE, MccEnv
 from mcc_traffic import line_addr, line_of_size, random_line
 
@@ -199,8 +199,11 @@ async def adopt_lost_numbers(env, cls, before):
     """After a failed free-list transfer, take the stack that memory holds as the list, once it is shown to
     lose at most one transfer of numbers and to invent none."""
     await env.settle()
+    ctrl = env.model.ctrl
+    await env.reg_write("CTRL", ctrl & ~ENABLE)
     await env.command(CMD_FLUSH)
     counts, cached = await env.free_counts()
+    await env.reg_write("CTRL", ctrl)
     words = free_list_words(env._ram_read, FL_BASE[cls], counts[cls])
     lost = set(before) - set(words)
     if cached[cls] or not set(words) <= set(before) or len(words) != len(set(words)):
