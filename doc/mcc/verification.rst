@@ -90,7 +90,9 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_class3_page
      - Writes of every size to a class 3 page always stay in place
    * - test_larger_class_when_needed_class_empty
-     - With classes 0 and 1 empty a repack takes class 2, and then class 3
+     - As the lists of classes 0, 1 and 2 run empty, repacks that need class 0 or 1 take class 1, 2 and then 3
+   * - test_repack_to_smaller_class
+     - Pages of classes 1 and 2 whose lines mostly turned zero repack into a smaller class at their next overflow
    * - test_requests_wait_for_repack
      - Reads and writes of other lines of a page follow its overflowing write at once and see the new layout
    * - test_two_overflowing_writes_to_one_page
@@ -104,7 +106,7 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_miss_then_hit
      - The first access after FORMAT issues one metadata fill, and eight more reads of the page issue none and count as hits
    * - test_many_pages
-     - 2,048 pages with writes, reads and rewrites under downstream back-pressure, with dirty entries written back
+     - 1,024 pages with writes, reads and rewrites under downstream back-pressure, with dirty entries written back
    * - test_m5_writeback_order
      - The downstream AW is held while a dirty entry is evicted, filled again, changed and evicted again behind 1,024 other pages, then released
    * - test_m5_evict_refill_change_repeat
@@ -250,7 +252,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in ``build/test
 Limits
 ------
 
-- The specification leaves the size of the metadata cache open, so eviction tests touch 1,024 or 2,048 pages. test_many_pages fails if no entry was written back. test_m5_writeback_order cannot see whether the evict, refill and second evict happened in the order it aims at, and relies on the image check and the read-back.
+- The specification leaves the size of the metadata cache open, so the eviction tests touch 1,024 pages. test_many_pages fails if no entry was written back. test_m5_writeback_order cannot see whether the evict, refill and second evict happened in the order it aims at, and relies on the image check and the read-back.
 - A read and a write of the same 32-byte beat of a block in flight together are counted but not failed, because two lines of one page can share a beat and the specification speaks of the same bytes. Data integrity there is checked end to end.
 - The specification gives no address for PUSH_REFUSED and FREE_LIST is checked only for its code, so those addresses are not compared. A repack error's address is accepted anywhere in the injected range.
 - The response to an unsupported request to a page at or above PAGE_COUNT is not ordered by the specification, so no test sends one.

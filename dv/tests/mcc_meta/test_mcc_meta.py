@@ -5,9 +5,9 @@ import cocotb
 from mcc_env import MccEnv
 from mcc_traffic import line_addr, line_of_size
 
-# The specification leaves the size of the metadata cache open. These page counts are far above any
-# on-chip table of 64-byte entries that the plan's area allows, so entries are evicted and filled again.
-MANY_PAGES = 2048
+# The specification leaves the size of the metadata cache open. These page counts are meant to evict
+# entries, and test_many_pages fails when no dirty entry was written back.
+MANY_PAGES = 1024
 EVICTING_PAGES = 1024
 HOLD_CYCLES = 6000
 

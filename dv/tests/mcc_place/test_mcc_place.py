@@ -175,18 +175,36 @@ async def test_class3_page(dut):
 
 @cocotb.test()
 async def test_larger_class_when_needed_class_empty(dut):
-    env, rng = await started(dut, blocks=(1, 0, 2, 1))
-    await write(env, 0, 0, line_of_size(rng, 1))
-    transaction = await write(env, 1, 0, line_of_size(rng, 1))
-    if mapped(env, 1).cls != 2 or transaction.resp != [OKAY]:
-        env.error(f"with class 0 and 1 empty page 1 is {mapped(env, 1).describe()}")
-    await write(env, 2, 0, line_of_size(rng, 2))
-    if mapped(env, 2).cls != 2:
-        env.error(f"page 2 is {mapped(env, 2).describe()}, expected the last class 2 block")
-    await write(env, 5, 0, line_of_size(rng, 2))
-    if mapped(env, 5).cls != 3:
-        env.error(f"page 5 is {mapped(env, 5).describe()}, expected the class 3 block")
-    await env.read_back([line_addr(page) for page in (0, 1, 2, 5)])
+    env, rng = await started(dut, blocks=(1, 1, 2, 1))
+    for page, size, cls in ((0, 1, 0), (1, 1, 1), (2, 1, 2), (3, 2, 2), (5, 2, 3)):
+        transaction = await write(env, page, 0, line_of_size(rng, size))
+        if mapped(env, page).cls != cls or transaction.resp != [OKAY]:
+            env.error(f"page {page} is {mapped(env, page).describe()} after {transaction.resp}, expected class {cls}"
+                      f" as the smaller lists run empty")
+    await env.read_back([line_addr(page) for page in (0, 1, 2, 3, 5)])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_repack_to_smaller_class(dut):
+    env, rng = await started(dut)
+    for page, first, size in ((0, 40, 1), (1, 48, 2)):
+        await env.wait([env.write_line(line_addr(page, line), line_of_size(rng, size), identifier=line % 4)
+                        for line in range(first)])
+        await env.flush_and_check()
+        old = mapped(env, page).cls
+
+        # Most lines turn zero in place, so the next overflow packs into a smaller class
+        await env.wait([env.write_line(line_addr(page, line), bytes(64), identifier=line % 4)
+                        for line in range(4, first)])
+        for line in range(first, 64):
+            transaction = await write(env, page, line, line_of_size(rng, 4))
+            if transaction.case.startswith("repack"):
+                break
+        if mapped(env, page).cls >= old:
+            env.error(f"page {page} repacked from class {old} into {mapped(env, page).describe()}, expected a"
+                      f" smaller class")
+        await env.read_pages([page])
     await env.finish()
 
 
