@@ -138,7 +138,7 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_data_read_error
      - A failing line read gives SLVERR on every beat and logs DATA_READ with the downstream address of the line's first segment, and a partial write of the line fails unapplied
    * - test_data_write_error
-     - A failing line write gets SLVERR, logs DATA_WRITE with the line's downstream address and leaves the line undefined until it is written again
+     - A failing line write, in place and into a new inflation slot, gets SLVERR, logs DATA_WRITE with the line's downstream address and leaves the line undefined until it is written again
    * - test_md_fill_error
      - A failing metadata fill answers the waiting read and then a write with SLVERR, logs MD_FILL with the entry's address and caches nothing
    * - test_md_writeback_error

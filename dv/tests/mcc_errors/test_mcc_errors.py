@@ -71,6 +71,25 @@ async def test_data_write_error(dut):
     # The line is undefined until it is written again
     await env.wait([env.read(line_addr(2, 6)), env.write_line(line_addr(2, 6), line_of_size(rng, 2))])
     await env.read_back([line_addr(2, line) for line in range(16)])
+
+    # A write that takes an inflation slot fails the same way and keeps the slot
+    data = random_line(rng)
+    case, entry = env.predict(line_addr(2, 20), data)
+    if case == "inflation":
+        low = entry.address(20)
+        fault = env.inject("write", low, low + 64)
+        env.model.faults.add(("data_write", 2, 20))
+        write = env.write_line(line_addr(2, 20), data)
+        await env.wait([write])
+        expect_resp(env, write, SLVERR)
+        await env.check_registers()
+        env.require_hits(fault)
+        env.clear_faults()
+        await env.clear_error_log()
+        await env.wait([env.write_line(line_addr(2, 20), line_of_size(rng, 3))])
+    else:
+        env.error(f"a RAW write to an unwritten line of page 2 takes the {case} case, so no inflation write failed")
+    await env.read_back([line_addr(2, line) for line in range(24)])
     await env.finish()
 
 
