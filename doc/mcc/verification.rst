@@ -108,7 +108,7 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_many_pages
      - 1,024 pages with writes, reads and rewrites under downstream back-pressure, with dirty entries written back
    * - test_m5_writeback_order
-     - The downstream AW is held while a dirty entry is evicted, filled again, changed and evicted again behind 1,024 other pages, then released
+     - A dirty entry is evicted behind 512 other pages while the downstream AW is held, then filled again and changed. It is then evicted again behind 512 more pages while B is held, and filled once more while its write-back waits for B. Each hold is released after 8,000 cycles, and the time the first fill waited is reported
    * - test_m5_evict_refill_change_repeat
      - Four rounds of change, eviction behind 1,024 pages and read-back of one page, with AW and B slow
    * - test_fill_merge_many_waiters
@@ -247,12 +247,12 @@ Measured figures are printed as ``RESULT name value unit`` lines in ``build/test
 - ``latency_zero_max`` and ``latency_added_size1`` to ``latency_added_size4`` from test_read_latency
 - ``lookups_per_cycle`` and ``downstream_reads_per_cycle`` from test_lookup_per_cycle
 - ``footprint_blocks_class0`` to ``footprint_blocks_class3``, ``footprint_bytes`` and ``footprint_ratio`` from test_m1_footprint_mix
-- ``requests_accepted_with_memory_held`` from test_thirty_two_requests_at_once, ``md_fills`` and ``md_writebacks`` from test_many_pages, ``class0_spills`` and ``class0_refills`` from test_m4_refill_waits_for_spill, and ``ready_after_reset`` after every reset
+- ``requests_accepted_with_memory_held`` from test_thirty_two_requests_at_once, ``md_fills`` and ``md_writebacks`` from test_many_pages, ``m5_fill_with_writeback_aw_held``, ``m5_fill_done_before_aw_release`` and ``m5_second_sweep_under_held_b`` from test_m5_writeback_order, ``class0_spills`` and ``class0_refills`` from test_m4_refill_waits_for_spill, and ``ready_after_reset`` after every reset
 
 Limits
 ------
 
-- The specification leaves the size of the metadata cache open, so the eviction tests touch 1,024 pages. test_many_pages fails if no entry was written back. test_m5_writeback_order cannot see whether the evict, refill and second evict happened in the order it aims at, and relies on the image check and the read-back.
+- The specification leaves the size of the metadata cache open, so the eviction tests touch 1,024 pages. test_many_pages fails if no entry was written back. test_m5_writeback_order cannot see the evictions themselves, and relies on the monitor (one write-back per entry in flight, no fill while the entry's write-back is open), the image check and the read-back. The specification does not say whether a fill may take an entry whose write-back has not sent its AW, so the test releases the held AW after a fixed time instead of requiring the fill to go ahead.
 - A read and a write of the same 32-byte beat of a block in flight together are counted but not failed, because two lines of one page can share a beat and the specification speaks of the same bytes. Data integrity there is checked end to end.
 - The specification gives no address for PUSH_REFUSED and FREE_LIST is checked only for its code, so those addresses are not compared. A repack error's address is accepted anywhere in the injected range.
 - The response to an unsupported request to a page at or above PAGE_COUNT is not ordered by the specification, so no test sends one.

@@ -9,7 +9,7 @@ from mcc_traffic import line_addr, line_of_size
 # entries, and test_many_pages fails when no dirty entry was written back.
 MANY_PAGES = 1024
 EVICTING_PAGES = 1024
-HOLD_CYCLES = 6000
+HOLD_CYCLES = 8000
 
 
 async def started(dut, pages, **options):
@@ -81,20 +81,35 @@ async def test_m5_writeback_order(dut):
     await env.wait([env.write_line(line_addr(target, 0), line_of_size(rng, 1))])
     others = list(range(8, EVICTING_PAGES + 8))
 
-    # The AW channel is held across an evict, a refill, a change and a second evict of the same page.
-    # It is released after a fixed time, so a controller that stops its reads behind a held write still
-    # finishes, only with less of the sequence under the hold.
+    # With AW held, the page's entry is evicted, filled again and changed, so its first write-back has not
+    # sent its AW when the fill needs the entry. The specification does not say that the fill may go ahead
+    # of the held AW, so AW is released after a fixed time, and the time the fill took is reported.
     env.hold_downstream(["aw"])
     release = cocotb.start_soon(release_after(env, ["aw"], HOLD_CYCLES))
+    start = env.cycle
     await touch(env, others[: EVICTING_PAGES // 2])
-    await env.wait([env.read(line_addr(target, 0))])
+    env.log.info("first eviction sweep took %d cycles", env.cycle - start)
+    refill = env.read(line_addr(target, 0))
+    await env.wait([refill])
+    env.result("m5_fill_with_writeback_aw_held", refill.done_cycle - refill.handshake_cycle, "cycles")
+    env.result("m5_fill_done_before_aw_release", int(not release.done()), "")
     change = env.write_line(line_addr(target, 1), line_of_size(rng, 1), identifier=3)
     await env.cycles(200)
-    await touch(env, others[EVICTING_PAGES // 2:])
-    held = not release.done()
     await release
-    env.result("m5_sequence_under_hold", int(held), "")
-    await env.wait([change])
+
+    # With B held instead, the changed entry is evicted again and its write-back is on its way when the
+    # next fill of the page needs it. B is released after a fixed time, so a controller that stops its
+    # fills behind the held write-back still finishes.
+    env.hold_downstream(["b"])
+    release = cocotb.start_soon(release_after(env, ["b"], HOLD_CYCLES))
+    start = env.cycle
+    await touch(env, others[EVICTING_PAGES // 2:])
+    refill = env.read(line_addr(target, 1), identifier=5)
+    await env.cycles(100)
+    env.result("m5_second_sweep_under_held_b", int(not release.done()), "")
+    env.log.info("second eviction sweep took %d cycles", env.cycle - start)
+    await release
+    await env.wait([change, refill])
     await touch(env, others[: EVICTING_PAGES // 2])
     await env.read_back([line_addr(target, 0), line_addr(target, 1)])
     await env.finish()
