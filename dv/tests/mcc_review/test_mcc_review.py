@@ -1,0 +1,95 @@
+import random
+
+import cocotb
+
+from coo_model.axi import BEAT_BYTES
+from coo_model.mcc import COMP_EN, ENABLE, class_register
+from mcc_env import FL_BASE, MccEnv
+from mcc_traffic import line_addr, line_of_size
+
+WARM_PAGES = 10
+CACHED_AFTER_SETUP = 8  # one refill beat of the 24 numbers given to class 0
+ANSWER_LIMIT = 3000  # cycles a waiting write is given while ENABLE is 0
+
+
+async def started(dut, blocks):
+    env = await MccEnv.create(dut)
+    rng = random.Random(env.rng.random())
+    await env.setup(pages=16, blocks=blocks)
+    await env.settle()
+    await env.wait([env.read(line_addr(page, 0)) for page in range(WARM_PAGES)])
+    await env.settle()
+    return env, rng
+
+
+async def empty_class0_cache(env, rng):
+    # Each first write to an unmapped page pops one class 0 block. The refill that the first pop
+    # asks for is held at the downstream AR, so the cache runs dry while memory still holds 16.
+    env.hold_downstream(["ar"])
+    for page in range(CACHED_AFTER_SETUP):
+        await env.wait([env.write_line(line_addr(page, 0), line_of_size(rng, 4))])
+
+
+@cocotb.test()
+async def test_needed_class_taken_while_its_cache_refills(dut):
+    env, rng = await started(dut, blocks=(24, 16, 0, 0))
+    await empty_class0_cache(env, rng)
+
+    # Class 0 still has 16 blocks in its stack, so the write must take class 0.
+    await env.wait([env.write_line(line_addr(CACHED_AFTER_SETUP, 0), line_of_size(rng, 4))])
+    env.hold_downstream(["ar"], held=False)
+    await env.settle()
+    for cls in (0, 1):
+        await env.reg_read(class_register("CNT_MAPPED", cls))
+    await env.finish(image=False)
+
+
+@cocotb.test()
+async def test_write_waiting_for_refill_answered_with_enable_cleared(dut):
+    env, rng = await started(dut, blocks=(24, 0, 0, 0))
+    await empty_class0_cache(env, rng)
+
+    waiting = env.write_line(line_addr(CACHED_AFTER_SETUP, 0), line_of_size(rng, 4))
+    await env.cycles(64)
+
+    # The held refill reads stack words 8 to 15 and fails, so 8 numbers are lost and 8 stay in memory.
+    fault = env.inject("read", FL_BASE[0] + BEAT_BYTES, count=1)
+    env.model.lose_numbers(0, env.model.free[0][8:16])
+    await env.reg_write("CTRL", COMP_EN)
+    env.hold_downstream(["ar"], held=False)
+
+    start = env.cycle
+    while not waiting.on_done.is_set() and env.cycle - start < ANSWER_LIMIT:
+        await env.cycles(1)
+    if not waiting.on_done.is_set():
+        env.error(f"a write accepted with ENABLE 1 has no B {ANSWER_LIMIT} cycles after ENABLE was cleared, while"
+                  " its class still has 8 blocks in memory")
+
+    await env.reg_write("CTRL", ENABLE | COMP_EN)
+    await env.wait([waiting])
+    env.require_hits(fault)
+    await env.finish(image=False)
+
+
+@cocotb.test()
+async def test_fl_count_written_while_refill_in_flight(dut):
+    env, rng = await started(dut, blocks=(24, 0, 0, 0))
+    env.hold_downstream(["ar"])
+    await env.wait([env.write_line(line_addr(0, 0), line_of_size(rng, 4))])
+
+    # Disabled and not busy, so software may set the list up again while the held refill is open.
+    await env.reg_write("CTRL", COMP_EN)
+    written = 4
+    await env.reg_write(class_register("FL_COUNT", 0), written, apply=False)
+    env.hold_downstream(["ar"], held=False)
+    await env.settle()
+
+    count = await env.reg_read(class_register("FL_COUNT", 0), check=False)
+    cached = await env.reg_read(class_register("FL_CACHED", 0), check=False)
+    env.result("fl_count_after_refill", count, "entries")
+    env.result("fl_cached_after_refill", cached, "entries")
+    cap = env.model.fl_cap[0]
+    if count is None or count > cap:
+        env.error(f"FL_COUNT0 reads {count:#x} after it was written with {written} while a refill was open, above"
+                  f" FL_CAP0 {cap}")
+    env.final()
