@@ -93,3 +93,15 @@ async def test_fl_count_written_while_refill_in_flight(dut):
         env.error(f"FL_COUNT0 reads {count:#x} after it was written with {written} while a refill was open, above"
                   f" FL_CAP0 {cap}")
     env.final()
+
+
+@cocotb.test()
+async def test_pool_empty_logs_the_write_address(dut):
+    env = await MccEnv.create(dut)
+    await env.setup(pages=4, blocks=(0, 0, 0, 0))
+
+    # A narrow write into the second half of a line of an unmapped page, with no block to be had
+    addr = line_addr(1, 5, 0x24)
+    await env.wait([env.write_partial(addr, int.from_bytes(bytes([0xA5]) * 32, "little"), size=2)])
+    await env.check_registers()
+    env.final()
