@@ -105,3 +105,30 @@ async def test_pool_empty_logs_the_write_address(dut):
     await env.wait([env.write_partial(addr, int.from_bytes(bytes([0xA5]) * 32, "little"), size=2)])
     await env.check_registers()
     env.final()
+
+
+@cocotb.test()
+async def test_old_blocks_pushed_past_the_cap_stay_free(dut):
+    env = await MccEnv.create(dut)
+    rng = random.Random(env.rng.random())
+    await env.setup(pages=32, blocks=(8, 32, 0, 0), spare=0)
+    env.watchdog = 20000
+
+    # Software gives class 0 eight blocks at a time, within FL_CAP0 = 8, and pages take them all.
+    pages = list(range(25))
+    for round_index in range(4):
+        batch = pages[8 * round_index:8 * round_index + 8]
+        if round_index:
+            await env.give_blocks(0, len(batch), first=8 * round_index)
+        await env.wait([env.write_line(line_addr(page, 0), line_of_size(rng, 4), identifier=page % 8)
+                        for page in batch if page < 24])
+    await env.settle()
+
+    # Nine raw lines overflow class 0, so every page moves to class 1 and frees its class 0 block.
+    for line in range(1, 9):
+        await env.wait([env.write_line(line_addr(page, line), line_of_size(rng, 4), identifier=page % 8)
+                        for page in pages[:24]])
+    await env.settle()
+    counts, cached = await env.free_counts()
+    env.result("class0_free_after_moves", counts[0] + cached[0], "blocks")
+    await env.finish(image=False)
