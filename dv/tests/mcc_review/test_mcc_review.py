@@ -132,3 +132,27 @@ async def test_old_blocks_pushed_past_the_cap_stay_free(dut):
     counts, cached = await env.free_counts()
     env.result("class0_free_after_moves", counts[0] + cached[0], "blocks")
     await env.finish(image=False)
+
+
+@cocotb.test()
+async def test_md_misses_count_fills_issued(dut):
+    env = await MccEnv.create(dut)
+    rng = random.Random(env.rng.random())
+    same_set = [128 * index for index in range(6)]
+    await env.setup(pages=same_set[-1] + 1)
+
+    # Four dirty entries fill set 0. With W held, the first dirty victim's write-back holds the
+    # metadata write channel, so the second one stays queued behind it.
+    for page in same_set[:4]:
+        await env.wait([env.write_line(line_addr(page, 0), line_of_size(rng, 2))])
+    await env.settle()
+    env.hold_downstream(["w"])
+    for page in same_set[4:]:
+        await env.wait([env.read(line_addr(page, 0))])
+
+    # The evicted entry of page 128 comes back from the write-back buffer with no memory read.
+    fills = env.downstream.md_fills
+    await env.wait([env.read(line_addr(same_set[1], 0))])
+    env.result("md_fills_for_queued_entry", env.downstream.md_fills - fills, "fills")
+    env.hold_downstream(["w"], held=False)
+    await env.finish(image=False)
