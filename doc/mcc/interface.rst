@@ -128,7 +128,7 @@ A repack gives the page a new layout in a fresh block. Let STORED' be STORED wit
 - Every line with STORED' > 0 is written to its location in the new block. The triggering write's B response is sent after every line has been written and the new entry is in force.
 - The old block, if there was one, is pushed on the free list of its class.
 
-The repack always uses a fresh block, also when the class does not change, so the page's old block and entry stay intact until the new ones are complete. If no list of the needed class or a larger one has a block, the write is answered with SLVERR, nothing changes, the error is logged (POOL_EMPTY) and the POOL_EMPTY interrupt status is set. A repack that meets a downstream error on any of its reads or writes is abandoned: the new block is pushed back on its list, the page keeps its old block and entry, the triggering write gets SLVERR and the error is logged. The repack needs no software action while it runs, so it always ends.
+The repack always uses a fresh block, also when the class does not change, so the page's old block and entry stay intact until the new ones are complete. If no list of the needed class or a larger one has a block, the write is answered with SLVERR, nothing changes, the error is logged (POOL_EMPTY, with the address of the write's line) and the POOL_EMPTY interrupt status is set. A repack that meets a downstream error on any of its reads or writes is abandoned: the new block is pushed back on its list, the page keeps its old block and entry, the triggering write gets SLVERR and the error is logged. The repack needs no software action while it runs, so it always ends.
 
 Free lists
 ~~~~~~~~~~
@@ -137,7 +137,7 @@ The free list of class c is a stack of 32-bit block numbers in memory at FL_BASE
 
 A block number N on the list of class c must be a multiple of 2^c and below 2^31. Which free block a repack takes is not specified.
 
-Software sets a list up while the controller is disabled, either by writing the numbers into the stack and then FL_COUNT, or by writing them one at a time to FL_PUSH at any time. A number written to FL_PUSH that is 2^31 or more, or not a multiple of 2^c, or that would take the list past FL_CAP[c], is refused: the APB write ends with PSLVERR and the error is logged (PUSH_REFUSED). An FL_PUSH write waits (PREADY low) while the list's cache is full and its transfer to memory is in flight.
+Software sets a list up while the controller is disabled, either by writing the numbers into the stack and then FL_COUNT, or by writing them one at a time to FL_PUSH at any time. A number written to FL_PUSH that is 2^31 or more, or not a multiple of 2^c, or that would take the list past FL_CAP[c], is refused: the APB write ends with PSLVERR and the error is logged (PUSH_REFUSED). Software must give a class no more blocks in all, counting those owned by pages, than FL_CAP[c]. An old block that a repack pushes onto a list that already holds FL_CAP[c] numbers is dropped and logged as PUSH_REFUSED with the block number as address. An FL_PUSH write waits (PREADY low) while the list's cache is full and its transfer to memory is in flight.
 
 Upstream transfers
 ------------------
@@ -207,7 +207,7 @@ Every downstream burst uses 32-byte beats (``size`` 5), INCR, and 32-byte aligne
    * - Free-list transfer
      - 1 beat, with strobes on the words written
 
-The downstream memory is not assumed to order reads against writes. The controller never has a read and a write to the same bytes in flight at once, and it has at most one metadata write-back per page in flight.
+The downstream memory is not assumed to order reads against writes. The controller never has a read and a write to the same segment in flight at once (a line read can cover the bytes of a neighbouring segment that is being written, and discards them), and it has at most one metadata write-back per page in flight.
 
 Latency and throughput
 ----------------------
@@ -242,12 +242,12 @@ Errors
      - BRESP SLVERR. STORED already holds the new size, so the line's contents are undefined until it is written again. Logged as DATA_WRITE with the downstream address of the line's first segment
    * - Downstream error on a metadata fill
      - Every request waiting for that entry gets SLVERR and nothing is cached. Logged as MD_FILL with the entry's address
-   * - Downstream error on a metadata write-back
-     - The entry's changes are lost, so memory keeps the older entry. Logged as MD_WRITEBACK with the entry's address
+   * - Downstream error on a metadata write-back or a FORMAT write
+     - The entry's changes are lost, so memory keeps the older entry. That entry can name a block that a repack has since freed and another page may take, so software must treat the page as lost and rewrite its entry before it is used again. Logged as MD_WRITEBACK with the entry's address
    * - Downstream error in a repack
      - The repack is abandoned as under Repack. Logged as REPACK_READ or REPACK_WRITE with the failing downstream address
    * - No block for a repack
-     - SLVERR, logged as POOL_EMPTY with the write's address
+     - SLVERR, logged as POOL_EMPTY with the address of the write's line
    * - Downstream error on a free-list transfer
      - The numbers of that transfer are lost to the list. Logged as FREE_LIST with the downstream address
    * - APB access to an unmapped address, or a write refused under Access rules
@@ -392,7 +392,7 @@ The register block is an APB4 slave with a 12-bit address and 32-bit registers a
      - CNT_MD_MISSES
      - RO
      - 0x0
-     - [31:0] metadata fills issued
+     - [31:0] lookups that missed the cache and took a metadata MSHR, whether the MSHR read the entry from memory or took it back from the write-back buffer
    * - 0x220
      - CNT_POOL_EMPTY
      - RO
