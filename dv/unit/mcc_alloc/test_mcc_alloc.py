@@ -378,3 +378,24 @@ async def test_random(dut):
     refused = [error for error in bench.errors if error[0] == ERR_PUSH_REFUSED]
     assert len(refused) == len(bench.errors), f"unexpected errors {bench.errors}"
     dut._log.info("transfers %s, refused pushes %d", dict(bench.transfers), len(refused))
+
+
+@cocotb.test()
+async def test_engine_push_past_cap(dut):
+    """An engine push onto a full cache whose stack is at its cap is taken, dropped and logged."""
+    bench = await start(dut, 15, caps=[8, 4096, 4096, 4096])
+    blocks = Blocks()
+    await load_stacks(bench, [[blocks.take(0) for _ in range(8)], [], [], []])
+    bench.enable = 0
+    for _ in range(CACHE_ENTRIES):
+        await engine_push(bench, 0, blocks.take(0))
+    await wait_quiet(bench)
+    mem_count, cached = bench.levels()
+    assert (mem_count[0], cached[0]) == (8, CACHE_ENTRIES), f"class 0 holds {mem_count[0]} + {cached[0]}"
+    dropped = blocks.take(0)
+    await engine_push(bench, 0, dropped)
+    bench.lists[0].cached[dropped] -= 1
+    for _ in range(4):
+        await step(bench)
+    assert bench.errors == [(ERR_PUSH_REFUSED, dropped)], f"dropped push logged {bench.errors}"
+    check_lists(bench)
