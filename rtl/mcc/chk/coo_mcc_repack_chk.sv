@@ -72,6 +72,10 @@ module coo_mcc_repack_chk
       gathers_q <= '0;
       writes_q <= '0;
     end else begin
+      // The answer of one repack and the trigger of the next can meet in one cycle.
+      if (done_valid) begin
+        answered_q <= 1'b1;
+      end
       if (trigger_valid) begin
         active_q <= 1'b1;
         popped_q <= 1'b0;
@@ -93,9 +97,6 @@ module coo_mcc_repack_chk
       end
       if (op_valid && op_ready && op.kind == RPOP_UNLOCK) begin
         unlocked_q <= 1'b1;
-      end
-      if (done_valid) begin
-        answered_q <= 1'b1;
       end
       gathers_q <= gathers_q + PENDING_W'(cmd_fire && !cmd.write) - PENDING_W'(gather_valid);
       writes_q  <= writes_q + PENDING_W'(cmd_fire && cmd.write) - PENDING_W'(wdone_valid);
