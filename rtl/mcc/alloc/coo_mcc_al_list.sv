@@ -1,4 +1,4 @@
-// One free list: a 16-entry stack of block numbers in flops over the stack in memory.
+// One free list: a stack of block numbers in flops over the stack in memory.
 module coo_mcc_al_list
   import coo_pkg::AXI_DATA_W;
   import coo_pkg::AXI_STRB_W;
@@ -219,7 +219,8 @@ module coo_mcc_al_list
         count_q <= count_q + COUNT_W'(1);
       end
 
-      // The words of a failed refill are lost, and a failed spill gives its words back to no one.
+      // A failed transfer loses its words. A failed spill also gives back the count it took, so the
+      // stack in memory holds only words that were written.
       if (count_wr) begin
         mem_count_q <= count_wr_value;
       end else if (installing) begin
