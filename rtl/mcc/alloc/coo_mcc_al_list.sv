@@ -88,6 +88,8 @@ module coo_mcc_al_list
   logic      [   COUNT_W-1:0]              occupied;
   logic      [BEAT_WORDS-1:0][INDEX_W-1:0] spill_index;
   logic      [AXI_DATA_W-1:0]              spill_data;
+  block_t    [BEAT_WORDS-1:0]              beat_word;
+  block_t    [   ENTRIES-1:0]              fill_word;
   logic      [AXI_STRB_W-1:0]              spill_strb;
 
   // SPILL SIZE
@@ -233,11 +235,20 @@ module coo_mcc_al_list
     end
   end
 
+  // Entry count + k takes word k of the refill beat.
+  for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat_word
+    assign beat_word[word] = beat_data_q[word*WORD_W+:BLOCK_W];
+  end
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_fill_word
+    assign fill_word[index] = beat_word[OFFSET_W'(COUNT_W'(index)-count_q)];
+  end
+
   always_ff @(posedge clk) begin
     for (int index = 0; index < ENTRIES; index++) begin
       if (installing) begin
         if (beat_ok_q && index >= int'(count_q) && index < int'(count_q) + int'(words_q)) begin
-          entry_q[index] <= beat_data_q[(index-int'(count_q))*WORD_W+:BLOCK_W];
+          entry_q[index] <= fill_word[index];
         end
       end else if (put && !take && index == int'(count_q)) begin
         entry_q[index] <= put_block;
