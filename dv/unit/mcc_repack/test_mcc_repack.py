@@ -212,7 +212,7 @@ def fill_page(bench, entry, rng):
 
 
 async def repack(
-    bench, entry, line, size, block, got_class, page=0x123, tag=5, drain=0, pop_delay=None, lines=None
+    bench, entry, line, size, block, got_class, page=0x123, tag=5, drain=0, pop_delay=None, lines=None, settle=3
 ):
     """Runs one repack to its answer and the engine's return to idle; checks it against the specification."""
     rng = bench.rng
@@ -235,7 +235,7 @@ async def repack(
             break
     else:
         raise AssertionError("repack did not finish")
-    for _ in range(3):
+    for _ in range(settle):
         await bench.step()
     assert int(bench.dut.rp_idle.value), "engine not idle after its answer"
     assert bench.pop_seen is not None and bench.pop_seen[1] == need, f"pop {bench.pop_seen}, needed class {need}"
@@ -539,3 +539,31 @@ async def test_random(dut):
     bench.write_error = set()
     dut._log.info("60 repacks, %d abandoned", abandoned)
     assert 0 < abandoned < 20
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Each trigger follows the previous answer at once, mixing completed and abandoned repacks."""
+    bench = await start(dut, 9)
+    rng = bench.rng
+    blocks = Blocks()
+    outcomes = []
+    for round_index in range(16):
+        cls = rng.randrange(4)
+        entry = random_entry(rng, cls, blocks.take(cls)) if round_index % 4 else Entry()
+        line = rng.randrange(LINES)
+        stored = new_stored(entry, line, 4)
+        bench.gather_error = set()
+        bench.write_error = set()
+        if round_index % 3 == 1:
+            bench.write_error = {line}
+        elif round_index % 3 == 2 and entry.mapped and any(entry.stored[j] for j in range(LINES) if j != line):
+            bench.gather_error = {rng.choice([j for j in range(LINES) if j != line and entry.stored[j]])}
+        new_class = rng.randint(needed_class(stored), 3)
+        _, failed, _ = await repack(
+            bench, entry, line, 4, blocks.take(new_class), new_class, tag=round_index, pop_delay=0, settle=0
+        )
+        outcomes.append(failed)
+    bench.gather_error = set()
+    bench.write_error = set()
+    assert any(outcomes) and not all(outcomes)
