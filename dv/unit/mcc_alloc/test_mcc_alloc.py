@@ -399,3 +399,24 @@ async def test_engine_push_past_cap(dut):
         await step(bench)
     assert bench.errors == [(ERR_PUSH_REFUSED, dropped)], f"dropped push logged {bench.errors}"
     check_lists(bench)
+
+
+@cocotb.test()
+async def test_count_written_during_refill(dut):
+    """A count written while a refill is in flight stands when the refill returns."""
+    memory = Memory(random.Random(17), ready=1.0, r_delay=(30, 30), b_delay=(4, 4))
+    bench = await start(dut, 17, memory=memory)
+    blocks = Blocks()
+    await load_stacks(bench, [[blocks.take(0) for _ in range(20)], [], [], []])
+    for _ in range(200):
+        await step(bench)
+        if bench.read_in_flight:
+            break
+    assert bench.read_in_flight, "no refill started"
+    bench.enable = 0
+    bench.count_wr = (0, 5)
+    await step(bench)
+    for _ in range(60):
+        await step(bench)
+    mem_count, cached = bench.levels()
+    assert (mem_count[0], cached[0]) == (5, 4), f"class 0 holds {mem_count[0]} + {cached[0]}, expected 5 + 4"

@@ -65,32 +65,34 @@ module coo_mcc_al_list
     XFER_WRITE_WAIT = 3'd5
   } xfer_t;
 
-  xfer_t                                   xfer_q;
-  block_t    [   ENTRIES-1:0]              entry_q;
-  logic      [   COUNT_W-1:0]              count_q;
-  logic      [          31:0]              mem_count_q;
-  logic      [   WORDS_W-1:0]              words_q;  // words of the transfer in flight
-  mem_addr_t                               beat_addr_q;
-  logic      [AXI_DATA_W-1:0]              beat_data_q;
-  logic      [AXI_STRB_W-1:0]              beat_strb_q;
-  logic                                    beat_ok_q;
+  xfer_t xfer_q;
+  block_t [ENTRIES-1:0] entry_q;
+  logic [COUNT_W-1:0] count_q;
+  logic [31:0] mem_count_q;
+  logic [WORDS_W-1:0] words_q;  // words of the transfer in flight
+  mem_addr_t beat_addr_q;
+  logic [AXI_DATA_W-1:0] beat_data_q;
+  logic [AXI_STRB_W-1:0] beat_strb_q;
+  logic beat_ok_q;
+  logic count_set_q;  // software wrote the count during the transfer
 
-  logic      [          31:0]              room;
-  logic      [   WORDS_W-1:0]              beat_room;
-  logic      [   WORDS_W-1:0]              spill_words;
-  logic      [  OFFSET_W-1:0]              spill_offset;
-  logic                                    spill_go;
-  logic                                    refill_go;
-  logic      [          31:0]              refill_last;
-  logic      [   WORDS_W-1:0]              refill_words;
-  logic                                    installing;
-  logic      [   COUNT_W-1:0]              reserved;
-  logic      [   COUNT_W-1:0]              occupied;
-  logic      [BEAT_WORDS-1:0][INDEX_W-1:0] spill_index;
-  logic      [AXI_DATA_W-1:0]              spill_data;
-  block_t    [BEAT_WORDS-1:0]              beat_word;
-  block_t    [   ENTRIES-1:0]              fill_word;
-  logic      [AXI_STRB_W-1:0]              spill_strb;
+
+  logic [31:0] room;
+  logic [WORDS_W-1:0] beat_room;
+  logic [WORDS_W-1:0] spill_words;
+  logic [OFFSET_W-1:0] spill_offset;
+  logic spill_go;
+  logic refill_go;
+  logic [31:0] refill_last;
+  logic [WORDS_W-1:0] refill_words;
+  logic installing;
+  logic [COUNT_W-1:0] reserved;
+  logic [COUNT_W-1:0] occupied;
+  logic [BEAT_WORDS-1:0][INDEX_W-1:0] spill_index;
+  logic [AXI_DATA_W-1:0] spill_data;
+  block_t [BEAT_WORDS-1:0] beat_word;
+  block_t [ENTRIES-1:0] fill_word;
+  logic [AXI_STRB_W-1:0] spill_strb;
 
   // SPILL SIZE
   // A spill fills the rest of the beat that holds the next free word, and never takes the stack past cap.
@@ -222,16 +224,27 @@ module coo_mcc_al_list
       end
 
       // A failed transfer loses its words. A failed spill also gives back the count it took, so the
-      // stack in memory holds only words that were written.
+      // stack in memory holds only words that were written. A count written by software while a
+      // transfer is in flight stands, and the transfer leaves it alone.
       if (count_wr) begin
         mem_count_q <= count_wr_value;
-      end else if (installing) begin
+      end else if (installing && !count_set_q) begin
         mem_count_q <= mem_count_q - 32'(words_q);
       end else if (xfer_q == XFER_IDLE && spill_go) begin
         mem_count_q <= mem_count_q + 32'(spill_words);
-      end else if (xfer_q == XFER_WRITE_WAIT && b_valid && b_resp != 2'b00) begin
+      end else if (xfer_q == XFER_WRITE_WAIT && b_valid && b_resp != 2'b00 && !count_set_q) begin
         mem_count_q <= mem_count_q - 32'(words_q);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_set_q <= 1'b0;
+    end else if (xfer_q == XFER_IDLE) begin
+      count_set_q <= 1'b0;
+    end else if (count_wr) begin
+      count_set_q <= 1'b1;
     end
   end
 
