@@ -1,12 +1,14 @@
-// One free list: a 16-entry stack of block numbers in flops over the stack in memory.
+// One free list: a stack of block numbers in flops over the stack in memory.
 module coo_mcc_al_list
   import coo_pkg::AXI_DATA_W;
   import coo_pkg::AXI_STRB_W;
   import coo_mcc_pkg::*;
 #(
-    localparam int unsigned COUNT_W  = $clog2(FL_CACHE_ENTRIES) + 1,
-    localparam int unsigned WORDS_W  = $clog2(FL_BEAT_WORDS) + 1,
-    localparam int unsigned OFFSET_W = $clog2(FL_BEAT_WORDS)
+    parameter  int unsigned ENTRIES    = FL_CACHE_ENTRIES,
+    parameter  int unsigned BEAT_WORDS = FL_BEAT_WORDS,
+    localparam int unsigned COUNT_W    = $clog2(ENTRIES) + 1,
+    localparam int unsigned WORDS_W    = $clog2(BEAT_WORDS) + 1,
+    localparam int unsigned OFFSET_W   = $clog2(BEAT_WORDS)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -48,12 +50,11 @@ module coo_mcc_al_list
     output mem_addr_t                  err_addr
 );
 
-  localparam int unsigned ENTRIES = FL_CACHE_ENTRIES;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned WORD_W = 32;
   localparam int unsigned WORD_BYTES = WORD_W / 8;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(ENTRIES);
-  localparam logic [COUNT_W-1:0] REFILL_BELOW = COUNT_W'(ENTRIES - FL_BEAT_WORDS);
+  localparam logic [COUNT_W-1:0] REFILL_BELOW = COUNT_W'(ENTRIES - BEAT_WORDS);
 
   typedef enum logic [2:0] {
     XFER_IDLE       = 3'd0,
@@ -64,36 +65,40 @@ module coo_mcc_al_list
     XFER_WRITE_WAIT = 3'd5
   } xfer_t;
 
-  xfer_t                                      xfer_q;
-  block_t    [      ENTRIES-1:0]              entry_q;
-  logic      [      COUNT_W-1:0]              count_q;
-  logic      [             31:0]              mem_count_q;
-  logic      [      WORDS_W-1:0]              words_q;  // words of the transfer in flight
-  mem_addr_t                                  beat_addr_q;
-  logic      [   AXI_DATA_W-1:0]              beat_data_q;
-  logic      [   AXI_STRB_W-1:0]              beat_strb_q;
-  logic                                       beat_ok_q;
+  xfer_t xfer_q;
+  block_t [ENTRIES-1:0] entry_q;
+  logic [COUNT_W-1:0] count_q;
+  logic [31:0] mem_count_q;
+  logic [WORDS_W-1:0] words_q;  // words of the transfer in flight
+  mem_addr_t beat_addr_q;
+  logic [AXI_DATA_W-1:0] beat_data_q;
+  logic [AXI_STRB_W-1:0] beat_strb_q;
+  logic beat_ok_q;
+  logic count_set_q;  // software wrote the count during the transfer
 
-  logic      [             31:0]              room;
-  logic      [      WORDS_W-1:0]              beat_room;
-  logic      [      WORDS_W-1:0]              spill_words;
-  logic      [     OFFSET_W-1:0]              spill_offset;
-  logic                                       spill_go;
-  logic                                       refill_go;
-  logic      [             31:0]              refill_last;
-  logic      [      WORDS_W-1:0]              refill_words;
-  logic                                       installing;
-  logic      [      COUNT_W-1:0]              reserved;
-  logic      [      COUNT_W-1:0]              occupied;
-  logic      [FL_BEAT_WORDS-1:0][INDEX_W-1:0] spill_index;
-  logic      [   AXI_DATA_W-1:0]              spill_data;
-  logic      [   AXI_STRB_W-1:0]              spill_strb;
+
+  logic [31:0] room;
+  logic [WORDS_W-1:0] beat_room;
+  logic [WORDS_W-1:0] spill_words;
+  logic [OFFSET_W-1:0] spill_offset;
+  logic spill_go;
+  logic refill_go;
+  logic [31:0] refill_last;
+  logic [WORDS_W-1:0] refill_words;
+  logic installing;
+  logic [COUNT_W-1:0] reserved;
+  logic [COUNT_W-1:0] occupied;
+  logic [BEAT_WORDS-1:0][INDEX_W-1:0] spill_index;
+  logic [AXI_DATA_W-1:0] spill_data;
+  block_t [BEAT_WORDS-1:0] beat_word;
+  block_t [ENTRIES-1:0] fill_word;
+  logic [AXI_STRB_W-1:0] spill_strb;
 
   // SPILL SIZE
   // A spill fills the rest of the beat that holds the next free word, and never takes the stack past cap.
   assign room = cap > mem_count_q ? cap - mem_count_q : '0;
   assign spill_offset = mem_count_q[OFFSET_W-1:0];
-  assign beat_room = WORDS_W'(FL_BEAT_WORDS) - WORDS_W'(spill_offset);
+  assign beat_room = WORDS_W'(BEAT_WORDS) - WORDS_W'(spill_offset);
 
   always_comb begin
     spill_words = beat_room;
@@ -115,14 +120,14 @@ module coo_mcc_al_list
   assign refill_words = WORDS_W'(refill_last[OFFSET_W-1:0]) + WORDS_W'(1);
 
   // SPILL BEAT
-  for (genvar word = 0; word < FL_BEAT_WORDS; word++) begin : g_spill_index
+  for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_spill_index
     assign spill_index[word] = INDEX_W'(count_q) - spill_words + INDEX_W'(word) - INDEX_W'(spill_offset);
   end
 
   always_comb begin
     spill_data = '0;
     spill_strb = '0;
-    for (int word = 0; word < FL_BEAT_WORDS; word++) begin
+    for (int word = 0; word < BEAT_WORDS; word++) begin
       if (word >= int'(spill_offset) && word < int'(spill_offset) + int'(spill_words)) begin
         spill_data[word*WORD_W+:WORD_W] = {1'b0, entry_q[spill_index[word]]};
         spill_strb[word*WORD_BYTES+:WORD_BYTES] = '1;
@@ -218,24 +223,45 @@ module coo_mcc_al_list
         count_q <= count_q + COUNT_W'(1);
       end
 
-      // The words of a failed refill are lost, and a failed spill gives its words back to no one.
+      // A failed transfer loses its words. A failed spill also gives back the count it took, so the
+      // stack in memory holds only words that were written. A count written by software while a
+      // transfer is in flight stands, and the transfer leaves it alone.
       if (count_wr) begin
         mem_count_q <= count_wr_value;
-      end else if (installing) begin
+      end else if (installing && !count_set_q) begin
         mem_count_q <= mem_count_q - 32'(words_q);
       end else if (xfer_q == XFER_IDLE && spill_go) begin
         mem_count_q <= mem_count_q + 32'(spill_words);
-      end else if (xfer_q == XFER_WRITE_WAIT && b_valid && b_resp != 2'b00) begin
+      end else if (xfer_q == XFER_WRITE_WAIT && b_valid && b_resp != 2'b00 && !count_set_q) begin
         mem_count_q <= mem_count_q - 32'(words_q);
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_set_q <= 1'b0;
+    end else if (xfer_q == XFER_IDLE) begin
+      count_set_q <= 1'b0;
+    end else if (count_wr) begin
+      count_set_q <= 1'b1;
+    end
+  end
+
+  // Entry count + k takes word k of the refill beat.
+  for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat_word
+    assign beat_word[word] = beat_data_q[word*WORD_W+:BLOCK_W];
+  end
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_fill_word
+    assign fill_word[index] = beat_word[OFFSET_W'(COUNT_W'(index)-count_q)];
+  end
+
+  always_ff @(posedge clk) begin
     for (int index = 0; index < ENTRIES; index++) begin
       if (installing) begin
         if (beat_ok_q && index >= int'(count_q) && index < int'(count_q) + int'(words_q)) begin
-          entry_q[index] <= beat_data_q[(index-int'(count_q))*WORD_W+:BLOCK_W];
+          entry_q[index] <= fill_word[index];
         end
       end else if (put && !take && index == int'(count_q)) begin
         entry_q[index] <= put_block;
