@@ -208,12 +208,14 @@ CELL_LIBS = $(addprefix $(CELL_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.g
 SYNTH_MACRO_LIBS = $(addprefix $(MACRO_LIB_DIR)/,fakeram_256x128.lib fakeregfile_128x64.lib \
 	fakeregfile_32x46.lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# Threads of make synth. On a shared machine, pass a smaller count (SYNTH_THREADS=4).
+SYNTH_THREADS ?= $(shell nproc)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
 	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "synth: missing $$lib"; exit 1; }; done
 	@mkdir -p $(SYNTH_DIR)
-	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(shell nproc),rst_n)
+	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(SYNTH_THREADS),rst_n)
 	@$(call synth_summary,$(TOP),$(SYNTH_DIR))
 	$(PYTHON) syn/check_timing.py $(SYNTH_DIR)/$(TOP).rpt $(addprefix --macro ,$(basename $(notdir $(SYNTH_MACRO_LIBS))))
 
