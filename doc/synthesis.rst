@@ -475,3 +475,117 @@ What was run
 * Second round: ``make pnr PNR_CORES=6`` from a clean checkout of the RTL described above, at ``CORE_UTILIZATION`` 30. The flow stopped in detailed routing, ``make pnr-report`` then failed on the missing final reports, and ``make pnr-eq`` failed on the missing routed netlist. ``make test-gl_smoke``, which ``make pnr`` runs last, passed on the synthesized netlist of this round (1 test, with 9 and 11 cycle hits and every control output known after reset).
 * The equivalence check of the second round's netlist after global routing, written from the flow's database without tap cells as in the first round, did not decide. Run with ``make pnr-eq`` on that netlist (6 threads, one-hour budget), it first ended with exit 2 and 601 registers without a partner, because the job did not name the reset. With the reset named (``rst_n`` low for one cycle, now in the job of ``make pnr-eq``) it ran out of its one-hour budget with no relation found between the registers, again exit 2. The checker suggests letting registers that the reset leaves unset be chosen after the reset, which we did not try. No netlist of the second round is proved equal to the RTL.
 * Not run: a third layout round, the flow's KLayout DRC and LVS, IR drop and power. The request limit of the front end, added after the second round, was synthesized at full size (``make synth``) but not laid out, and the retry fix of the eviction pool turn, one compare in ``coo_fe_retry``, was neither synthesized nor laid out.
+
+Compression controller
+----------------------
+
+The controller (``coo_mcc``) is synthesized flat and at full size by ``make synth BLOCK=mcc``, with the same cell libraries, macros, script and constraints as the slice. Its sizes are fixed in its package (32 request entries, 512 metadata entries in 128 sets of 4 ways, 8 MSHRs), and ``make synth`` defines no macro for it. The netlist, the log and the report of ``coo_mcc`` are written into ``build/synth/``, and ``syn/check_timing.py`` checks the report as it does for the slice.
+
+The constraints of ``syn/constraints.sdc`` name only the clock port ``clk`` and otherwise take every input and output, so they fit the controller's ports as they are (the 8-bit slave IDs, the 6-bit master IDs and the APB port) and one file serves both blocks. The clock, the 30% and 5% port budgets and the fan-out limit are the ones in the table under Constraints, and the controller has no timing exception either. Synthesis gave no message on the constraints.
+
+Controller results
+~~~~~~~~~~~~~~~~~~
+
+We ran ``make synth BLOCK=mcc SYNTH_THREADS=4`` once, on the controller as it was integrated, and it passed. No path failed, so no RTL was changed for timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, macros included
+     - 374,658
+   * - Registers
+     - 69,528
+   * - Cell area, macros included
+     - 68,974.2 um²
+   * - ``fakeram_256x128`` instances
+     - 4
+   * - ``fakeregfile_128x64`` instances
+     - 34
+   * - ``fakeregfile_32x46`` instances
+     - 12
+   * - Worst setup slack in the report
+     - +290.3 ps
+   * - Total negative slack in the report
+     - 0
+   * - Period by the layout estimate
+     - 1,078 ps, against the clock's 1,876 ps
+
+The ``fakeram_256x128`` instances hold the repack engine's page buffer, the ``fakeregfile_128x64`` instances the metadata entries (8 for each way) and tags (2), and the ``fakeregfile_32x46`` instances the W data lines of the front end's compression requests. Every other array has 4,096 bits or fewer and is built from flip-flops, the largest being the data path's write payload queue (4,096 bits) and its read table (3,584 bits).
+
+The 20 endpoints of the report all lie in the front end's line hazard rows and start at the AW address port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timing
+     - Startpoint
+     - Endpoint
+     - Slack (ps)
+     - Depth
+     - Logic
+   * - Report
+     - ``s_axi_awaddr[13]``
+     - ``u_frontend.u_table.line_dep[1004]``
+     - +290.3
+     - 14
+     - The AW line is compared with the line of every request entry, and the match enters the hazard row of the new entry. The path starts after the 563 ps input budget.
+   * - Layout estimate
+     - ``u_meta.u_wb.pages[31]``
+     - ``u_meta.u_wb.aw_addr[33]``
+     - +798, the clock less the estimated period
+     - 28
+     - The fill's page match against the write-back buffer takes a slot back, the send pick skips that slot, and the picked page goes through the entry address adder into the AW address register.
+
+The next paths of the layout estimate are the same write-back address path into ``aw_addr[34]`` to ``aw_addr[37]``, then ``s_apb_paddr[8]`` into ``u_regs.prdata_q[16]`` and the AW address into the line hazard rows of the front end.
+
+The table gives the worst path from a register or macro into each unit. We timed these with the static timing analyser on the netlist of the run above, with ``syn/constraints.sdc``, ideal clocks and no wire load, so the slacks are larger than those of the report, which estimates wires by fan-out. It shows where each unit stands against the others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Startpoint
+     - Endpoint
+     - Slack (ps)
+   * - Front end
+     - ``u_frontend.u_table.state[91]``
+     - ``u_frontend.u_issue.lookup.op[509]``
+     - +730.1
+   * - Metadata pipeline
+     - ``u_meta.m1[1007]``
+     - ``u_meta.u_tags.rrpv[37]``
+     - +750.5
+   * - Data path
+     - ``u_axi_master.r_id_q[0]``
+     - ``u_datapath.u_read.line_q[241]``
+     - +904.9
+   * - AXI master
+     - ``u_datapath.u_read.queue_count[2]``
+     - ``u_axi_master.m_axi_arlen[1]``
+     - +977.8
+   * - Repack engine
+     - ``u_repack.u_walk.index_q[0]``
+     - ``u_repack.u_page_buf`` macro
+     - +940.5
+   * - Block allocator
+     - ``u_alloc.g_list[1].u_list.mem_count_q[4]``
+     - ``u_alloc.g_list[1].u_list.beat_data_q[15]``
+     - +788.1
+   * - Registers
+     - ``u_repack.count_q[0]``
+     - ``u_regs.mapped_q[95]``
+     - +887.3
+   * - Compressor
+     - ``u_compressor.req_line[1]``
+     - ``u_compressor.gen_bdi[4].u_bdi.fit_q``
+     - +896.8
+   * - Decompressor
+     - ``u_decompressor.s1_payload[46]``
+     - ``u_decompressor.full_out.line[39]``
+     - +889.2
+
+Synthesis warns once on the controller, on the word select of the allocator's refill install (``coo_mcc_al_list``). Its index passes the end of ``beat_data_q`` only for a transfer of more than eight words, which the 4-bit word count can hold, and in the netlist such a read takes any value where simulation gives X. A refill sets the count to at most eight (``refill_words``).
+
+The controller's read latencies were not changed. ``make test-mcc_perf`` measures 7 cycles on a zero line, 12 added cycles on stored lines of 1 to 3 segments and 10 on raw lines of 4, against the specification's limits of 10 and 14.
