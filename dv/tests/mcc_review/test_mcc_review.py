@@ -35,9 +35,11 @@ async def test_needed_class_taken_while_its_cache_refills(dut):
     env, rng = await started(dut, blocks=(24, 16, 0, 0))
     await empty_class0_cache(env, rng)
 
-    # Class 0 still has 16 blocks in its stack, so the write must take class 0.
-    await env.wait([env.write_line(line_addr(CACHED_AFTER_SETUP, 0), line_of_size(rng, 4))])
+    # Class 0 still has 16 blocks in its stack, so the write must wait for the refill and take class 0.
+    write = env.write_line(line_addr(CACHED_AFTER_SETUP, 0), line_of_size(rng, 4))
+    await env.cycles(64)
     env.hold_downstream(["ar"], held=False)
+    await env.wait([write])
     await env.settle()
     for cls in (0, 1):
         await env.reg_read(class_register("CNT_MAPPED", cls))

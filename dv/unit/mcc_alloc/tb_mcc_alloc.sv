@@ -103,6 +103,7 @@ module tb_mcc_alloc
   assign fl_busy = ctl.fl_busy;
   assign ctl.hold = 1'b0;
   assign ctl.fe_idle = 1'b1;
+  assign ctl.pool_waiting = 1'b0;
   assign ctl.rp_idle = 1'b1;
   assign ctl.md_format = 1'b0;
   assign ctl.md_flush = 1'b0;

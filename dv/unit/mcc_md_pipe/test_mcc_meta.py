@@ -379,7 +379,7 @@ class Bench:
             if reason == MRSN["POOL_WAIT"]:
                 assert candidate and not self.trigger_busy, f"{name}: pool wait"
                 ok = [cls for cls in range(4) if cls >= need_class(sum(repack_stored(entry, req['line'], req['size'])))]
-                assert not any(self.pool_avail >> cls & 1 for cls in ok)
+                assert not self.pool_usable(ok)
                 assert not all(self.pool_empty >> cls & 1 for cls in ok)
             if candidate:
                 self.last_candidate = (self.cycle, req["page"])
@@ -421,7 +421,7 @@ class Bench:
         assert not dp_valid, f"{name}: repack case with a data path command"
         if kind == MRES["REPACK"]:
             assert not self.trigger_busy, f"{name}: triggered while the engine was busy"
-            assert any(self.pool_avail >> cls & 1 for cls in ok), f"{name}: triggered without a block"
+            assert self.pool_usable(ok), f"{name}: triggered without a usable block"
             assert int(dut.trigger_valid.value), f"{name}: no trigger"
             trig = unpack(TRIGGER_FIELDS, bits(dut.trigger))
             for key in ("tag", "page", "line", "size", "payload"):
@@ -441,6 +441,15 @@ class Bench:
         assert res["resp"] == 2, f"{name}: pool empty answered {res['resp']}"
         assert all(self.pool_empty >> cls & 1 for cls in ok), f"{name}: pool error with blocks left"
         self.expect_pool_error = (req["page"] << 12) | (req["line"] << 6)
+
+    def pool_usable(self, ok):
+        """A list of a larger class serves only when every list from the needed class up to it has no block."""
+        for cls in ok:
+            if self.pool_avail >> cls & 1:
+                return True
+            if not self.pool_empty >> cls & 1:
+                return False
+        return False
 
     def check_dp(self, name, dp, req, dst, addr, size):
         assert dp["dst"] == dst, f"{name}: command destination {dp['dst']}, model {dst}"

@@ -84,7 +84,7 @@ module coo_mcc_alloc
     coo_mcc_al_list u_list (
         .clk           (clk),
         .rst_n         (rst_n),
-        .enable        (cfg.enable),
+        .enable        (cfg.enable || ctl.pool_waiting),
         .flushing      (flushing_q),
         .base          (fl_regs.cfg[list].base),
         .cap           (fl_regs.cfg[list].cap),

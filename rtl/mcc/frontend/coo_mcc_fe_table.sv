@@ -21,6 +21,7 @@ module coo_mcc_fe_table
     output logic                       one_free_next,
     output logic                       two_free_next,
     output logic       [REQ_IDX_W-1:0] aw_entry,
+    output logic                       pool_waiting,
 
     // W beats
     input logic                  beat_valid,
@@ -240,6 +241,22 @@ module coo_mcc_fe_table
         end else begin
           line_dep[i] <= line_dep[i] & pending;
           id_dep[i]   <= id_dep[i] & (r_owner | b_owner);
+        end
+      end
+    end
+  end
+
+  // POOL WAIT
+  // Refills otherwise run only while the controller is enabled, so a write accepted before ENABLE fell
+  // still gets the refill it waits for.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_waiting <= 1'b0;
+    end else begin
+      pool_waiting <= 1'b0;
+      for (int i = 0; i < Entries; i++) begin
+        if (valid[i] && state[i] == ST_WAIT && reason[i] == MRSN_POOL_WAIT) begin
+          pool_waiting <= 1'b1;
         end
       end
     end

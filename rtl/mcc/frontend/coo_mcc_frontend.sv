@@ -248,7 +248,8 @@ module coo_mcc_frontend
       .ar_slot       (ar_slot),
       .aw_slot       (aw_slot),
       .hold          (ctl.hold),
-      .fe_idle       (ctl.fe_idle)
+      .fe_idle       (ctl.fe_idle),
+      .pool_waiting  (ctl.pool_waiting)
   );
 
   // LOOKUP ISSUE

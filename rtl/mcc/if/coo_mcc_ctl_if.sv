@@ -2,6 +2,7 @@
 interface coo_mcc_ctl_if;
   logic hold;      // front end accepts no new request
   logic fe_idle;   // front end holds no request
+  logic pool_waiting;  // a request waits for a free-list refill
   logic rp_idle;   // repack engine holds no page
   logic md_format; // one-cycle start
   logic md_flush;  // one-cycle start
@@ -19,8 +20,8 @@ interface coo_mcc_ctl_if;
       output fl_flush,
       input fl_busy
   );
-  modport frontend(input hold, output fe_idle);
+  modport frontend(input hold, output fe_idle, output pool_waiting);
   modport repack(output rp_idle);
   modport meta(input md_format, input md_flush, output md_busy);
-  modport alloc(input fl_flush, output fl_busy);
+  modport alloc(input fl_flush, output fl_busy, input pool_waiting);
 endinterface

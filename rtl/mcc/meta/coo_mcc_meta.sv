@@ -114,6 +114,7 @@ module coo_mcc_meta
   logic                                           alloc_valid;
   logic        [    CLASSES-1:0]                  class_ok;
   logic                                           pool_avail;
+  logic [CLASSES-1:0]                             class_usable;
   logic                                           pool_empty;
   logic                                           fire;
   logic                                           pool_refused;
@@ -417,7 +418,20 @@ module coo_mcc_meta
     end
   end
 
-  assign pool_avail = |(pool.avail & class_ok);
+  // A larger class is usable only when every list from the needed class up to it has no block at all,
+  // so a needed list whose refill is still in flight makes the write wait rather than move up.
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      class_usable[cls] = class_ok[cls] && pool.avail[cls];
+      for (int lower = 0; lower < cls; lower++) begin
+        if (class_ok[lower] && !pool.empty[lower]) begin
+          class_usable[cls] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign pool_avail = |class_usable;
   assign pool_empty = &(pool.empty | ~class_ok);
 
   // M4 RESOLUTION
