@@ -27,7 +27,7 @@ The model (``dv/model/coo_model/mcc.py``) has no simulator dependency. It keeps 
 - Writes to different lines of one page may be placed in another order than their requests (the design review, row P3). When the environment sees a write accepted while a write to another line of the same page is still open, it marks the page. Contents and stored sizes stay exact, while the page's class, slots and inflation slots, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and the free blocks of each class are left open until the next image check. That check accepts any layout that keeps the invariants and the blocks of each class (free plus owned) as the model counts them, and the model then carries on from the layout in memory and from the counters read at that point.
 - Unsupported requests, ENABLE at 0 and pages at or above PAGE_COUNT give their SLVERR or DECERR beats and change nothing.
 - A test tells the model which downstream error it injected (data read, data write, metadata fill, repack gather or write-out). The model then predicts the response, what changes and what is logged. A line whose write failed is undefined until it is written again, and its reads are not compared.
-- The model predicts CTRL, PAGE_COUNT, MD_BASE, the free-list registers, IRQ_ENABLE, IRQ_STATUS, ERR_INFO and ERR_ADDR, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and CNT_POOL_EMPTY, and the sum FL_COUNT + FL_CACHED at rest. CNT_MD_MISSES is compared with the metadata fills the monitor saw. A LOW_WATER bit must be set while its count is below the mark, and may be set within 9 blocks of it, because a repack takes its block before it frees the old one and a transfer holds up to 8 numbers.
+- The model predicts CTRL, PAGE_COUNT, MD_BASE, the free-list registers, IRQ_ENABLE, IRQ_STATUS, ERR_INFO and ERR_ADDR, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and CNT_POOL_EMPTY, and the sum FL_COUNT + FL_CACHED at rest. CNT_MD_MISSES must be at least the number of metadata fills the monitor saw, because a miss can also take its entry back from the write-back buffer. A LOW_WATER bit must be set while its count is below the mark, and may be set within 9 blocks of it, because a repack takes its block before it frees the old one and a transfer holds up to 8 numbers.
 - ERR_INFO is predicted with its CODE, VALID and OVERFLOW, and ERR_ADDR with the address the specification names for the first error. A data error logs the downstream address of the line's first segment, which the model knows once an image check has bound the page's block number.
 
 The image checker walks the memory image after a FLUSH issued with ENABLE cleared, because an enabled controller may refill its free-list caches as soon as FLUSH ends (the design review, row P2). CTRL is restored afterwards. The checker reads FL_COUNT and FL_CACHED, the stacks and every entry of the table, and asserts:

@@ -486,7 +486,7 @@ class MccModel:
         cls = next((cls for cls in range(needed, CLASSES) if self.free[cls]), None)
         if cls is None:
             self.cnt_pool_empty = (self.cnt_pool_empty + 1) & COUNTER_MASK
-            self.log_error("POOL_EMPTY", request_addr)
+            self.log_error("POOL_EMPTY", line_addr)
             self.irq_status |= IRQ_POOL_EMPTY
             return "pool_empty", SLVERR
 

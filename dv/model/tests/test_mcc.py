@@ -239,7 +239,8 @@ def test_pool_empty_refuses_and_logs():
     assert model.line(line_addr(1, 3)) == bytes(64)
     assert model.irq_status & (IRQ_ERROR | IRQ_POOL_EMPTY) == IRQ_ERROR | IRQ_POOL_EMPTY
     assert model.cnt_pool_empty == 1
-    assert model.errors[0].kind == "POOL_EMPTY" and model.errors[0].addresses == (request.addr, request.addr + 1)
+    line = request.addr & ~63
+    assert model.errors[0].kind == "POOL_EMPTY" and model.errors[0].addresses == (line, line + 1)
     model.push(0, blocks(0, 2)[1])
     assert model.write(request, beats) == OKAY
     assert model.entry(1).mapped

@@ -754,8 +754,9 @@ class MccEnv:
             await self.reg_read(name)
         for cls in range(CLASSES):
             await self.reg_read(class_register("CNT_MAPPED", cls))
+        # A miss can take its entry back from the write-back buffer without a fill, so misses bound fills.
         misses = await self.reg_read("CNT_MD_MISSES")
-        if misses != self.downstream.md_fills & 0xFFFFFFFF:
+        if misses is None or misses < self.downstream.md_fills & 0xFFFFFFFF:
             self.error(f"CNT_MD_MISSES reads {misses}, {self.downstream.md_fills} metadata fills were issued")
         counts, cached = await self.free_counts()
         if self.model.loose_pages:
