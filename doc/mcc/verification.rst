@@ -163,6 +163,8 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
      - Three FLUSH commands while random traffic with downstream back-pressure keeps arriving
    * - test_format_under_traffic
      - FORMAT while random traffic arrives. Requests accepted before the command see the old contents and later ones see unmapped pages
+   * - test_enable_under_traffic
+     - ENABLE is cleared and set twice while random traffic arrives. Requests accepted before each CTRL write are performed, later ones get SLVERR while ENABLE is 0. COMP_EN is then cleared and set at rest, with traffic in between
    * - test_command_while_busy
      - During a FORMAT of 4,096 pages STATUS.BUSY is 1, and CMD and the configuration registers refuse writes
    * - test_format_enabled_and_disabled
@@ -258,7 +260,8 @@ Limits
 - The response to an unsupported request to a page at or above PAGE_COUNT is not ordered by the specification, so no test sends one.
 - A push is refused past FL_CAP when FL_COUNT + FL_CACHED would exceed FL_CAP. The specification says "the list", which we read as all its free blocks.
 - Whether an entry whose write-back failed stays cached is not specified, so test_md_writeback_error resets the controller before it reads the page again. It changes the page in place only, because after a failed write-back of a repacked page the specification treats the page as lost.
-- A request accepted in the cycle that completes a CMD write is taken as accepted before the command.
+- A request accepted in the cycle that completes a CMD or CTRL write is taken as accepted before the write.
+- The specification ties ENABLE and PAGE_COUNT to the address handshake but says nothing of COMP_EN for a write in flight, so COMP_EN is changed only at rest.
 - CNT_INFLATIONS counts "writes placed in an inflation slot", which may or may not take in the in-place writes to a line that already holds a slot. The model accepts either count.
 - A failed free-list transfer loses numbers that the ports do not name. test_free_list_transfer_error takes the stack in memory after FLUSH as the list, once it has lost one to eight numbers and gained none.
 - Repacks of different pages that compete for the last blocks take them in a free order, and so do writes to different lines of one page. The tests that empty a list keep such writes apart, and test_m2_pool_empty_traffic_continues rewrites only line 0 of its mapped pages while no block is left.

@@ -9,7 +9,7 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
 
@@ -293,7 +293,7 @@ class MccEnv:
         self.completed = []
         self.universe = set()
         self.faults = []
-        self.pending_command = None
+        self.pending_writes = deque()  # (offset, value) of CMD and CTRL writes still on their way
         self.flushed = None  # free lists as memory held them at the last image check
         self.config = None
         self.traced = {int(text, 0) & ~(LINE_BYTES - 1) for text in os.environ.get("COO_TRACE_LINES", "").split(",")
@@ -408,18 +408,18 @@ class MccEnv:
             if self.ready_cycle is None:
                 self._wait_ready(cycle)
             self.upstream.step(cycle)
-            if self.pending_command is not None:
-                self._apply_command(cycle)
+            if self.pending_writes:
+                self._apply_write(cycle)
             self.downstream.step(cycle)
             self._watch(cycle)
 
-    def _apply_command(self, cycle):
+    def _apply_write(self, cycle):
         dut = self.dut
+        offset, value = self.pending_writes[0]
         if sample(dut.s_apb_psel) and sample(dut.s_apb_penable) and sample(dut.s_apb_pready) \
-                and sample(dut.s_apb_pwrite) and sample(dut.s_apb_paddr) == OFFSET["CMD"]:
-            self.model.register_write(OFFSET["CMD"], self.pending_command)
-            self.command_cycle = cycle
-            self.pending_command = None
+                and sample(dut.s_apb_pwrite) and sample(dut.s_apb_paddr) == offset:
+            self.model.register_write(offset, value)
+            self.pending_writes.popleft()
 
     def _check_reset_outputs(self, cycle, when):
         s = self.upstream.signal
@@ -461,6 +461,7 @@ class MccEnv:
         mcc_cover.sample_reset(len(self.upstream.pending), self.downstream.outstanding())
         self.dut.rst_n.value = 0
         self.upstream.drop_all()
+        self.pending_writes.clear()
         self.apb_idle()
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
@@ -661,13 +662,17 @@ class MccEnv:
         """Register write, with PSLVERR as the model predicts. apply=False leaves the model alone."""
         offset = self._offset(name_or_offset)
         expected_error = self.model.access_error(offset, True)
-        if offset == OFFSET["CMD"] and not expected_error:
-            # The command takes effect in the model at the edge that completes the write, after the
-            # upstream handshakes of that edge, in the clock loop.
-            self.pending_command = value
+        if offset in (OFFSET["CMD"], OFFSET["CTRL"]) and not expected_error:
+            # A command or new enables take effect in the model at the edge that completes the write, after
+            # the upstream handshakes of that edge, in the clock loop.
+            self.pending_writes.append((offset, value))
         elif apply:
             expected_error = self.model.register_write(offset, value)
         _, error, cycles = await self.apb_access(True, offset, value)
+        if self.pending_writes:
+            # The clock loop takes the write at the edge that completed it, which may run after this
+            # coroutine, so wait a moment within the cycle before the model is read again.
+            await Timer(1, unit="ps")
         if error != int(expected_error):
             self.error(f"APB write of {value:#x} to {offset:#x} PSLVERR {error}, expected {int(expected_error)}")
         return error, cycles

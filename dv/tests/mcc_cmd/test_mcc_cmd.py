@@ -79,6 +79,34 @@ async def test_format_under_traffic(dut):
 
 
 @cocotb.test()
+async def test_enable_under_traffic(dut):
+    env, rng = await started(dut, blocks=(32, 32, 32, 32))
+    env.set_downstream_pauses(0.2, 3)
+    for ctrl in (COMP_EN, ENABLE | COMP_EN, COMP_EN, ENABLE | COMP_EN):
+        state = {"done": False}
+
+        async def toggle():
+            await env.cycles(rng.randrange(30, 200))
+            await env.reg_write("CTRL", ctrl)
+            state["done"] = True
+
+        task = cocotb.start_soon(toggle())
+        await traffic_until(env, rng, lambda: state["done"], list(range(8)))
+        await task
+        await env.cycles(20)
+
+    # COMP_EN is changed at rest, because the specification ties only ENABLE to the address handshake
+    await env.settle()
+    await env.reg_write("CTRL", ENABLE)
+    await run_random(env, rng, 150, list(range(8)), list(range(4)))
+    await env.settle()
+    await env.reg_write("CTRL", ENABLE | COMP_EN)
+    await run_random(env, rng, 150, list(range(8)), list(range(4)))
+    env.set_downstream_pauses(0)
+    await env.finish()
+
+
+@cocotb.test()
 async def test_command_while_busy(dut):
     env, rng = await started(dut, pages=LONG_FORMAT_PAGES, enable=False)
     await env.reg_write("CMD", CMD_FORMAT)
