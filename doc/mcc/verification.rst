@@ -269,7 +269,7 @@ Limits
 Results
 -------
 
-The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite was run on the integrated RTL with its own seed, and all of them pass. The times are the simulation times of one make run on one core.
+The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite was run on the integrated RTL with its own seed, and all 53 tests pass. Every suite also passed with ``SEED=23``, and ``mcc_random`` passed seeds 16 to 27 with 2,000 requests each, on the same RTL. The times are the simulation times of one make run on one core.
 
 .. list-table::
    :header-rows: 1
@@ -281,39 +281,39 @@ The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the s
    * - mcc_basic
      - 10
      - pass
-     - 35
+     - 21
    * - mcc_place
      - 10
      - pass
-     - 30
+     - 24
    * - mcc_meta
      - 5
      - pass
-     - 86
+     - 76
    * - mcc_pool
      - 5
      - pass
-     - 27
+     - 25
    * - mcc_errors
      - 8
      - pass
-     - 15
+     - 12
    * - mcc_cmd
-     - 5
+     - 6
      - pass
-     - 37
+     - 38
    * - mcc_reset
      - 5
      - pass
-     - 34
+     - 31
    * - mcc_perf
      - 3
      - pass
-     - 53
+     - 48
    * - mcc_random
      - 1
      - pass
-     - 69
+     - 58
 
 The measured figures against the specification's limits:
 
