@@ -24,22 +24,22 @@ The model (``dv/model/coo_model/mcc.py``) has no simulator dependency. It keeps 
 
 - A write is merged into the old line and placed by the cases of the section Write placement, in their order. The model keeps every page's entry (MAPPED, CLASS, BLOCK, STORED, SLOT and the inflation slots) and applies the class rule of a repack, the fall-back to a larger class, and POOL_EMPTY when no list of the needed class or above has a block.
 - The free lists are stacks of block numbers, and a repack takes the top one. The controller may take any other, so the model compares layouts and counts, never numbers, and adopts the numbers that memory holds after each image check.
-- Writes to different lines of one page may be placed in another order than their requests (the design review, row P3). When the environment sees a write accepted while a write to another line of the same page is still open, it marks the page. Contents and stored sizes stay exact, while the page's class, slots and inflation slots, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and the free blocks of each class are left open until the next image check. That check accepts any layout that keeps the invariants and the blocks of each class (free plus owned) as the model counts them, and the model then carries on from the layout in memory and from the counters read at that point.
+- Writes to different lines of one page may be placed in another order than their requests (the Cooma-MCC design review, row P3). When the environment sees a write accepted while a write to another line of the same page is still open, it marks the page. Contents and stored sizes stay exact, while the page's class, slots and inflation slots, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and the free blocks of each class are left open until the next image check. That check accepts any layout that keeps the invariants and the blocks of each class (free plus owned) as the model counts them, and the model then carries on from the layout in memory and from the counters read at that point.
 - Unsupported requests, ENABLE at 0 and pages at or above PAGE_COUNT give their SLVERR or DECERR beats and change nothing.
 - A test tells the model which downstream error it injected (data read, data write, metadata fill, repack gather or write-out). The model then predicts the response, what changes and what is logged. A line whose write failed is undefined until it is written again, and its reads are not compared.
 - The model predicts CTRL, PAGE_COUNT, MD_BASE, the free-list registers, IRQ_ENABLE, IRQ_STATUS, ERR_INFO and ERR_ADDR, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and CNT_POOL_EMPTY, and the sum FL_COUNT + FL_CACHED at rest. CNT_MD_MISSES must be at least the number of metadata fills the monitor saw, because a miss can also take its entry back from the write-back buffer. A LOW_WATER bit must be set while its count is below the mark, and may be set within 9 blocks of it, because a repack takes its block before it frees the old one and a transfer holds up to 8 numbers.
 - ERR_INFO is predicted with its CODE, VALID and OVERFLOW, and ERR_ADDR with the address the specification names for the first error. A data error logs the downstream address of the line's first segment, which the model knows once an image check has bound the page's block number.
 
-The image checker walks the memory image after a FLUSH issued with ENABLE cleared, because an enabled controller may refill its free-list caches as soon as FLUSH ends (the design review, row P2). CTRL is restored afterwards. The checker reads FL_COUNT and FL_CACHED, the stacks and every entry of the table, and asserts:
+The image checker walks the memory image after a FLUSH issued with ENABLE cleared, because an enabled controller may refill its free-list caches as soon as FLUSH ends (the Cooma-MCC design review, row P2). CTRL is restored afterwards. The checker reads FL_COUNT and FL_CACHED, the stacks and every entry of the table, and asserts:
 
 - FL_CACHED is 0 and FL_COUNT is at most FL_CAP for every class;
 - every block is held by exactly one free list or exactly one page, never both, and was given to the controller;
-- every entry equals the model's entry (all fields but BLOCK), its reserved bits are zero, and an unmapped entry is all zeros;
+- every entry equals the model's entry (all fields but BLOCK, or only MAPPED and STORED for a marked page), its reserved bits are zero, and an unmapped entry is all zeros;
 - the packed slots and the inflation slots lie inside the block and never overlap, slots are taken in order, and a class 3 page has every SLOT at 4 and no inflation slot;
 - every stored line's payload in memory is exactly the model's payload;
 - the pages of each class and the free blocks of each list are as many as the model expects, or for marked pages the free and owned blocks of each class add up as the model expects.
 
-Model self-checks run with ``python -m pytest dv/model/tests/test_mcc.py``. They check the entry field positions against the table of the specification, line locations, the class boundaries, every placement case, the inflation limits in classes 0 and 2, the fall-back to a larger class, POOL_EMPTY, the fault cases, the access rules, refused pushes, LOW_WATER and FORMAT. The checker is run on images written by the model after random traffic, on an image with another legal block choice, and on images with a flipped payload bit, a block both free and owned, a cached number, a wrong STORED field, a reserved bit and a block never given, each of which it must report.
+Model self-checks run with ``python -m pytest dv/model/tests/test_mcc.py``. They check the entry field positions against the table of the specification, line locations, the class boundaries, every placement case, the inflation limits in classes 0 and 2, the fall-back to a larger class, POOL_EMPTY, the fault cases and their logged addresses, the access rules, refused pushes, LOW_WATER and FORMAT. The checker is run on images written by the model after random traffic, on an image with another legal block choice, on an image written in another placement order, and on images with a flipped payload bit, a block both free and owned, a cached number, a wrong STORED field, a reserved bit and a block never given, each of which it must report.
 
 Test plan
 ---------
