@@ -3,13 +3,16 @@ module coo_mcc_md_decide
   import coo_pkg::SIZE_W;
   import coo_mcc_pkg::*;
   import coo_mcc_md_pkg::*;
-(
+#(
+    parameter int unsigned LINES = PAGE_LINES,
+    parameter type entry_t = md_entry_t
+) (
     input logic lookup,  // a lookup that found its entry
     input mop_kind_t mop,
     input page_t page,
     input page_line_t line,
     input logic [SIZE_W-1:0] size,
-    input md_entry_t entry,  // with every older update
+    input entry_t entry,  // with every older update
     input logic [GROUPS-1:0][GROUP_SUM_W-1:0] slot_before,
     input logic [GROUPS-1:0][GROUP_SUM_W-1:0] slot_group,
     input logic [GROUPS-1:0][GROUP_SUM_W-1:0] stored_other,
@@ -24,6 +27,8 @@ module coo_mcc_md_decide
 );
 
   localparam int unsigned SUM_W = PAGE_SEG_W + 2;
+  localparam int unsigned LINE_SEGS = LINES * 4;
+  localparam int unsigned CLASS_0_SEGS = LINE_SEGS / 8;  // class 3 holds every line at 4 segments
 
   logic       [PAGE_SEG_W-1:0] prefix;
   logic       [     SUM_W-1:0] total;
@@ -38,11 +43,12 @@ module coo_mcc_md_decide
   logic                        room;
   seg_count_t                  line_offset;
   seg_count_t                  infl_offset;
+  class_t                      need_class;
 
   assign write = mop == MOP_WRITE;
   assign stored_line = entry.stored[line];
   assign slot_line = entry.slot[line];
-  assign class_segs = SUM_W'(32) << entry.cls;
+  assign class_segs = SUM_W'(CLASS_0_SEGS) << entry.cls;
 
   // SUMS
   always_comb begin
@@ -65,13 +71,23 @@ module coo_mcc_md_decide
   end
 
   // A sum past the page is impossible for a well-formed entry and is taken as the fixed class.
-  assign need_segs = packed_new > SUM_W'(PAGE_LINES * 4) ? PAGE_SEG_W'(PAGE_LINES * 4)
+  assign need_segs = packed_new > SUM_W'(LINE_SEGS) ? PAGE_SEG_W'(LINE_SEGS)
       : packed_new[PAGE_SEG_W-1:0];
 
   always_comb begin
     infl_count = '0;
     for (int slot = 0; slot < INFL_SLOTS; slot++) begin
       infl_count += (INFL_IDX_W + 1)'(entry.infl[slot].valid);
+    end
+  end
+
+  // NEEDED CLASS
+  always_comb begin
+    need_class = CLASS_FIXED;
+    for (int cls = CLASS_FIXED - 1; cls >= 0; cls--) begin
+      if (SUM_W'(need_segs) <= SUM_W'(CLASS_0_SEGS) << cls) begin
+        need_class = class_t'(cls);
+      end
     end
   end
 
@@ -88,7 +104,7 @@ module coo_mcc_md_decide
   always_comb begin
     plan = '0;
     plan.locked = (lock_valid && lock_page == page) || ahead_locks;
-    plan.need_class = class_for_segments(need_segs);
+    plan.need_class = need_class;
     plan.offset = line_offset;
     if (!write) begin
       plan.zero  = !entry.mapped || stored_line == '0;

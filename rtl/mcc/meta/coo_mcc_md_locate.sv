@@ -3,9 +3,12 @@ module coo_mcc_md_locate
   import coo_pkg::SIZE_W;
   import coo_mcc_pkg::*;
   import coo_mcc_md_pkg::*;
-(
-    input logic [PAGE_LINES-1:0][SIZE_W-1:0] slot,
-    input logic [PAGE_LINES-1:0][SIZE_W-1:0] stored,
+#(
+    parameter  int unsigned LINES      = PAGE_LINES,
+    localparam int unsigned GROUP_SIZE = LINES / GROUPS
+) (
+    input logic [LINES-1:0][SIZE_W-1:0] slot,
+    input logic [LINES-1:0][SIZE_W-1:0] stored,
     input infl_t [INFL_SLOTS-1:0] infl,
     input page_line_t line,
     output logic [GROUPS-1:0][GROUP_SUM_W-1:0] slot_before,  // slots of the lines below line
@@ -15,10 +18,10 @@ module coo_mcc_md_locate
     output logic [INFL_IDX_W-1:0] infl_idx
 );
 
-  logic [PAGE_LINES-1:0] below;
+  logic [LINES-1:0] below;
 
   always_comb begin
-    for (int index = 0; index < PAGE_LINES; index++) begin
+    for (int index = 0; index < LINES; index++) begin
       below[index] = page_line_t'(index) < line;
     end
   end
@@ -29,9 +32,9 @@ module coo_mcc_md_locate
       slot_before[group]  = '0;
       slot_group[group]   = '0;
       stored_other[group] = '0;
-      for (int member = 0; member < GROUP_LINES; member++) begin
+      for (int member = 0; member < GROUP_SIZE; member++) begin
         int index;
-        index = group * GROUP_LINES + member;
+        index = group * GROUP_SIZE + member;
         slot_group[group] += GROUP_SUM_W'(slot[index]);
         if (below[index]) begin
           slot_before[group] += GROUP_SUM_W'(slot[index]);
