@@ -4,9 +4,11 @@ module coo_mcc_al_list
   import coo_pkg::AXI_STRB_W;
   import coo_mcc_pkg::*;
 #(
-    localparam int unsigned COUNT_W  = $clog2(FL_CACHE_ENTRIES) + 1,
-    localparam int unsigned WORDS_W  = $clog2(FL_BEAT_WORDS) + 1,
-    localparam int unsigned OFFSET_W = $clog2(FL_BEAT_WORDS)
+    parameter  int unsigned ENTRIES    = FL_CACHE_ENTRIES,
+    parameter  int unsigned BEAT_WORDS = FL_BEAT_WORDS,
+    localparam int unsigned COUNT_W    = $clog2(ENTRIES) + 1,
+    localparam int unsigned WORDS_W    = $clog2(BEAT_WORDS) + 1,
+    localparam int unsigned OFFSET_W   = $clog2(BEAT_WORDS)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -48,12 +50,11 @@ module coo_mcc_al_list
     output mem_addr_t                  err_addr
 );
 
-  localparam int unsigned ENTRIES = FL_CACHE_ENTRIES;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned WORD_W = 32;
   localparam int unsigned WORD_BYTES = WORD_W / 8;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(ENTRIES);
-  localparam logic [COUNT_W-1:0] REFILL_BELOW = COUNT_W'(ENTRIES - FL_BEAT_WORDS);
+  localparam logic [COUNT_W-1:0] REFILL_BELOW = COUNT_W'(ENTRIES - BEAT_WORDS);
 
   typedef enum logic [2:0] {
     XFER_IDLE       = 3'd0,
@@ -85,7 +86,7 @@ module coo_mcc_al_list
   logic                                       installing;
   logic      [      COUNT_W-1:0]              reserved;
   logic      [      COUNT_W-1:0]              occupied;
-  logic      [FL_BEAT_WORDS-1:0][INDEX_W-1:0] spill_index;
+  logic      [   BEAT_WORDS-1:0][INDEX_W-1:0] spill_index;
   logic      [   AXI_DATA_W-1:0]              spill_data;
   logic      [   AXI_STRB_W-1:0]              spill_strb;
 
@@ -93,7 +94,7 @@ module coo_mcc_al_list
   // A spill fills the rest of the beat that holds the next free word, and never takes the stack past cap.
   assign room = cap > mem_count_q ? cap - mem_count_q : '0;
   assign spill_offset = mem_count_q[OFFSET_W-1:0];
-  assign beat_room = WORDS_W'(FL_BEAT_WORDS) - WORDS_W'(spill_offset);
+  assign beat_room = WORDS_W'(BEAT_WORDS) - WORDS_W'(spill_offset);
 
   always_comb begin
     spill_words = beat_room;
@@ -115,14 +116,14 @@ module coo_mcc_al_list
   assign refill_words = WORDS_W'(refill_last[OFFSET_W-1:0]) + WORDS_W'(1);
 
   // SPILL BEAT
-  for (genvar word = 0; word < FL_BEAT_WORDS; word++) begin : g_spill_index
+  for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_spill_index
     assign spill_index[word] = INDEX_W'(count_q) - spill_words + INDEX_W'(word) - INDEX_W'(spill_offset);
   end
 
   always_comb begin
     spill_data = '0;
     spill_strb = '0;
-    for (int word = 0; word < FL_BEAT_WORDS; word++) begin
+    for (int word = 0; word < BEAT_WORDS; word++) begin
       if (word >= int'(spill_offset) && word < int'(spill_offset) + int'(spill_words)) begin
         spill_data[word*WORD_W+:WORD_W] = {1'b0, entry_q[spill_index[word]]};
         spill_strb[word*WORD_BYTES+:WORD_BYTES] = '1;
