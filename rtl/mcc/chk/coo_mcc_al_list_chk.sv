@@ -4,9 +4,10 @@ module coo_mcc_al_list_chk
   import coo_pkg::AXI_STRB_W;
   import coo_mcc_pkg::*;
 #(
-    localparam int unsigned ENTRIES = FL_CACHE_ENTRIES,
-    localparam int unsigned COUNT_W = $clog2(FL_CACHE_ENTRIES) + 1,
-    localparam int unsigned WORDS_W = $clog2(FL_BEAT_WORDS) + 1
+    parameter  int unsigned ENTRIES    = FL_CACHE_ENTRIES,
+    parameter  int unsigned BEAT_WORDS = FL_BEAT_WORDS,
+    localparam int unsigned COUNT_W    = $clog2(ENTRIES) + 1,
+    localparam int unsigned WORDS_W    = $clog2(BEAT_WORDS) + 1
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -26,7 +27,21 @@ module coo_mcc_al_list_chk
     input logic   [AXI_STRB_W-1:0] spill_strb,
     input logic                    rd_valid,
     input logic                    wr_valid,
-    input logic                    refill_reserved_ok
+    input logic                    refill_reserved_ok,
+    // memory stack
+    input mem_addr_t               base,
+    input logic                    count_wr,
+    input logic   [          31:0] mem_count_q,
+    input logic   [           2:0] xfer_q,
+    input mem_addr_t               beat_addr_q,
+    input logic   [AXI_STRB_W-1:0] beat_strb_q,
+    input logic                    rd_sent,
+    input logic                    r_valid,
+    input logic   [AXI_DATA_W-1:0] r_data,
+    input logic   [           1:0] r_resp,
+    input logic                    wr_sent,
+    input logic                    b_valid,
+    input logic   [           1:0] b_resp
 );
 
   localparam int unsigned WORD_W = 32;
@@ -82,7 +97,7 @@ module coo_mcc_al_list_chk
     count_in = '0;
     count_out = '0;
     if (installing && beat_ok_q) begin
-      for (int word = 0; word < FL_BEAT_WORDS; word++) begin
+      for (int word = 0; word < BEAT_WORDS; word++) begin
         if (word < int'(words_q)) begin
           watch_in += WATCH_W'(beat_data_q[word*WORD_W+:BLOCK_W] == watch);
           sum_in += SUM_W'(beat_data_q[word*WORD_W+:BLOCK_W]);
@@ -104,7 +119,7 @@ module coo_mcc_al_list_chk
       count_out += 1'b1;
     end
     if (spill_start) begin
-      for (int word = 0; word < FL_BEAT_WORDS; word++) begin
+      for (int word = 0; word < BEAT_WORDS; word++) begin
         if (spill_strb[word*4]) begin
           watch_out += WATCH_W'(spill_data[word*WORD_W+:BLOCK_W] == watch);
           sum_out += SUM_W'(spill_data[word*WORD_W+:BLOCK_W]);
@@ -164,9 +179,120 @@ module coo_mcc_al_list_chk
   assert property (!(rd_valid && wr_valid))
   else $error("read and write of one list at once");
 
+  // CACHE, TRANSFERS AND MEMORY STACK
+  // The followed number is counted wherever the list keeps it, and must be found exactly once
+  // from its push to its pop. A transfer that ends in error loses its numbers, as specified.
+  // A number the stack already held when software set the count is taken on when a refill
+  // brings it in.
+  localparam int unsigned OFFSET_W = $clog2(BEAT_WORDS);
+  localparam logic [2:0] XFER_IDLE = 3'd0;
+  localparam logic [2:0] XFER_READ_WAIT = 3'd2;
+  localparam logic [2:0] XFER_INSTALL = 3'd3;
+  localparam logic [2:0] XFER_WRITE = 3'd4;
+  localparam logic [2:0] XFER_WRITE_WAIT = 3'd5;
+
+  logic                owned_q;
+  logic                stored_q;
+  logic [        31:0] stored_index_q;
+  logic                read_out_q;
+  logic                write_out_q;
+  logic [        31:0] beat_first;
+  logic [        31:0] live_words;
+  logic [WATCH_W-1:0]  in_flight;
+  logic [WATCH_W-1:0]  in_stack;
+  logic [WATCH_W-1:0]  spill_copies;
+  logic [        31:0] spill_index;
+  logic                spill_state;
+  logic                refill_found;
+  logic                refill_lost;
+  logic                spill_lost;
+
+  assign beat_first = 32'((beat_addr_q - base) >> 2);
+  assign spill_state = xfer_q inside {XFER_WRITE, XFER_WRITE_WAIT};
+
+  always_comb begin
+    spill_copies = '0;
+    spill_index  = '0;
+    for (int word = 0; word < BEAT_WORDS; word++) begin
+      if (beat_strb_q[word*4] && beat_data_q[word*WORD_W+:BLOCK_W] == watch) begin
+        spill_copies += 1'b1;
+        spill_index = beat_first + 32'(word);
+      end
+    end
+
+    refill_found = 1'b0;
+    for (int word = 0; word < BEAT_WORDS; word++) begin
+      if (beat_first + 32'(word) < mem_count_q && r_data[word*WORD_W+:BLOCK_W] == watch) begin
+        refill_found = 1'b1;
+      end
+    end
+
+    in_flight = '0;
+    if (installing && beat_ok_q) begin
+      for (int word = 0; word < BEAT_WORDS; word++) begin
+        if (word < int'(words_q)) in_flight += WATCH_W'(beat_data_q[word*WORD_W+:BLOCK_W] == watch);
+      end
+    end
+    if (spill_state) in_flight = spill_copies;
+
+    live_words = installing || spill_state ? mem_count_q - 32'(words_q) : mem_count_q;
+    in_stack = WATCH_W'(stored_q && stored_index_q < live_words);
+  end
+
+  assign refill_lost = r_valid && r_resp != 2'b00 && stored_q && stored_index_q >= beat_first
+      && stored_index_q < mem_count_q;
+  assign spill_lost = b_valid && b_resp != 2'b00 && spill_copies != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned_q     <= 1'b0;
+      stored_q    <= 1'b0;
+      read_out_q  <= 1'b0;
+      write_out_q <= 1'b0;
+    end else begin
+      if (put && put_block == watch) owned_q <= 1'b1;
+      if (r_valid && r_resp == 2'b00 && refill_found && !owned_q) owned_q <= 1'b1;
+      if ((take && top == watch) || refill_lost || spill_lost) owned_q <= 1'b0;
+
+      // Software that sets the count drops what the stack held.
+      if (count_wr && in_stack != '0) owned_q <= 1'b0;
+
+      if (b_valid && b_resp == 2'b00 && beat_strb_q[stored_index_q[OFFSET_W-1:0]*4]
+          && stored_index_q[31:OFFSET_W] == beat_first[31:OFFSET_W]) begin
+        stored_q <= 1'b0;
+      end
+      if (b_valid && b_resp == 2'b00 && spill_copies != '0) begin
+        stored_q       <= 1'b1;
+        stored_index_q <= spill_index;
+      end
+      if (count_wr) stored_q <= 1'b0;
+
+      if (rd_sent) read_out_q <= 1'b1;
+      if (r_valid) read_out_q <= 1'b0;
+      if (wr_sent) write_out_q <= 1'b1;
+      if (b_valid) write_out_q <= 1'b0;
+    end
+  end
+
+  a_kept_once :
+  assert property (WATCH_W'(watch_held) + in_flight + in_stack == WATCH_W'(owned_q))
+  else $error("block %0d found %0d times in cache, transfer and stack", watch,
+              watch_held + in_flight + in_stack);
+
+  a_one_in_flight :
+  assert property (!(read_out_q && write_out_q) && (!(rd_valid || wr_valid) || !(read_out_q || write_out_q)))
+  else $error("two transfers of one list in flight");
+
+  a_pop_owned :
+  assert property (take && top == watch |-> owned_q)
+  else $error("block %0d popped but never pushed", watch);
+
 endmodule
 
-bind coo_mcc_al_list coo_mcc_al_list_chk u_al_list_chk (
+bind coo_mcc_al_list coo_mcc_al_list_chk #(
+    .ENTRIES   (ENTRIES),
+    .BEAT_WORDS(BEAT_WORDS)
+) u_al_list_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .watch             (BLOCK_W'(8)),
@@ -185,5 +311,18 @@ bind coo_mcc_al_list coo_mcc_al_list_chk u_al_list_chk (
     .spill_strb        (spill_strb),
     .rd_valid          (rd_valid),
     .wr_valid          (wr_valid),
-    .refill_reserved_ok(32'(count_q) + 32'(words_q) <= FL_CACHE_ENTRIES)
+    .refill_reserved_ok(32'(count_q) + 32'(words_q) <= ENTRIES),
+    .base              (base),
+    .count_wr          (count_wr),
+    .mem_count_q       (mem_count_q),
+    .xfer_q            (xfer_q),
+    .beat_addr_q       (beat_addr_q),
+    .beat_strb_q       (beat_strb_q),
+    .rd_sent           (rd_sent),
+    .r_valid           (r_valid),
+    .r_data            (r_data),
+    .r_resp            (r_resp),
+    .wr_sent           (wr_sent),
+    .b_valid           (b_valid),
+    .b_resp            (b_resp)
 );

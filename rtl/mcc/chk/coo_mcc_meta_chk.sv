@@ -43,6 +43,9 @@ module coo_mcc_meta_chk
     input md_op_t                                     m2_op,
     input md_op_t                                     m3_op,
     input md_op_t                                     m4_op,
+    input logic                                       m4_hit,
+    input md_plan_t                                   m4_plan,
+    input class_t                                     trigger_need,
     input logic                                       tag_hit,
     input md_way_t                                    victim_way,
     input page_t                                      victim_page,
@@ -310,6 +313,208 @@ module coo_mcc_meta_chk
   assert property (store && store_entry.mapped |-> layout_ok)
   else $error("entry written with slots outside the block or overlapping");
 
+  // LOCATE AND PLACEMENT
+  // The same rules as the placement proof, on the entry each op decided with and the entry it left.
+  localparam int unsigned SEGS_W = PAGE_SEG_W + 2;
+  localparam int unsigned PAGE_SEGS = PAGE_LINES * 4;
+
+  typedef logic [SEGS_W-1:0] segs_t;
+
+  function automatic segs_t block_segs(class_t cls);
+    return segs_t'(32) << cls;
+  endfunction
+
+  segs_t   [PAGE_LINES-1:0]             before_location;
+  logic    [PAGE_LINES-1:0]             before_inflated;
+  segs_t                               before_packed;
+  logic    [  INFL_IDX_W:0]             before_taken;
+  segs_t   [PAGE_LINES-1:0]             after_location;
+  logic                                after_apart;
+  logic                                placing;
+  logic                                reading;
+  logic                                written;
+  logic    [PAGE_LINES-1:0][SIZE_W-1:0] stored_new;
+  segs_t                               packed_new;
+  logic                                fits_in_place;
+  logic                                fits_inflation;
+  logic                                repack_needed;
+  segs_t                               write_end;
+  logic                                write_apart;
+  logic                                repack_slots_ok;
+  class_t                              need_q;
+
+  coo_mcc_meta_layout u_before (
+      .entry      (m4_op.entry),
+      .location   (before_location),
+      .inflated   (before_inflated),
+      .packed_area(before_packed),
+      .taken      (before_taken),
+      .apart      ()
+  );
+
+  coo_mcc_meta_layout u_after (
+      .entry      (store_entry),
+      .location   (after_location),
+      .inflated   (),
+      .packed_area(),
+      .taken      (),
+      .apart      (after_apart)
+  );
+  assign reading = m4_op.valid && m4_op.kind == MD_LOOKUP && m4_hit && !m4_plan.locked
+      && m4_op.mop != MOP_WRITE;
+  assign placing = m4_op.valid && m4_op.kind == MD_LOOKUP && m4_hit && !m4_plan.locked
+      && m4_op.mop == MOP_WRITE;
+  assign written = placing && m4_plan.wcase inside {CASE_INPLACE, CASE_INFL};
+
+  always_comb begin
+    stored_new = m4_op.entry.mapped ? m4_op.entry.stored : '0;
+    stored_new[m4_op.line] = m4_op.size;
+    packed_new = '0;
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      packed_new += segs_t'(stored_new[line]);
+    end
+  end
+
+  assign fits_in_place = m4_op.size <= (before_inflated[m4_op.line] ? 3'd4
+      : m4_op.entry.slot[m4_op.line]);
+  assign fits_inflation = before_taken < (INFL_IDX_W + 1)'(INFL_SLOTS)
+      && before_packed + segs_t'({before_taken, 2'b00}) + segs_t'(4)
+      <= block_segs(m4_op.entry.cls);
+  assign repack_needed = m4_op.entry.mapped ? !fits_in_place && !fits_inflation
+      : m4_op.size != '0;
+  assign write_end = segs_t'(m4_plan.offset) + segs_t'(m4_op.size);
+
+  always_comb begin
+    write_apart = 1'b1;
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      if (page_line_t'(line) != m4_op.line && store_entry.stored[line] != '0
+          && segs_t'(m4_plan.offset) < after_location[line] + segs_t'(store_entry.stored[line])
+          && after_location[line] < write_end) begin
+        write_apart = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    repack_slots_ok = store_entry.mapped && store_entry.infl == '0;
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      if (store_entry.slot[line] != (store_entry.cls == CLASS_FIXED ? 3'd4 : store_entry.stored[line])) begin
+        repack_slots_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      need_q <= '0;
+    end else if (trigger_valid) begin
+      need_q <= trigger_need;
+    end
+  end
+
+  a_layout_apart :
+  assert property (store && store_entry.mapped && layout_ok |-> after_apart)
+  else $error("entry written with overlapping lines");
+
+  a_read_location :
+  assert property (reading && m4_op.entry.mapped && m4_op.entry.stored[m4_op.line] != '0
+      |-> m4_plan.size == m4_op.entry.stored[m4_op.line]
+      && segs_t'(m4_plan.offset) == before_location[m4_op.line])
+  else $error("line %0d located at segment %0d", m4_op.line, m4_plan.offset);
+
+  a_read_zero :
+  assert property (reading |-> m4_plan.zero == (!m4_op.entry.mapped
+      || m4_op.entry.stored[m4_op.line] == '0))
+  else $error("zero read of line %0d decided wrongly", m4_op.line);
+
+  a_repack_exact :
+  assert property (placing |-> (m4_plan.wcase == CASE_REPACK) == repack_needed)
+  else $error("repack decision %0d for a write that fits %0d", m4_plan.wcase, !repack_needed);
+
+  a_place_case :
+  assert property (placing && !repack_needed && m4_op.entry.mapped
+      |-> m4_plan.wcase == (fits_in_place ? CASE_INPLACE : CASE_INFL))
+  else $error("write placed by case %0d", m4_plan.wcase);
+
+  a_write_location :
+  assert property (written |-> segs_t'(m4_plan.offset) == after_location[m4_op.line])
+  else $error("write at segment %0d, its entry locates it elsewhere", m4_plan.offset);
+
+  a_write_inside :
+  assert property (written |-> write_end <= block_segs(m4_op.entry.cls))
+  else $error("write at segment %0d passes the block", m4_plan.offset);
+
+  a_write_apart :
+  assert property (written && m4_op.size != '0 |-> write_apart)
+  else $error("write at segment %0d meets another live line", m4_plan.offset);
+
+  a_need_class :
+  assert property (placing |-> (m4_plan.need_class == CLASS_FIXED
+      || packed_new <= block_segs(m4_plan.need_class))
+      && (m4_plan.need_class == '0 || packed_new > block_segs(m4_plan.need_class - 2'd1)))
+  else $error("class %0d for %0d segments", m4_plan.need_class, packed_new);
+
+  a_repack_layout :
+  assert property (m4_op.valid && m4_op.kind == MD_RP_INSTALL
+      |-> repack_slots_ok && layout_ok && after_apart && store_entry.cls >= need_q)
+  else $error("repacked entry breaks the class rule");
+
+endmodule
+
+// Line locations of an entry, and whether its live lines lie inside the block and apart.
+module coo_mcc_meta_layout
+  import coo_mcc_pkg::*;
+(
+    input  md_entry_t                               entry,
+    output logic      [PAGE_LINES-1:0][PAGE_SEG_W+1:0] location,
+    output logic      [PAGE_LINES-1:0]              inflated,
+    output logic      [PAGE_SEG_W+1:0]              packed_area,
+    output logic      [  INFL_IDX_W:0]              taken,
+    output logic                                    apart
+);
+
+  localparam int unsigned SEGS_W = PAGE_SEG_W + 2;
+  localparam int unsigned PAGE_SEGS = PAGE_LINES * 4;
+
+  logic [SEGS_W-1:0]    block_segs;
+  logic [PAGE_SEGS-1:0] used;
+
+  assign block_segs = SEGS_W'(32) << entry.cls;
+
+  always_comb begin
+    packed_area = '0;
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      location[line] = packed_area;
+      packed_area += SEGS_W'(entry.slot[line]);
+    end
+    taken = '0;
+    inflated = '0;
+    for (int slot = INFL_SLOTS - 1; slot >= 0; slot--) begin
+      taken += (INFL_IDX_W + 1)'(entry.infl[slot].valid);
+      if (entry.infl[slot].valid) begin
+        inflated[entry.infl[slot].line] = 1'b1;
+        location[entry.infl[slot].line] = block_segs - SEGS_W'(4 * (slot + 1));
+      end
+    end
+  end
+
+  always_comb begin
+    apart = 1'b1;
+    used  = '0;
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      if (location[line] + SEGS_W'(entry.stored[line]) > block_segs) begin
+        apart = 1'b0;
+      end else begin
+        for (int seg = 0; seg < 4; seg++) begin
+          if (seg < int'(entry.stored[line])) begin
+            if (used[location[line]+SEGS_W'(seg)]) apart = 1'b0;
+            used[location[line]+SEGS_W'(seg)] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind coo_mcc_meta coo_mcc_meta_chk u_meta_chk (
@@ -351,6 +556,9 @@ bind coo_mcc_meta coo_mcc_meta_chk u_meta_chk (
     .m2_op        (m2),
     .m3_op        (m3),
     .m4_op        (m4),
+    .m4_hit       (m4_hit),
+    .m4_plan      (m4_plan),
+    .trigger_need (trigger.trigger.need_class),
     .tag_hit      (tag_hit),
     .victim_way   (victim_way),
     .victim_page  (victim_page),
