@@ -285,7 +285,7 @@ module coo_mcc_free_list
   always_comb begin
     if (rst_n && !first) begin
       a_kept_once : assert (in_cache + in_flight + in_stack == copies_t'(owned_q));
-      a_one_transfer : assert (!(rd_valid && wr_valid) && !(read_out_q && write_out_q)
+      a_one_in_flight : assert (!(rd_valid && wr_valid) && !(read_out_q && write_out_q)
           && (!(rd_valid || wr_valid) || !(read_out_q || write_out_q)));
       a_pop_owned : assert (!take || top != watch_q || owned_q);
     end

@@ -248,7 +248,7 @@ module coo_mcc_placement
       a_read_location : assert (write || !mapped || stored[line] == '0
           || (plan.size == stored[line] && segs_t'(plan.offset) == entry_location[line]));
       a_read_zero : assert (write || plan.zero == (!mapped || stored[line] == '0));
-      a_case : assert (!write || plan.wcase == expected_case);
+      a_place_case : assert (!write || plan.wcase == expected_case);
       a_repack_exact : assert (!write || (plan.wcase == CASE_REPACK) == repack_needed);
       a_patch : assert (patch.valid == (write && plan.wcase inside {CASE_INPLACE, CASE_INFL})
           && (!patch.valid || (patch.line == line && patch.size == size)));
