@@ -1,4 +1,4 @@
-// One free list: a 16-entry stack of block numbers in flops over the stack in memory.
+// One free list: a stack of block numbers in flops over the stack in memory.
 module coo_mcc_al_list
   import coo_pkg::AXI_DATA_W;
   import coo_pkg::AXI_STRB_W;
@@ -65,30 +65,34 @@ module coo_mcc_al_list
     XFER_WRITE_WAIT = 3'd5
   } xfer_t;
 
-  xfer_t                                      xfer_q;
-  block_t    [      ENTRIES-1:0]              entry_q;
-  logic      [      COUNT_W-1:0]              count_q;
-  logic      [             31:0]              mem_count_q;
-  logic      [      WORDS_W-1:0]              words_q;  // words of the transfer in flight
-  mem_addr_t                                  beat_addr_q;
-  logic      [   AXI_DATA_W-1:0]              beat_data_q;
-  logic      [   AXI_STRB_W-1:0]              beat_strb_q;
-  logic                                       beat_ok_q;
+  xfer_t xfer_q;
+  block_t [ENTRIES-1:0] entry_q;
+  logic [COUNT_W-1:0] count_q;
+  logic [31:0] mem_count_q;
+  logic [WORDS_W-1:0] words_q;  // words of the transfer in flight
+  mem_addr_t beat_addr_q;
+  logic [AXI_DATA_W-1:0] beat_data_q;
+  logic [AXI_STRB_W-1:0] beat_strb_q;
+  logic beat_ok_q;
+  logic count_set_q;  // software wrote the count during the transfer
 
-  logic      [             31:0]              room;
-  logic      [      WORDS_W-1:0]              beat_room;
-  logic      [      WORDS_W-1:0]              spill_words;
-  logic      [     OFFSET_W-1:0]              spill_offset;
-  logic                                       spill_go;
-  logic                                       refill_go;
-  logic      [             31:0]              refill_last;
-  logic      [      WORDS_W-1:0]              refill_words;
-  logic                                       installing;
-  logic      [      COUNT_W-1:0]              reserved;
-  logic      [      COUNT_W-1:0]              occupied;
-  logic      [   BEAT_WORDS-1:0][INDEX_W-1:0] spill_index;
-  logic      [   AXI_DATA_W-1:0]              spill_data;
-  logic      [   AXI_STRB_W-1:0]              spill_strb;
+
+  logic [31:0] room;
+  logic [WORDS_W-1:0] beat_room;
+  logic [WORDS_W-1:0] spill_words;
+  logic [OFFSET_W-1:0] spill_offset;
+  logic spill_go;
+  logic refill_go;
+  logic [31:0] refill_last;
+  logic [WORDS_W-1:0] refill_words;
+  logic installing;
+  logic [COUNT_W-1:0] reserved;
+  logic [COUNT_W-1:0] occupied;
+  logic [BEAT_WORDS-1:0][INDEX_W-1:0] spill_index;
+  logic [AXI_DATA_W-1:0] spill_data;
+  block_t [BEAT_WORDS-1:0] beat_word;
+  block_t [ENTRIES-1:0] fill_word;
+  logic [AXI_STRB_W-1:0] spill_strb;
 
   // SPILL SIZE
   // A spill fills the rest of the beat that holds the next free word, and never takes the stack past cap.
@@ -219,24 +223,45 @@ module coo_mcc_al_list
         count_q <= count_q + COUNT_W'(1);
       end
 
-      // The words of a failed refill are lost, and a failed spill gives its words back to no one.
+      // A failed transfer loses its words. A failed spill also gives back the count it took, so the
+      // stack in memory holds only words that were written. A count written by software while a
+      // transfer is in flight stands, and the transfer leaves it alone.
       if (count_wr) begin
         mem_count_q <= count_wr_value;
-      end else if (installing) begin
+      end else if (installing && !count_set_q) begin
         mem_count_q <= mem_count_q - 32'(words_q);
       end else if (xfer_q == XFER_IDLE && spill_go) begin
         mem_count_q <= mem_count_q + 32'(spill_words);
-      end else if (xfer_q == XFER_WRITE_WAIT && b_valid && b_resp != 2'b00) begin
+      end else if (xfer_q == XFER_WRITE_WAIT && b_valid && b_resp != 2'b00 && !count_set_q) begin
         mem_count_q <= mem_count_q - 32'(words_q);
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_set_q <= 1'b0;
+    end else if (xfer_q == XFER_IDLE) begin
+      count_set_q <= 1'b0;
+    end else if (count_wr) begin
+      count_set_q <= 1'b1;
+    end
+  end
+
+  // Entry count + k takes word k of the refill beat.
+  for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat_word
+    assign beat_word[word] = beat_data_q[word*WORD_W+:BLOCK_W];
+  end
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_fill_word
+    assign fill_word[index] = beat_word[OFFSET_W'(COUNT_W'(index)-count_q)];
+  end
+
+  always_ff @(posedge clk) begin
     for (int index = 0; index < ENTRIES; index++) begin
       if (installing) begin
         if (beat_ok_q && index >= int'(count_q) && index < int'(count_q) + int'(words_q)) begin
-          entry_q[index] <= beat_data_q[(index-int'(count_q))*WORD_W+:BLOCK_W];
+          entry_q[index] <= fill_word[index];
         end
       end else if (put && !take && index == int'(count_q)) begin
         entry_q[index] <= put_block;
