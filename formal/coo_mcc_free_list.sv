@@ -271,6 +271,7 @@ module coo_mcc_free_list
       a_state : assert (u_list.xfer_q <= XFER_WRITE_WAIT && u_list.count_q <= COUNT_W'(ENTRIES)
           && read_out_q == (u_list.xfer_q == XFER_READ_WAIT)
           && write_out_q == (u_list.xfer_q == XFER_WRITE_WAIT)
+          && !u_list.count_set_q
           && (xfer_idle || (u_list.words_q != '0 && u_list.words_q <= WORDS_W'(BEAT_WORDS)
           && wr_addr[MEM_ADDR_W-1:34] == '0 && wr_addr[1:0] == '0)));
       a_refill_state : assert (!refill_state || (32'(u_list.count_q) + 32'(u_list.words_q) <= ENTRIES
