@@ -183,7 +183,7 @@ module coo_mcc_al_list_chk
   // The followed number is counted wherever the list keeps it, and must be found exactly once
   // from its push to its pop. A transfer that ends in error loses its numbers, as specified.
   // A number the stack already held when software set the count is taken on when a refill
-  // brings it in.
+  // brings it in, and a spill that meets a count write leaves its words out of the stack.
   localparam int unsigned OFFSET_W = $clog2(BEAT_WORDS);
   localparam logic [2:0] XFER_IDLE = 3'd0;
   localparam logic [2:0] XFER_READ_WAIT = 3'd2;
@@ -196,6 +196,7 @@ module coo_mcc_al_list_chk
   logic [        31:0] stored_index_q;
   logic                read_out_q;
   logic                write_out_q;
+  logic                count_set_q;  // software set the count during the transfer
   logic [        31:0] beat_first;
   logic [        31:0] live_words;
   logic [WATCH_W-1:0]  in_flight;
@@ -241,7 +242,7 @@ module coo_mcc_al_list_chk
 
   assign refill_lost = r_valid && r_resp != 2'b00 && stored_q && stored_index_q >= beat_first
       && stored_index_q < mem_count_q;
-  assign spill_lost = b_valid && b_resp != 2'b00 && spill_copies != '0;
+  assign spill_lost = b_valid && (b_resp != 2'b00 || count_set_q) && spill_copies != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,6 +250,7 @@ module coo_mcc_al_list_chk
       stored_q    <= 1'b0;
       read_out_q  <= 1'b0;
       write_out_q <= 1'b0;
+      count_set_q <= 1'b0;
     end else begin
       if (put && put_block == watch) owned_q <= 1'b1;
       if (r_valid && r_resp == 2'b00 && refill_found && !owned_q) owned_q <= 1'b1;
@@ -261,11 +263,13 @@ module coo_mcc_al_list_chk
           && stored_index_q[31:OFFSET_W] == beat_first[31:OFFSET_W]) begin
         stored_q <= 1'b0;
       end
-      if (b_valid && b_resp == 2'b00 && spill_copies != '0) begin
+      if (b_valid && b_resp == 2'b00 && !count_set_q && spill_copies != '0) begin
         stored_q       <= 1'b1;
         stored_index_q <= spill_index;
       end
       if (count_wr) stored_q <= 1'b0;
+      if (xfer_q == XFER_IDLE) count_set_q <= 1'b0;
+      else if (count_wr) count_set_q <= 1'b1;
 
       if (rd_sent) read_out_q <= 1'b1;
       if (r_valid) read_out_q <= 1'b0;
