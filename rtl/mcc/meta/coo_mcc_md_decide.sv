@@ -84,7 +84,7 @@ module coo_mcc_md_decide
   // NEEDED CLASS
   always_comb begin
     need_class = CLASS_FIXED;
-    for (int cls = CLASS_FIXED - 1; cls >= 0; cls--) begin
+    for (int cls = int'(CLASS_FIXED) - 1; cls >= 0; cls--) begin
       if (SUM_W'(need_segs) <= SUM_W'(CLASS_0_SEGS) << cls) begin
         need_class = class_t'(cls);
       end
