@@ -186,8 +186,6 @@ module coo_mcc_al_list_chk
   // brings it in, and a spill that meets a count write leaves its words out of the stack.
   localparam int unsigned OFFSET_W = $clog2(BEAT_WORDS);
   localparam logic [2:0] XFER_IDLE = 3'd0;
-  localparam logic [2:0] XFER_READ_WAIT = 3'd2;
-  localparam logic [2:0] XFER_INSTALL = 3'd3;
   localparam logic [2:0] XFER_WRITE = 3'd4;
   localparam logic [2:0] XFER_WRITE_WAIT = 3'd5;
 
@@ -217,13 +215,13 @@ module coo_mcc_al_list_chk
     for (int word = 0; word < BEAT_WORDS; word++) begin
       if (beat_strb_q[word*4] && beat_data_q[word*WORD_W+:BLOCK_W] == watch) begin
         spill_copies += 1'b1;
-        spill_index = beat_first + 32'(word);
+        spill_index = beat_first + word;
       end
     end
 
     refill_found = 1'b0;
     for (int word = 0; word < BEAT_WORDS; word++) begin
-      if (beat_first + 32'(word) < mem_count_q && r_data[word*WORD_W+:BLOCK_W] == watch) begin
+      if (beat_first + word < mem_count_q && r_data[word*WORD_W+:BLOCK_W] == watch) begin
         refill_found = 1'b1;
       end
     end
@@ -279,7 +277,7 @@ module coo_mcc_al_list_chk
   end
 
   a_kept_once :
-  assert property (WATCH_W'(watch_held) + in_flight + in_stack == WATCH_W'(owned_q))
+  assert property (watch_held + in_flight + in_stack == WATCH_W'(owned_q))
   else $error("block %0d found %0d times in cache, transfer and stack", watch,
               watch_held + in_flight + in_stack);
 

@@ -317,6 +317,9 @@ module coo_mcc_meta_chk
   // The same rules as the placement proof, on the entry each op decided with and the entry it left.
   localparam int unsigned SEGS_W = PAGE_SEG_W + 2;
   localparam int unsigned PAGE_SEGS = PAGE_LINES * 4;
+  localparam int unsigned SEG_IDX_W = $clog2(PAGE_SEGS);
+  localparam int unsigned BEFORE = 0;  // entry the op decided with
+  localparam int unsigned AFTER = 1;  // entry it left
 
   typedef logic [SEGS_W-1:0] segs_t;
 
@@ -324,12 +327,12 @@ module coo_mcc_meta_chk
     return segs_t'(32) << cls;
   endfunction
 
-  segs_t   [PAGE_LINES-1:0]             before_location;
-  logic    [PAGE_LINES-1:0]             before_inflated;
-  segs_t                               before_packed;
-  logic    [  INFL_IDX_W:0]             before_taken;
-  segs_t   [PAGE_LINES-1:0]             after_location;
-  logic                                after_apart;
+  md_entry_t [           1:0]                view;
+  segs_t     [           1:0][PAGE_LINES-1:0] location;
+  logic      [           1:0][PAGE_LINES-1:0] infl_held;  // line holds an inflation slot
+  segs_t     [           1:0]                packed_area;
+  logic      [           1:0][  INFL_IDX_W:0] infl_taken;
+  logic      [           1:0]                apart;  // live lines inside the block and apart
   logic                                placing;
   logic                                reading;
   logic                                written;
@@ -343,23 +346,48 @@ module coo_mcc_meta_chk
   logic                                repack_slots_ok;
   class_t                              need_q;
 
-  coo_mcc_meta_layout u_before (
-      .entry      (m4_op.entry),
-      .location   (before_location),
-      .inflated   (before_inflated),
-      .packed_area(before_packed),
-      .taken      (before_taken),
-      .apart      ()
-  );
+  assign view[BEFORE] = m4_op.entry;
+  assign view[AFTER] = store_entry;
 
-  coo_mcc_meta_layout u_after (
-      .entry      (store_entry),
-      .location   (after_location),
-      .inflated   (),
-      .packed_area(),
-      .taken      (),
-      .apart      (after_apart)
-  );
+  for (genvar entry = 0; entry < 2; entry++) begin : g_view
+    logic [PAGE_SEGS-1:0] used;
+
+    always_comb begin
+      packed_area[entry] = '0;
+      for (int line = 0; line < PAGE_LINES; line++) begin
+        location[entry][line] = packed_area[entry];
+        packed_area[entry] += SEGS_W'(view[entry].slot[line]);
+      end
+      infl_taken[entry] = '0;
+      infl_held[entry] = '0;
+      for (int slot = INFL_SLOTS - 1; slot >= 0; slot--) begin
+        infl_taken[entry] += (INFL_IDX_W + 1)'(view[entry].infl[slot].valid);
+        if (view[entry].infl[slot].valid) begin
+          infl_held[entry][view[entry].infl[slot].line] = 1'b1;
+          location[entry][view[entry].infl[slot].line] = block_segs(view[entry].cls)
+              - SEGS_W'(4 * (slot + 1));
+        end
+      end
+    end
+
+    always_comb begin
+      apart[entry] = 1'b1;
+      used = '0;
+      for (int line = 0; line < PAGE_LINES; line++) begin
+        if (location[entry][line] + SEGS_W'(view[entry].stored[line]) > block_segs(view[entry].cls)) begin
+          apart[entry] = 1'b0;
+        end else begin
+          for (int seg = 0; seg < 4; seg++) begin
+            if (seg < int'(view[entry].stored[line])) begin
+              if (used[SEG_IDX_W'(location[entry][line]+SEGS_W'(seg))]) apart[entry] = 1'b0;
+              used[SEG_IDX_W'(location[entry][line]+SEGS_W'(seg))] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
   assign reading = m4_op.valid && m4_op.kind == MD_LOOKUP && m4_hit && !m4_plan.locked
       && m4_op.mop != MOP_WRITE;
   assign placing = m4_op.valid && m4_op.kind == MD_LOOKUP && m4_hit && !m4_plan.locked
@@ -375,10 +403,10 @@ module coo_mcc_meta_chk
     end
   end
 
-  assign fits_in_place = m4_op.size <= (before_inflated[m4_op.line] ? 3'd4
+  assign fits_in_place = m4_op.size <= (infl_held[BEFORE][m4_op.line] ? 3'd4
       : m4_op.entry.slot[m4_op.line]);
-  assign fits_inflation = before_taken < (INFL_IDX_W + 1)'(INFL_SLOTS)
-      && before_packed + segs_t'({before_taken, 2'b00}) + segs_t'(4)
+  assign fits_inflation = infl_taken[BEFORE] < (INFL_IDX_W + 1)'(INFL_SLOTS)
+      && packed_area[BEFORE] + segs_t'({infl_taken[BEFORE], 2'b00}) + segs_t'(4)
       <= block_segs(m4_op.entry.cls);
   assign repack_needed = m4_op.entry.mapped ? !fits_in_place && !fits_inflation
       : m4_op.size != '0;
@@ -388,8 +416,8 @@ module coo_mcc_meta_chk
     write_apart = 1'b1;
     for (int line = 0; line < PAGE_LINES; line++) begin
       if (page_line_t'(line) != m4_op.line && store_entry.stored[line] != '0
-          && segs_t'(m4_plan.offset) < after_location[line] + segs_t'(store_entry.stored[line])
-          && after_location[line] < write_end) begin
+          && segs_t'(m4_plan.offset) < location[AFTER][line] + segs_t'(store_entry.stored[line])
+          && location[AFTER][line] < write_end) begin
         write_apart = 1'b0;
       end
     end
@@ -413,13 +441,13 @@ module coo_mcc_meta_chk
   end
 
   a_layout_apart :
-  assert property (store && store_entry.mapped && layout_ok |-> after_apart)
+  assert property (store && store_entry.mapped && layout_ok |-> apart[AFTER])
   else $error("entry written with overlapping lines");
 
   a_read_location :
   assert property (reading && m4_op.entry.mapped && m4_op.entry.stored[m4_op.line] != '0
       |-> m4_plan.size == m4_op.entry.stored[m4_op.line]
-      && segs_t'(m4_plan.offset) == before_location[m4_op.line])
+      && segs_t'(m4_plan.offset) == location[BEFORE][m4_op.line])
   else $error("line %0d located at segment %0d", m4_op.line, m4_plan.offset);
 
   a_read_zero :
@@ -436,8 +464,13 @@ module coo_mcc_meta_chk
       |-> m4_plan.wcase == (fits_in_place ? CASE_INPLACE : CASE_INFL))
   else $error("write placed by case %0d", m4_plan.wcase);
 
+  a_patch :
+  assert property (m4_op.valid && m4_op.kind == MD_LOOKUP
+      |-> store == written && (!written || store_entry.stored[m4_op.line] == m4_op.size))
+  else $error("entry update of line %0d does not match its write", m4_op.line);
+
   a_write_location :
-  assert property (written |-> segs_t'(m4_plan.offset) == after_location[m4_op.line])
+  assert property (written |-> segs_t'(m4_plan.offset) == location[AFTER][m4_op.line])
   else $error("write at segment %0d, its entry locates it elsewhere", m4_plan.offset);
 
   a_write_inside :
@@ -456,64 +489,8 @@ module coo_mcc_meta_chk
 
   a_repack_layout :
   assert property (m4_op.valid && m4_op.kind == MD_RP_INSTALL
-      |-> repack_slots_ok && layout_ok && after_apart && store_entry.cls >= need_q)
+      |-> repack_slots_ok && layout_ok && apart[AFTER] && store_entry.cls >= need_q)
   else $error("repacked entry breaks the class rule");
-
-endmodule
-
-// Line locations of an entry, and whether its live lines lie inside the block and apart.
-module coo_mcc_meta_layout
-  import coo_mcc_pkg::*;
-(
-    input  md_entry_t                               entry,
-    output logic      [PAGE_LINES-1:0][PAGE_SEG_W+1:0] location,
-    output logic      [PAGE_LINES-1:0]              inflated,
-    output logic      [PAGE_SEG_W+1:0]              packed_area,
-    output logic      [  INFL_IDX_W:0]              taken,
-    output logic                                    apart
-);
-
-  localparam int unsigned SEGS_W = PAGE_SEG_W + 2;
-  localparam int unsigned PAGE_SEGS = PAGE_LINES * 4;
-
-  logic [SEGS_W-1:0]    block_segs;
-  logic [PAGE_SEGS-1:0] used;
-
-  assign block_segs = SEGS_W'(32) << entry.cls;
-
-  always_comb begin
-    packed_area = '0;
-    for (int line = 0; line < PAGE_LINES; line++) begin
-      location[line] = packed_area;
-      packed_area += SEGS_W'(entry.slot[line]);
-    end
-    taken = '0;
-    inflated = '0;
-    for (int slot = INFL_SLOTS - 1; slot >= 0; slot--) begin
-      taken += (INFL_IDX_W + 1)'(entry.infl[slot].valid);
-      if (entry.infl[slot].valid) begin
-        inflated[entry.infl[slot].line] = 1'b1;
-        location[entry.infl[slot].line] = block_segs - SEGS_W'(4 * (slot + 1));
-      end
-    end
-  end
-
-  always_comb begin
-    apart = 1'b1;
-    used  = '0;
-    for (int line = 0; line < PAGE_LINES; line++) begin
-      if (location[line] + SEGS_W'(entry.stored[line]) > block_segs) begin
-        apart = 1'b0;
-      end else begin
-        for (int seg = 0; seg < 4; seg++) begin
-          if (seg < int'(entry.stored[line])) begin
-            if (used[location[line]+SEGS_W'(seg)]) apart = 1'b0;
-            used[location[line]+SEGS_W'(seg)] = 1'b1;
-          end
-        end
-      end
-    end
-  end
 
 endmodule
 
