@@ -259,3 +259,107 @@ Limits
 - CNT_INFLATIONS counts "writes placed in an inflation slot", which may or may not take in the in-place writes to a line that already holds a slot. The model accepts either count.
 - A failed free-list transfer loses numbers that the ports do not name. test_free_list_transfer_error takes the stack in memory after FLUSH as the list, once it has lost one to eight numbers and gained none.
 - Repacks of different pages that compete for the last blocks take them in a free order. The tests that empty a list keep such writes apart.
+
+Formal proofs
+-------------
+
+We prove two parts of the controller with SymbiYosys at small sizes: the locate and write placement logic of the metadata pipeline, and one free list of the block allocator. The proofs sit beside the slice's under ``formal/``, and ``make formal`` runs them with the slice's proofs and fails on any result but a pass. As for the slice, Yosys reads the sources through ``read_slang``, so every proved property is an immediate assertion in a proof wrapper. The same rule is also a concurrent assertion in the unit's bound checker, where it runs at full size in every simulation.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Proof
+     - Wrapper
+     - Size
+     - Method
+     - Assertions
+     - Time
+   * - mcc_placement
+     - ``coo_mcc_placement``, ``WRITES`` 0
+     - 8 lines per page
+     - bounded, depth 1
+     - 8
+     - 17 s
+   * - mcc_placement_write
+     - ``coo_mcc_placement``, ``WRITES`` 1
+     - 8 lines per page
+     - bounded, depth 1
+     - 11
+     - 15 s
+   * - mcc_free_list
+     - ``coo_mcc_free_list``
+     - 4-entry cache, 2-word beats
+     - k-induction, depth 4
+     - 6
+     - 6 s
+
+The times are from one ``make formal`` run on the shared 8-core build machine. The same run also passed ``mcc_freelist`` (``coo_mcc_freelist``), a bounded proof of depth 13 at the same list size that follows one number through the cache, in 153 s.
+
+Placement
+~~~~~~~~~
+
+``coo_mcc_md_locate`` and ``coo_mcc_md_decide`` take the number of lines per page as the parameter ``LINES`` (64 by default) and ``coo_mcc_md_decide`` takes the entry type as a type parameter. The wrapper instantiates both with 8 lines and an 8-line entry, connected as M2 and M3 connect them, with no lock and no forwarded update. The sizes are scaled so that class 3 still holds every line at 4 segments: a block of class c holds 4 x 2^c segments (4, 8, 16 and 32), an inflation slot is still one line of 4 segments, and an entry still has 8 inflation slots. At 64 lines both modules were shown equal to their versions before the parameter was added, with a Yosys miter and a SAT proof of each.
+
+The op (read, merge read or write), the line, the size (0 to 4), the class taken by a repack and every field of the entry are free. A mapped entry is assumed to meet the layout rules of the specification:
+
+- every SLOT and STORED is at most 4, and a line without an inflation slot has STORED at most SLOT;
+- the valid inflation slots are slots 0 to k-1, each holds a different line of the page, and 4 x k segments fit above the packed area;
+- in class 3 every SLOT is 4.
+
+The wrapper computes every line location from the entry as the specification gives it, and checks:
+
+- ``a_layout_apart``: in an entry that meets the rules, every line with STORED above 0 lies inside the block and shares no segment with another.
+- ``a_read_location`` and ``a_read_zero``: a read or merge read is located at the line's location with size STORED, or answered as zero exactly when the page is unmapped or STORED is 0.
+- ``a_place_case`` and ``a_repack_exact``: a write takes the case of the specification's Write placement. A repack is decided exactly when the page is unmapped and the size is not 0, or when the line fits neither its slot (or its inflation slot) nor a new inflation slot.
+- ``a_patch``: the update of the entry names the write's line and size, and is made for the in-place and inflation cases only.
+- ``a_placed_layout``: the entry after an in-place or inflation write meets the rules again, and its live lines are apart.
+- ``a_write_location``, ``a_write_inside`` and ``a_write_apart``: the write goes to the line's location in that new entry, inside the block, and meets no other live line.
+- ``a_need_class``: the needed class is the smallest whose block holds the new packed area.
+- ``a_repack_layout``: the entry a repack gives (SLOT equal to the new STORED in classes 0 to 2, every SLOT 4 in class 3, no inflation slot) meets the rules in any class from the needed one up.
+
+The logic holds no state, so depth 1 covers every entry and every op, and the proof is complete at 8 lines. It is split in two by ``WRITES`` to keep each run short. With every assertion in one run the proof took 56 s with Bitwuzla and 2 min with Yices. We ran both halves on a copy of ``coo_mcc_md_decide`` with the inflation offset one segment too high and a room check that leaves out the valid inflation slots. It fails ``a_placed_layout`` and ``a_write_location`` in mcc_placement_write, and ``a_place_case`` and ``a_repack_exact`` in mcc_placement.
+
+Free list
+~~~~~~~~~
+
+The wrapper holds one ``coo_mcc_al_list`` with a cache of 4 entries and beats of 2 words, so a refill starts below 2 cached numbers and a spill at 4. The stack in memory starts at address 0 and is modelled abstractly. The wrapper follows one block number, chosen freely in the first cycle. Memory holds that number in at most one word, which a spill that ends OKAY writes, and a refill beat carries it at that word and any other number in its other words. Pushes, pops, ``enable``, ``flushing``, ``cap``, the memory's answers and their responses (OKAY or an error) are free in every cycle, within these assumptions:
+
+- reset in the first cycle;
+- a pop only with ``can_take`` and a push only with ``can_put``, never both in one cycle, as the allocator drives the port;
+- the followed number is pushed only while the list does not hold it;
+- a count write only while no transfer is in flight or starting, and while the list does not hold the followed number;
+- memory answers only a transfer it was sent, with one beat or one B.
+
+The assertions are:
+
+- ``a_kept_once``: from its push to its pop, the followed number is found exactly once in the cache (entries below the count), the refill beat being installed, the spill beat not yet answered, or the stack in memory below its count. It is found nowhere before its push and after its pop. The only other way out is a transfer that ends in error, which loses its numbers as the specification says.
+- ``a_one_in_flight``: at most one transfer is in flight, and no new one is requested while one is.
+- ``a_pop_owned``: a pop never gives the followed number while the list does not hold it.
+- ``a_state``, ``a_refill_state`` and ``a_spill_state``: the transfer state, the words and address of the transfer, the count flag and the strobes of the spill agree with the counts. These hold the induction.
+
+k-induction closes at depth 4, so the proof covers every length of run. A copy of the list whose spill ignores the word offset in its beat fails ``a_kept_once`` in the base case, and a copy that installs the refill beat one word off ends undecided, which ``make formal`` counts as a failure.
+
+Simulation checks
+~~~~~~~~~~~~~~~~~
+
+.. list-table:: Proved properties and their simulation checks
+   :header-rows: 1
+
+   * - Proof
+     - Assertions in the checker
+     - Checker
+   * - mcc_placement, mcc_placement_write
+     - ``a_layout_apart``, ``a_read_location``, ``a_read_zero``, ``a_place_case``, ``a_repack_exact``, ``a_patch``, ``a_write_location``, ``a_write_inside``, ``a_write_apart``, ``a_need_class``, ``a_repack_layout``. ``a_placed_layout`` is checked by ``a_entry_layout`` with ``a_layout_apart``
+     - ``coo_mcc_meta_chk``, on every lookup in M4 that found its entry and is not locked, and on every entry written to the cache
+   * - mcc_free_list
+     - ``a_kept_once``, ``a_one_in_flight``, ``a_pop_owned``
+     - ``coo_mcc_al_list_chk``, on every list, following block 8
+
+The checkers run at 64 lines, a 16-entry cache and 8-word beats. The placement checks apply to the entry each op decided with, which includes every older update of its page. ``coo_mcc_al_list_chk`` follows the stack in memory as the proof does. A number that the stack held when software set its count is taken on when a refill brings it in, a count write drops a number held in the stack, and a spill that meets a count write leaves its words out of the stack. A copy of ``coo_mcc_md_decide`` that records an inflation write in the next slot fails ``a_write_location`` and ``a_write_apart`` in the metadata pipeline's unit testbench.
+
+The proofs leave out the following:
+
+- The placement proof is at 8 lines per page. At 64 lines the rules are checked only in simulation.
+- Forwarding between ops of one page and the page lock are outside the placement proof. They are checked by ``coo_mcc_meta_chk`` in simulation.
+- The free-list proof covers one list at reduced size with its base at 0. The choice of list for a pop, the push refusals and the downstream port are not proved.
+- A count write while a transfer of the list is in flight or starting is left out. The registers allow count writes only while the controller is disabled, which rules out a refill, but a spill can still start then when pushes fill the cache.
