@@ -286,8 +286,8 @@ We prove two parts of the controller with SymbiYosys at small sizes: the locate 
      - bounded, depth 1
      - 11
      - 15 s
-   * - mcc_free_list
-     - ``coo_mcc_free_list``
+   * - mcc_list_stack
+     - ``coo_mcc_list_stack``
      - 4-entry cache, 2-word beats
      - k-induction, depth 4
      - 6
@@ -351,7 +351,7 @@ Simulation checks
    * - mcc_placement, mcc_placement_write
      - ``a_layout_apart``, ``a_read_location``, ``a_read_zero``, ``a_place_case``, ``a_repack_exact``, ``a_patch``, ``a_write_location``, ``a_write_inside``, ``a_write_apart``, ``a_need_class``, ``a_repack_layout``. ``a_placed_layout`` is checked by ``a_entry_layout`` with ``a_layout_apart``
      - ``coo_mcc_meta_chk``, on every lookup in M4 that found its entry and is not locked, and on every entry written to the cache
-   * - mcc_free_list
+   * - mcc_list_stack
      - ``a_kept_once``, ``a_one_in_flight``, ``a_pop_owned``
      - ``coo_mcc_al_list_chk``, on every list, following block 8
 

@@ -7,11 +7,11 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --top coo_mcc_free_list -G ENTRIES=4 -G BEAT_WORDS=2 coo_pkg.sv coo_mcc_pkg.sv coo_mcc_al_list.sv coo_mcc_free_list.sv
-prep -top coo_mcc_free_list
+read_slang --top coo_mcc_list_stack -G ENTRIES=4 -G BEAT_WORDS=2 coo_pkg.sv coo_mcc_pkg.sv coo_mcc_al_list.sv coo_mcc_list_stack.sv
+prep -top coo_mcc_list_stack
 
 [files]
 ../rtl/pkg/coo_pkg.sv
 ../rtl/mcc/coo_mcc_pkg.sv
 ../rtl/mcc/alloc/coo_mcc_al_list.sv
-coo_mcc_free_list.sv
+coo_mcc_list_stack.sv

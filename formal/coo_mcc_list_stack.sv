@@ -1,5 +1,5 @@
 // One free list over an abstract memory stack, for the proof that no block number is lost or duplicated.
-module coo_mcc_free_list
+module coo_mcc_list_stack
   import coo_pkg::AXI_DATA_W;
   import coo_pkg::AXI_STRB_W;
   import coo_mcc_pkg::*;
