@@ -48,6 +48,8 @@ def line_class(text):
 
 def unit_of(path):
     parts = Path(path).parts
+    if len(parts) > 3 and parts[:2] == ("rtl", "mcc"):
+        return f"mcc/{parts[2]}"
     return parts[1] if len(parts) > 2 and parts[0] == "rtl" else Path(path).parent.name
 
 
