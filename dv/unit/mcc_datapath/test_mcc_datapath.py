@@ -30,6 +30,10 @@ AR_AFTER_CMD = 1
 RET_AFTER_LAST_BEAT = 2
 ADDED_LIMIT = 14  # the specification's limit on the whole controller
 
+# Cycle watchdog of every test, about 14 times the longest passing run. A command that never
+# completes holds its tag, and the tag wait would otherwise spin until the wall-clock limit.
+WATCHDOG_US = 100
+
 
 def line_beats(addr, size):
     first = addr // BEAT_BYTES
@@ -618,7 +622,7 @@ async def start_bench(dut, reorder=False, latency=0):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_write_then_read(dut):
     """Packed lines are written with strobes on their segments only and read back aligned."""
     bench = await start_bench(dut)
@@ -636,7 +640,7 @@ async def test_write_then_read(dut):
     await bench.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_random_traffic(dut):
     """Mixed reads, writes, gathers and write-outs under backpressure, with the other clients busy."""
     bench = await start_bench(dut)
@@ -682,7 +686,7 @@ async def random_traffic(bench, steps=1500):
     )
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_read_latency(dut):
     """AR leaves a fixed cycle after the command, and the line a fixed two cycles after its last beat."""
     bench = await start_bench(dut)
@@ -721,7 +725,7 @@ async def stream(bench, lines):
     return beats, span
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_read_stream(dut):
     """A stream of reads keeps the read data channel busy in every cycle."""
     bench = await start_bench(dut)
@@ -737,7 +741,7 @@ async def test_read_stream(dut):
     assert span == beats, f"{span - beats} beat slots lost"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_space_reserve(dut):
     """With AR held off, space falls in time for every command still in the pipeline."""
     bench = await start_bench(dut)
@@ -764,7 +768,7 @@ async def test_space_reserve(dut):
     bench.check_image(0, 0x80000)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_drain_check(dut):
     """drain_busy covers queued and outstanding pipeline commands of the page, not repack commands."""
     bench = await start_bench(dut)
@@ -801,7 +805,7 @@ async def drain_busy(bench, page):
     return busy
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_errors(dut):
     """Failing beats give SLVERR completions, and error events for pipeline commands only."""
     bench = await start_bench(dut)
@@ -832,7 +836,7 @@ async def test_errors(dut):
     assert any(bench.faulty(a, s) for a, s in lines), "no failing line drawn"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """A reset in mid-traffic drops everything, and a command in the first cycle after it works."""
     bench = await start_bench(dut)
@@ -876,14 +880,14 @@ async def test_reset_mid_traffic(dut):
     bench.check_image(0, 0x80000)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_reordered_memory(dut):
     """Random traffic against a memory that answers IDs out of order and interleaves read bursts."""
     bench = await start_bench(dut, reorder=True)
     await random_traffic(bench, steps=2500)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_errors_same_cycle(dut):
     """A failing read and a failing write completing in one cycle give two error events."""
     bench = await start_bench(dut, reorder=True)
@@ -902,7 +906,7 @@ async def test_errors_same_cycle(dut):
     assert bench.errors == expected, f"events {bench.errors}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_stream_memory_latency(dut):
     """With a memory latency of about 100 ns, a read stream at one command per cycle loses no beat slot."""
     bench = await start_bench(dut, reorder=True, latency=MEMORY_LATENCY)

@@ -168,6 +168,30 @@ async def test_pipeline_errors(dut):
 
 
 @cocotb.test()
+async def test_downstream_write_errors(dut):
+    """A write whose data write or repack meets a downstream error gets BRESP SLVERR, and others go on."""
+    bench = Bench(dut, cocotb.RANDOM_SEED)
+    bench.repack_rate = 0.0
+    await bench.start()
+    rng = bench.rng
+    bench.write(0, 0x3800, full_beats(pattern(rng, "random")))
+    await bench.run_until_idle()
+
+    # Data write to a mapped page, then repacks of an unmapped and of a mapped page
+    await fail_case(bench, lambda: bench.write(1, 0x3840, full_beats(pattern(rng, "random"))),
+                    {"res": None, "resp": SLVERR})
+    await fail_case(bench, lambda: bench.write(2, 0x4800, full_beats(pattern(rng, "small"))),
+                    {"res": None, "resp": SLVERR})
+    await fail_case(bench, lambda: bench.write(3, 0x3880, full_beats(pattern(rng, "random"))),
+                    {"res": None, "resp": SLVERR, "repack": True})
+
+    bench.write(4, 0x38C0, full_beats(pattern(rng, "small")))
+    bench.read(4, 0x3800, length=1)
+    await bench.run_until_idle()
+    assert len(bench.completed) == 6
+
+
+@cocotb.test()
 async def test_replays(dut):
     """Every replay reason holds its request until the level clears, in age order."""
     bench = Bench(dut, cocotb.RANDOM_SEED)

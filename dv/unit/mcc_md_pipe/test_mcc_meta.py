@@ -176,6 +176,7 @@ class Bench:
         self.next_block = 0x1000
         self.retry = {}
         self.last_candidate = None   # (cycle, page) of a write that may have locked its page
+        self.check_lock_page = False
         self.stats = dict(ISSUED=0, ZERO=0, DONE=0, REPACK=0, REPLAY=0, ERROR=0, INFL=0, SLVERR=0)
         self.reasons = {name: 0 for name in MRSN}
         self.errors = []
@@ -372,6 +373,10 @@ class Bench:
             if reason == MRSN["LOCKED"]:
                 ahead = self.last_candidate == (self.cycle - 1, req["page"])
                 assert locked or ahead, f"{name}: replayed as locked, lock {self.lock}"
+                # The front end holds a locked request only while the retry lock names its page.
+                if self.check_lock_page and locked and not ahead:
+                    assert self.retry["lock_valid"] and self.retry["lock_page"] == req["page"], \
+                        f"{name}: replayed as locked, retry lock {self.retry['lock_valid']} page {self.retry['lock_page']:#x}"
             else:
                 assert not locked, f"{name}: locked page answered with reason {reason}"
             if reason == MRSN["REPACK_BUSY"]:
@@ -798,6 +803,28 @@ async def test_writeback_error_and_mshr_full(dut):
         bench.request("READ", page, 7)
     await bench.run_until_idle()
     assert bench.reasons["MSHR_FULL"] > 0, "no lookup met full MSHRs"
+
+
+@cocotb.test()
+async def test_lock_names_its_page(dut):
+    """While a repack holds its page, the retry lock names that page for every request replayed on it."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    bench.check_lock_page = True
+    bench.unlock_rate = 0.0
+    page = page_of(90, 3)
+    other = page_of(91, 5)
+    bench.preload(page, layout([4] * 8 + [0] * 56, 0, bench.fresh_block(0)))
+    bench.preload(other, bench.random_entry())
+    bench.request("WRITE", page, 20, 4)
+    for line in range(12):
+        bench.request("READ", page, line)
+        bench.request("READ", other, line)
+    await bench.run_until_idle()
+    assert bench.reasons["LOCKED"] > 0, "no request waited for the lock"
+    assert bench.stats["REPACK"] >= 1
+    await bench.flush()
+    bench.check_image([page, other])
 
 
 @cocotb.test()

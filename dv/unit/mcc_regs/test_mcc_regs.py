@@ -745,6 +745,30 @@ async def test_interrupt(dut):
 
 
 @cocotb.test()
+async def test_interrupt_clear_per_bit(dut):
+    """A write to IRQ_STATUS clears only the bits written as 1, and a byte without its strobe keeps its bits."""
+    bench = await start(dut)
+    status = offset("IRQ_STATUS")
+    error = place("IRQ_STATUS", "ERROR", 1)
+    pool = place("IRQ_STATUS", "POOL_EMPTY", 1)
+
+    await bench.events(**error_inputs({0: (CODES["DATA_WRITE"], 0x140)}))
+    await bench.events(pool_empty=1)
+    assert await bench.read(status) == error | pool
+
+    await bench.write(status, 0)
+    assert await bench.read(status) == error | pool
+    await bench.write(status, error | pool, strb=0b1110)
+    assert await bench.read(status) == error | pool
+    await bench.write(status, error)
+    assert await bench.read(status) == pool
+    await bench.write(status, pool)
+    assert await bench.read(status) == 0
+    await bench.write(offset("ERR_INFO"), place("ERR_INFO", "VALID", 1))
+    bench.check()
+
+
+@cocotb.test()
 async def test_random_traffic(dut):
     """Random APB reads and writes against random events keep every response and value as the map gives it."""
     bench = await start(dut)
