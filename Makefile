@@ -390,7 +390,7 @@ coverage:
 
 # MUTANTS
 mutants:
-	dv/scripts/run_mutants.sh
+	JOBS=$(JOBS) VENV=$(VENV) dv/scripts/run_mutants.sh
 
 # PROTOCOL MODELS
 model:
