@@ -2,14 +2,16 @@ Mutants
 =======
 
 We measure the strength of the tests by planting one-line faults in copies
-of the RTL and checking that the tests catch them. The faults are listed in
-``dv/mutants/mutants.tsv``, one row per mutant:
+of the RTL and checking that the tests catch them. The slice and the
+compression controller each have a share of 30 drawn rows. The faults are
+listed in ``dv/mutants/mutants.tsv``, one row per mutant:
 
 =========  ==================================================================
 Column     Meaning
 =========  ==================================================================
 id         ``m`` and a number, never reused
-unit       folder of the RTL under ``rtl/``
+unit       folder of the RTL under ``rtl/`` (``mcc/frontend`` for the
+           controller's front end)
 file       RTL file from the repository root
 line       line number in that file
 class      ``control`` (conditions and assignments of valid, ready, state
@@ -29,7 +31,9 @@ the draws come from control logic. The fault of each line is picked from
 ``dv/mutants/operators.txt``, which lists every operator as a regular
 expression and its replacement. A draw only appends rows and never takes a
 line that already has one. A row leaves the table only when its line no
-longer exists or its mutant does not build.
+longer exists or its mutant does not build. Such a row is replaced by a draw
+from its own unit, and ``-c control`` or ``-c data`` restricts that draw to
+the class of the row it replaces.
 
 Rows that have left the table:
 
@@ -47,9 +51,74 @@ m027   Its line set the pool need of a clean fill dropped with
        removed. m036 was drawn from the tag pipeline in its place.
 =====  ================================================================
 
+Eleven of the controller's drawn rows did not build. The simulator refuses
+an enum-typed variable or field tied to ``'0`` without a cast, and an enum
+name moved onto the value that another name of the same enum holds. The
+draw reads no types, so such lines stay candidates. Each of these rows was
+replaced by a draw of one row from its own unit and class, and a
+replacement that did not build was replaced in turn.
+
+.. list-table:: Controller rows that do not build
+   :header-rows: 1
+
+   * - Row
+     - Unit and class
+     - Fault
+     - Drawn in its place
+   * - m048
+     - front end, control
+     - ``'0`` into an enum-typed state
+     - m067
+   * - m053
+     - meta, control
+     - ``'0`` into an enum-typed field
+     - m068
+   * - m054
+     - meta, control
+     - ``'0`` into an enum-typed state
+     - m069
+   * - m055
+     - meta, control
+     - ``'0`` into an enum-typed reason
+     - m070
+   * - m057
+     - meta, data
+     - enum name moved onto the value of another
+     - m071
+   * - m061
+     - registers, control
+     - ``'0`` into an enum-typed state
+     - m072
+   * - m070
+     - meta, control
+     - enum name moved onto the value of another
+     - m073
+   * - m071
+     - meta, data
+     - enum name moved onto the value of another
+     - m074
+   * - m072
+     - registers, control
+     - ``'0`` into an enum-typed state
+     - m075
+   * - m074
+     - meta, data
+     - enum name moved onto the value of another
+     - m076
+   * - m076
+     - meta, data
+     - enum name moved onto the value of another
+     - m077
+
 .. code-block:: sh
 
    dv/scripts/draw_mutants.sh -n 8 -s compress=compressor rtl/compress/*.sv
+   dv/scripts/draw_mutants.sh -n 30 -s mcc/frontend=mcc_frontend \
+       -s mcc/meta=mcc_md_pipe -s mcc/datapath=mcc_datapath \
+       -s mcc/axi=mcc_datapath -s mcc/repack=mcc_repack \
+       -s mcc/alloc=mcc_alloc -s mcc/regs=mcc_regs \
+       rtl/mcc/{frontend,meta,datapath,axi,repack,alloc,regs}/*.sv
+   dv/scripts/draw_mutants.sh -n 1 -c control -s mcc/regs=mcc_regs rtl/mcc/regs/*.sv
 
 Running
 -------
@@ -102,3 +171,55 @@ m029   the T2 decision alone, with ``free_way`` left unmatched so that
 
 The times are eqy's wall times in ``dv/scripts/run_mutants.sh m010 m029``
 on the shared build machine.
+
+Controller rows
+---------------
+
+The controller's 30 rows are drawn from its seven units under
+``rtl/mcc/``. The compressor and decompressor that it shares with the slice
+keep their rows in the slice's share, and the top level, the interfaces and
+the checkers are not drawn from. Every row runs against its unit's own
+suite, so a unit's rows join ``make mutants`` as soon as its suite passes,
+without waiting for the top level. Each of these suites took 4 to 32 s on
+the shared build machine.
+
+=========  ===========  ====  =======  ================
+Unit       Logic lines  Rows  Control  Suite
+=========  ===========  ====  =======  ================
+frontend   371          5     3        ``mcc_frontend``
+meta       585          9     5        ``mcc_md_pipe``
+datapath   277          4     2        ``mcc_datapath``
+axi        161          2     1        ``mcc_datapath``
+repack     195          3     0        ``mcc_repack``
+alloc      232          3     2        ``mcc_alloc``
+regs       296          4     2        ``mcc_regs``
+total      2,117        30    15
+=========  ===========  ====  =======  ================
+
+The plan gives the extra control row of a unit with an odd share to the
+units in name order until half of the draws are control, so the repack
+engine's three rows are all data rows.
+
+All 30 rows are killed, and none is proved equivalent or waived. Three rows
+survived their suites as first written and are killed by a test added for
+them. Expected values come from the interface specification and the
+suites' own stand-ins:
+
+=====  ===============================================  ===================================
+Row    Test                                             Checks
+=====  ===============================================  ===================================
+m047   ``mcc_frontend::test_downstream_write_errors``   a write whose data write or repack
+                                                        meets a downstream error gets BRESP
+                                                        SLVERR
+m063   ``mcc_regs::test_interrupt_clear_per_bit``       a write to IRQ_STATUS clears only
+                                                        the bits written as 1 in bytes with
+                                                        their strobe
+m073   ``mcc_md_pipe::test_lock_names_its_page``        a request replayed on a locked page
+                                                        sees the retry lock name its page,
+                                                        which is what the front end waits on
+=====  ===============================================  ===================================
+
+m040 keeps ARVALID of the downstream port low. The data path suite then waited
+for a free tag until the wall-clock limit, so its tests now carry a cycle
+watchdog of 100 us (50,000 cycles, about 14 times the longest passing
+test), and the row is killed by it.
