@@ -223,3 +223,8 @@ m040 keeps ARVALID of the downstream port low. The data path suite then waited
 for a free tag until the wall-clock limit, so its tests now carry a cycle
 watchdog of 100 us (50,000 cycles, about 14 times the longest passing
 test), and the row is killed by it.
+
+``make mutants JOBS=2`` ran all 61 rows of both blocks in 21.5 min of wall
+time on the shared build machine, with other simulations running beside
+it. It ended with 56 rows killed, 3 proved equivalent and the slice's 2
+waived rows.

@@ -642,6 +642,8 @@ We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on 
      - 16 min, and 16.5 min with the install
      - 29 min
 
+The mutants figures are for the slice's 31 rows. With the controller's 30 rows added, ``make mutants JOBS=2`` took 21.5 min on the shared build machine while other simulations ran beside it.
+
 The longest single jobs are the simulation of top_capacity (5.3 min under the simulator in this run) and the build of the top-level Verilator model (1.9 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a ``make coverage`` run after the last RTL change, which moved the tag pipeline's victim pick into a function and removed one line and two branches from the count.
 
 Netlist simulation

@@ -115,7 +115,8 @@ make formal
 | Routed netlist against the RTL | proved equal | no routed netlist; the second round's netlist after global routing was not decided within one hour; in the first round the synthesized netlist and the netlist after global routing were proved equal | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits | `make pnr` (`make test-gl_smoke`) |
 | Line and branch coverage | at least 90% | 98.4% lines, 96.6% branches, every cover point hit | `make coverage` |
-| Planted faults (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Planted faults in the slice (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
 
 ## Verification
 
