@@ -49,6 +49,10 @@ m027   Its line set the pool need of a clean fill dropped with
        allocation disabled. Pool claims now count only operations that
        take pool entries, so nothing read that value and the line was
        removed. m036 was drawn from the tag pipeline in its place.
+m038   Its line loaded a refilled word into the free-list cache from the
+       beat register by a computed offset. The allocator now selects each
+       entry's word through its own multiplexer, so the line is gone.
+       m078 was drawn from the allocator's control lines in its place.
 =====  ================================================================
 
 Eleven of the controller's drawn rows did not build. The simulator refuses
