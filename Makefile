@@ -392,7 +392,7 @@ coverage:
 
 # MUTANTS
 mutants:
-	dv/scripts/run_mutants.sh
+	JOBS=$(JOBS) VENV=$(VENV) dv/scripts/run_mutants.sh
 
 # PROTOCOL MODELS
 model:
