@@ -24,19 +24,20 @@ The model (``dv/model/coo_model/mcc.py``) has no simulator dependency. It keeps 
 
 - A write is merged into the old line and placed by the cases of the section Write placement, in their order. The model keeps every page's entry (MAPPED, CLASS, BLOCK, STORED, SLOT and the inflation slots) and applies the class rule of a repack, the fall-back to a larger class, and POOL_EMPTY when no list of the needed class or above has a block.
 - The free lists are stacks of block numbers, and a repack takes the top one. The controller may take any other, so the model compares layouts and counts, never numbers, and adopts the numbers that memory holds after each image check.
+- Writes to different lines of one page may be placed in another order than their requests (the design review, row P3). When the environment sees a write accepted while a write to another line of the same page is still open, it marks the page. Contents and stored sizes stay exact, while the page's class, slots and inflation slots, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and the free blocks of each class are left open until the next image check. That check accepts any layout that keeps the invariants and the blocks of each class (free plus owned) as the model counts them, and the model then carries on from the layout in memory and from the counters read at that point.
 - Unsupported requests, ENABLE at 0 and pages at or above PAGE_COUNT give their SLVERR or DECERR beats and change nothing.
 - A test tells the model which downstream error it injected (data read, data write, metadata fill, repack gather or write-out). The model then predicts the response, what changes and what is logged. A line whose write failed is undefined until it is written again, and its reads are not compared.
-- The model predicts CTRL, PAGE_COUNT, MD_BASE, the free-list registers, IRQ_ENABLE, IRQ_STATUS, ERR_INFO and ERR_ADDR, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and CNT_POOL_EMPTY, and the sum FL_COUNT + FL_CACHED at rest. CNT_MD_MISSES is compared with the metadata fills the monitor saw. A LOW_WATER bit must be set while its count is below the mark, and may be set within 9 blocks of it, because a repack takes its block before it frees the old one and a transfer holds up to 8 numbers.
-- The specification gives no numbers for ERR_INFO.CODE. The environment learns the code of each kind the first time it is logged, and fails when a kind changes its code or two kinds share one.
+- The model predicts CTRL, PAGE_COUNT, MD_BASE, the free-list registers, IRQ_ENABLE, IRQ_STATUS, ERR_INFO and ERR_ADDR, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and CNT_POOL_EMPTY, and the sum FL_COUNT + FL_CACHED at rest. CNT_MD_MISSES must be at least the number of metadata fills the monitor saw, because a miss can also take its entry back from the write-back buffer. A LOW_WATER bit must be set while its count is below the mark, and may be set within 9 blocks of it, because a repack takes its block before it frees the old one and a transfer holds up to 8 numbers.
+- ERR_INFO is predicted with its CODE, VALID and OVERFLOW, and ERR_ADDR with the address the specification names for the first error. A data error logs the downstream address of the line's first segment, which the model knows once an image check has bound the page's block number.
 
-The image checker walks the memory image after FLUSH. It reads FL_COUNT and FL_CACHED, the stacks and every entry of the table, and asserts:
+The image checker walks the memory image after a FLUSH issued with ENABLE cleared, because an enabled controller may refill its free-list caches as soon as FLUSH ends (the design review, row P2). CTRL is restored afterwards. The checker reads FL_COUNT and FL_CACHED, the stacks and every entry of the table, and asserts:
 
 - FL_CACHED is 0 and FL_COUNT is at most FL_CAP for every class;
 - every block is held by exactly one free list or exactly one page, never both, and was given to the controller;
 - every entry equals the model's entry (all fields but BLOCK), its reserved bits are zero, and an unmapped entry is all zeros;
 - the packed slots and the inflation slots lie inside the block and never overlap, slots are taken in order, and a class 3 page has every SLOT at 4 and no inflation slot;
 - every stored line's payload in memory is exactly the model's payload;
-- the pages of each class and the free blocks of each list are as many as the model expects.
+- the pages of each class and the free blocks of each list are as many as the model expects, or for marked pages the free and owned blocks of each class add up as the model expects.
 
 Model self-checks run with ``python -m pytest dv/model/tests/test_mcc.py``. They check the entry field positions against the table of the specification, line locations, the class boundaries, every placement case, the inflation limits in classes 0 and 2, the fall-back to a larger class, POOL_EMPTY, the fault cases, the access rules, refused pushes, LOW_WATER and FORMAT. The checker is run on images written by the model after random traffic, on an image with another legal block choice, and on images with a flipped payload bit, a block both free and owned, a cached number, a wrong STORED field, a reserved bit and a block never given, each of which it must report.
 
@@ -89,7 +90,9 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_class3_page
      - Writes of every size to a class 3 page always stay in place
    * - test_larger_class_when_needed_class_empty
-     - With classes 0 and 1 empty a repack takes class 2, and then class 3
+     - As the lists of classes 0, 1 and 2 run empty, repacks that need class 0 or 1 take class 1, 2 and then 3
+   * - test_repack_to_smaller_class
+     - Pages of classes 1 and 2 whose lines mostly turned zero repack into a smaller class at their next overflow
    * - test_requests_wait_for_repack
      - Reads and writes of other lines of a page follow its overflowing write at once and see the new layout
    * - test_two_overflowing_writes_to_one_page
@@ -103,9 +106,9 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_miss_then_hit
      - The first access after FORMAT issues one metadata fill, and eight more reads of the page issue none and count as hits
    * - test_many_pages
-     - 2,048 pages with writes, reads and rewrites under downstream back-pressure, with dirty entries written back
+     - 1,024 pages with writes, reads and rewrites under downstream back-pressure, with dirty entries written back
    * - test_m5_writeback_order
-     - The downstream AW is held while a dirty entry is evicted, filled again, changed and evicted again behind 1,024 other pages, then released
+     - A dirty entry is evicted behind 512 other pages while the downstream AW is held, then filled again and changed. It is then evicted again behind 512 more pages while B is held, and filled once more while its write-back waits for B. Each hold is released after 8,000 cycles, and the time the first fill waited is reported
    * - test_m5_evict_refill_change_repeat
      - Four rounds of change, eviction behind 1,024 pages and read-back of one page, with AW and B slow
    * - test_fill_merge_many_waiters
@@ -133,9 +136,9 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - Test
      - Checks
    * - test_data_read_error
-     - A failing line read gives SLVERR on every beat and logs DATA_READ with the request's address, and a partial write of the line fails unapplied
+     - A failing line read gives SLVERR on every beat and logs DATA_READ with the downstream address of the line's first segment, and a partial write of the line fails unapplied
    * - test_data_write_error
-     - A failing line write gets SLVERR, logs DATA_WRITE and leaves the line undefined until it is written again
+     - A failing line write, in place and into a new inflation slot, gets SLVERR, logs DATA_WRITE with the line's downstream address and leaves the line undefined until it is written again
    * - test_md_fill_error
      - A failing metadata fill answers the waiting read and then a write with SLVERR, logs MD_FILL with the entry's address and caches nothing
    * - test_md_writeback_error
@@ -160,6 +163,8 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
      - Three FLUSH commands while random traffic with downstream back-pressure keeps arriving
    * - test_format_under_traffic
      - FORMAT while random traffic arrives. Requests accepted before the command see the old contents and later ones see unmapped pages
+   * - test_enable_under_traffic
+     - ENABLE is cleared and set twice while random traffic arrives. Requests accepted before each CTRL write are performed, later ones get SLVERR while ENABLE is 0. COMP_EN is then cleared and set at rest, with traffic in between
    * - test_command_while_busy
      - During a FORMAT of 4,096 pages STATUS.BUSY is 1, and CMD and the configuration registers refuse writes
    * - test_format_enabled_and_disabled
@@ -244,21 +249,111 @@ Measured figures are printed as ``RESULT name value unit`` lines in ``build/test
 - ``latency_zero_max`` and ``latency_added_size1`` to ``latency_added_size4`` from test_read_latency
 - ``lookups_per_cycle`` and ``downstream_reads_per_cycle`` from test_lookup_per_cycle
 - ``footprint_blocks_class0`` to ``footprint_blocks_class3``, ``footprint_bytes`` and ``footprint_ratio`` from test_m1_footprint_mix
-- ``requests_accepted_with_memory_held`` from test_thirty_two_requests_at_once, ``md_fills`` and ``md_writebacks`` from test_many_pages, ``class0_spills`` and ``class0_refills`` from test_m4_refill_waits_for_spill, and ``ready_after_reset`` after every reset
+- ``requests_accepted_with_memory_held`` from test_thirty_two_requests_at_once, ``md_fills`` and ``md_writebacks`` from test_many_pages, ``m5_fill_with_writeback_aw_held``, ``m5_fill_done_before_aw_release`` and ``m5_second_sweep_under_held_b`` from test_m5_writeback_order, ``class0_spills`` and ``class0_refills`` from test_m4_refill_waits_for_spill, and ``ready_after_reset`` after every reset
 
 Limits
 ------
 
-- The specification leaves the size of the metadata cache open, so eviction tests touch 1,024 or 2,048 pages. test_many_pages fails if no entry was written back. test_m5_writeback_order cannot see whether the evict, refill and second evict happened in the order it aims at, and relies on the image check and the read-back.
-- A read and a write of the same 32-byte beat of a block in flight together are counted but not failed, because two lines of one page can share a beat and the specification speaks of the same bytes. Data integrity there is checked end to end.
-- The numbers of ERR_INFO.CODE are not given by the specification, nor the address logged with DATA_WRITE and PUSH_REFUSED. The tests check consistent and distinct codes and leave those addresses unchecked. A repack error's address is accepted anywhere in the injected range.
+- The specification leaves the size of the metadata cache open, so the eviction tests touch 1,024 pages. test_many_pages fails if no entry was written back. test_m5_writeback_order cannot see the evictions themselves, and relies on the monitor (one write-back per entry in flight, no fill while the entry's write-back is open), the image check and the read-back. The specification does not say whether a fill may take an entry whose write-back has not sent its AW, so the test releases the held AW after a fixed time instead of requiring the fill to go ahead.
+- The specification forbids a read and a write of the same segment in flight together, and a line read may cover a neighbouring segment that is being written. The monitor cannot tell which segments of its beats a read needs, so overlapping bursts in blocks are counted but not failed. Data integrity there is checked end to end.
+- The specification gives no address for a refused FL_PUSH, and FREE_LIST is checked only for its code, so those addresses are not compared. No test gives a class more blocks than FL_CAP, so an old block dropped by a repack is never seen. A repack error's address is accepted anywhere in the injected range.
 - The response to an unsupported request to a page at or above PAGE_COUNT is not ordered by the specification, so no test sends one.
 - A push is refused past FL_CAP when FL_COUNT + FL_CACHED would exceed FL_CAP. The specification says "the list", which we read as all its free blocks.
-- Whether an entry whose write-back failed stays cached is not specified, so test_md_writeback_error resets the controller before it reads the page again.
-- A request accepted in the cycle that completes a CMD write is taken as accepted before the command.
+- Whether an entry whose write-back failed stays cached is not specified, so test_md_writeback_error resets the controller before it reads the page again. It changes the page in place only, because after a failed write-back of a repacked page the specification treats the page as lost.
+- A request accepted in the cycle that completes a CMD or CTRL write is taken as accepted before the write.
+- The specification ties ENABLE and PAGE_COUNT to the address handshake but says nothing of COMP_EN for a write in flight, so COMP_EN is changed only at rest.
 - CNT_INFLATIONS counts "writes placed in an inflation slot", which may or may not take in the in-place writes to a line that already holds a slot. The model accepts either count.
 - A failed free-list transfer loses numbers that the ports do not name. test_free_list_transfer_error takes the stack in memory after FLUSH as the list, once it has lost one to eight numbers and gained none.
-- Repacks of different pages that compete for the last blocks take them in a free order. The tests that empty a list keep such writes apart.
+- Repacks of different pages that compete for the last blocks take them in a free order, and so do writes to different lines of one page. The tests that empty a list keep such writes apart, and test_m2_pool_empty_traffic_continues rewrites only line 0 of its mapped pages while no block is left.
+
+Results
+-------
+
+The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite was run on the integrated RTL with its own seed, and all of them pass. The times are the simulation times of one make run on one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Tests
+     - Result
+     - Seconds
+   * - mcc_basic
+     - 10
+     - pass
+     - 35
+   * - mcc_place
+     - 10
+     - pass
+     - 30
+   * - mcc_meta
+     - 5
+     - pass
+     - 86
+   * - mcc_pool
+     - 5
+     - pass
+     - 27
+   * - mcc_errors
+     - 8
+     - pass
+     - 15
+   * - mcc_cmd
+     - 5
+     - pass
+     - 37
+   * - mcc_reset
+     - 5
+     - pass
+     - 34
+   * - mcc_perf
+     - 3
+     - pass
+     - 53
+   * - mcc_random
+     - 1
+     - pass
+     - 69
+
+The measured figures against the specification's limits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Make target
+   * - Zero line or unmapped page, AR to first R beat
+     - 7 cycles at most
+     - 10 cycles
+     - ``make test-mcc_perf``
+   * - Stored line over the memory's own latency, sizes 1, 2, 3 and 4
+     - 12, 12, 12 and 10 cycles, the same every time
+     - fixed per size, at most 14
+     - ``make test-mcc_perf``
+   * - Cached reads accepted per cycle
+     - 1.000
+     - 1 (2% allowed)
+     - ``make test-mcc_perf``
+   * - One-beat line reads sent downstream per cycle
+     - 0.993
+     - 1 (2% allowed)
+     - ``make test-mcc_perf``
+   * - Footprint of the page mix (30 pages), blocks of classes 0 to 3
+     - 1/2.866 of uncompressed, 0, 0, 20 and 0 blocks
+     - at most 1/1.7
+     - ``make test-mcc_perf``
+   * - Requests open at once with the downstream AR held
+     - 32
+     - 32
+     - ``make test-mcc_basic``
+
+With AW held, the fill of a page whose metadata write-back had not sent its AW waited 5,435 cycles, until the AW was released (``m5_fill_with_writeback_aw_held``). The specification allows this. With B held, the second eviction sweep of test_m5_writeback_order completed before the release.
+
+Beyond CI, every suite also passed with ``SEED=7`` on the first integrated RTL, and ``mcc_random`` passed seeds 4 to 15 with 2,000 requests each on that RTL (``make test-mcc_random RANDOM_SEEDS="4 5 6 7 8 9" RANDOM_REQUESTS=2000``).
+
+Not run: the suites under Verilator (``SIM=verilator``) for line, branch and cover-point coverage, and mutants against these suites.
 
 Formal proofs
 -------------

@@ -239,7 +239,8 @@ def test_pool_empty_refuses_and_logs():
     assert model.line(line_addr(1, 3)) == bytes(64)
     assert model.irq_status & (IRQ_ERROR | IRQ_POOL_EMPTY) == IRQ_ERROR | IRQ_POOL_EMPTY
     assert model.cnt_pool_empty == 1
-    assert model.errors[0].kind == "POOL_EMPTY" and model.errors[0].addresses == (request.addr, request.addr + 1)
+    line = request.addr & ~63
+    assert model.errors[0].kind == "POOL_EMPTY" and model.errors[0].addresses == (line, line + 1)
     model.push(0, blocks(0, 2)[1])
     assert model.write(request, beats) == OKAY
     assert model.entry(1).mapped
@@ -288,7 +289,9 @@ def test_merge_read_error_not_applied():
     model.faults.add(("data_read", 0, 0))
     assert model.write(Burst(line_addr(0, 0), 0, 0), [(0xFF, 1)]) == SLVERR
     assert model.line(line_addr(0, 0)) == rep8(7)
-    assert model.errors[0].kind == "DATA_READ"
+    address = model.entry(0).address(0)
+    assert model.errors[0].kind == "DATA_READ" and model.errors[0].addresses == (address, address + 1)
+    assert model.register_read(OFFSET["ERR_INFO"]).matches(ERR_VALID | 1)
 
 
 def test_md_fill_error_on_read():
@@ -325,7 +328,7 @@ def test_push_refused():
     assert model.push(1, 6)
     assert [error.kind for error in model.errors] == ["PUSH_REFUSED"] * 3
     info = model.register_read(OFFSET["ERR_INFO"])
-    assert info.matches(ERR_VALID | ERR_OVERFLOW | 0x7)
+    assert info.matches(ERR_VALID | ERR_OVERFLOW | 8)
     model.register_write(OFFSET["ERR_INFO"], ERR_VALID)
     assert model.register_read(OFFSET["ERR_INFO"]).matches(0)
 
@@ -462,3 +465,31 @@ def test_payload_matches_compression_module():
     model.write_line(line_addr(0, 0), data)
     assert model.payloads[line_addr(0, 0)] == compress(data)
     assert class_bytes(3) == 4096
+
+
+def test_free_placement_order_is_accepted():
+    rng = random.Random(12)
+    writes = [(line_addr(0, line), random_line(rng) if line % 3 else small_integer_line(rng)) for line in range(24)]
+    ours = model_with(pages=2)
+    for addr, data in writes:
+        ours.write_line(addr, data)
+    theirs = model_with(pages=2)
+    shuffled = list(writes)
+    rng.shuffle(shuffled)
+    for addr, data in shuffled:
+        theirs.write_line(addr, data)
+    memory, counts = image_of(theirs)
+    assert check_image(ours, memory.read, counts, [0] * 4, universe()) != [] or \
+        ours.entry(0).layout() == theirs.entry(0).layout()
+    ours.mark_loose(0)
+    assert check_image(ours, memory.read, counts, [0] * 4, universe()) == []
+    ours.bind_blocks(memory.read, counts)
+    assert ours.entry(0) == theirs.entry(0) and not ours.loose_pages
+    assert ours.cnt_mapped == theirs.cnt_mapped
+
+    # Sizes stay exact under a free order
+    bad = theirs.entry(0).copy()
+    bad.stored[1] ^= 1
+    memory.write(MD_BASE, bad.to_bytes())
+    ours.mark_loose(0)
+    assert any("page 0" in problem for problem in check_image(ours, memory.read, counts, [0] * 4, universe()))

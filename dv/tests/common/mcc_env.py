@@ -9,7 +9,7 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
 
@@ -17,7 +17,7 @@ from coo_model import Scoreboard, Transaction
 from coo_model import mcc
 from coo_model.axi import BEAT_BYTES, INCR, LINE_BYTES, Burst, lane_strobes
 from coo_model.llc import full_line_write
-from coo_model.mcc import (CLASSES, CMD_FLUSH, CMD_FORMAT, COMP_EN, ENABLE, ENTRY_BYTES, ERR_CODE_MASK, ERR_VALID,
+from coo_model.mcc import (CLASSES, CMD_FLUSH, CMD_FORMAT, COMP_EN, ENABLE, ENTRY_BYTES, ERR_VALID,
                            OFFSET, STATUS_BUSY, MccModel, class_register)
 
 import mcc_cover
@@ -293,8 +293,7 @@ class MccEnv:
         self.completed = []
         self.universe = set()
         self.faults = []
-        self.error_codes = {}
-        self.pending_command = None
+        self.pending_writes = deque()  # (offset, value) of CMD and CTRL writes still on their way
         self.flushed = None  # free lists as memory held them at the last image check
         self.config = None
         self.traced = {int(text, 0) & ~(LINE_BYTES - 1) for text in os.environ.get("COO_TRACE_LINES", "").split(",")
@@ -364,6 +363,7 @@ class MccEnv:
     def _handshake(self, transaction):
         request = transaction.request
         if transaction.kind == "write":
+            self._watch_page_order(transaction)
             case = self.model.outcomes[-1][1] if self.model.outcomes else None
             transaction.case = case
             transaction.full = full_line_write(request, [strobe for _, strobe in transaction.beats]) \
@@ -377,6 +377,18 @@ class MccEnv:
             mcc_cover.sample_read_stored(entry.stored[line] if entry.mapped else "unmapped")
         if self.extra_handshake is not None:
             self.extra_handshake(transaction)
+
+    def _watch_page_order(self, transaction):
+        request = transaction.request
+        if not (self.model.enabled and mcc.supported(request) and self.model.in_range(request.addr)):
+            return
+        page = request.addr >> mcc.PAGE_SHIFT
+        for other in self.upstream.pending:
+            if other is transaction or other.kind != "write" or other.handshake_cycle is None:
+                continue
+            if other.request.addr >> mcc.PAGE_SHIFT == page and other.request.line != request.line:
+                self.model.mark_loose(page)
+                return
 
     # CLOCK LOOP
     async def _run(self):
@@ -396,18 +408,18 @@ class MccEnv:
             if self.ready_cycle is None:
                 self._wait_ready(cycle)
             self.upstream.step(cycle)
-            if self.pending_command is not None:
-                self._apply_command(cycle)
+            if self.pending_writes:
+                self._apply_write(cycle)
             self.downstream.step(cycle)
             self._watch(cycle)
 
-    def _apply_command(self, cycle):
+    def _apply_write(self, cycle):
         dut = self.dut
+        offset, value = self.pending_writes[0]
         if sample(dut.s_apb_psel) and sample(dut.s_apb_penable) and sample(dut.s_apb_pready) \
-                and sample(dut.s_apb_pwrite) and sample(dut.s_apb_paddr) == OFFSET["CMD"]:
-            self.model.register_write(OFFSET["CMD"], self.pending_command)
-            self.command_cycle = cycle
-            self.pending_command = None
+                and sample(dut.s_apb_pwrite) and sample(dut.s_apb_paddr) == offset:
+            self.model.register_write(offset, value)
+            self.pending_writes.popleft()
 
     def _check_reset_outputs(self, cycle, when):
         s = self.upstream.signal
@@ -449,6 +461,7 @@ class MccEnv:
         mcc_cover.sample_reset(len(self.upstream.pending), self.downstream.outstanding())
         self.dut.rst_n.value = 0
         self.upstream.drop_all()
+        self.pending_writes.clear()
         self.apb_idle()
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
@@ -649,13 +662,17 @@ class MccEnv:
         """Register write, with PSLVERR as the model predicts. apply=False leaves the model alone."""
         offset = self._offset(name_or_offset)
         expected_error = self.model.access_error(offset, True)
-        if offset == OFFSET["CMD"] and not expected_error:
-            # The command takes effect in the model at the edge that completes the write, after the
-            # upstream handshakes of that edge, in the clock loop.
-            self.pending_command = value
+        if offset in (OFFSET["CMD"], OFFSET["CTRL"]) and not expected_error:
+            # A command or new enables take effect in the model at the edge that completes the write, after
+            # the upstream handshakes of that edge, in the clock loop.
+            self.pending_writes.append((offset, value))
         elif apply:
             expected_error = self.model.register_write(offset, value)
         _, error, cycles = await self.apb_access(True, offset, value)
+        if self.pending_writes:
+            # The clock loop takes the write at the edge that completed it, which may run after this
+            # coroutine, so wait a moment within the cycle before the model is read again.
+            await Timer(1, unit="ps")
         if error != int(expected_error):
             self.error(f"APB write of {value:#x} to {offset:#x} PSLVERR {error}, expected {int(expected_error)}")
         return error, cycles
@@ -742,30 +759,28 @@ class MccEnv:
             await self.reg_read(name)
         for cls in range(CLASSES):
             await self.reg_read(class_register("CNT_MAPPED", cls))
+        # A miss can take its entry back from the write-back buffer without a fill, so misses bound fills.
         misses = await self.reg_read("CNT_MD_MISSES")
-        if misses != self.downstream.md_fills & 0xFFFFFFFF:
+        if misses is None or misses < self.downstream.md_fills & 0xFFFFFFFF:
             self.error(f"CNT_MD_MISSES reads {misses}, {self.downstream.md_fills} metadata fills were issued")
         counts, cached = await self.free_counts()
-        for cls in range(CLASSES):
-            if counts[cls] + cached[cls] != self.model.free_count(cls):
-                self.error(f"free list {cls}: FL_COUNT {counts[cls]} + FL_CACHED {cached[cls]}, the model"
-                           f" expects {self.model.free_count(cls)} free blocks")
+        if self.model.loose_pages:
+            if sum(counts) + sum(cached) != self.model.total_free():
+                self.error(f"FL_COUNT {counts} + FL_CACHED {cached}, the model expects {self.model.total_free()} free"
+                           f" blocks in all")
+        else:
+            for cls in range(CLASSES):
+                if counts[cls] + cached[cls] != self.model.free_count(cls):
+                    self.error(f"free list {cls}: FL_COUNT {counts[cls]} + FL_CACHED {cached[cls]}, the model"
+                               f" expects {self.model.free_count(cls)} free blocks")
         await self.check_error_log()
         self.check_irq()
 
     async def check_error_log(self):
         info = await self.reg_read("ERR_INFO")
-        expected, first = self.model.error_info()
+        _, first = self.model.error_info()
         if first is None or info is None or not info & ERR_VALID:
             return
-        code = info & ERR_CODE_MASK
-        known = self.error_codes.get(first.kind)
-        if known is not None and known != code:
-            self.error(f"ERR_INFO.CODE {code} for {first.kind}, which logged as {known} before")
-        owner = next((kind for kind, value in self.error_codes.items() if value == code and kind != first.kind), None)
-        if owner is not None:
-            self.error(f"ERR_INFO.CODE {code} for {first.kind} is also the code of {owner}")
-        self.error_codes[first.kind] = code
         mcc_cover.sample_error(first.kind)
         low = await self.reg_read("ERR_ADDR_LO", check=False)
         high = await self.reg_read("ERR_ADDR_HI", check=False)
@@ -785,17 +800,14 @@ class MccEnv:
             self.error(f"irq is {irq}, expected {'1' if must else '0' if not may else '0 or 1'}")
 
     async def flush_and_check(self, traffic=False):
-        """FLUSH, then walk the memory image through the table and assert the invariants."""
-        # The free-list caches refill as soon as FLUSH ends while ENABLE is 1, so the image is taken disabled.
-        ctrl = None
-        if not traffic and self.model.enabled:
-            ctrl, _, _ = await self.apb_access(False, OFFSET["CTRL"])
+        """FLUSH with ENABLE cleared, then walk the memory image through the table and assert the invariants.
+
+        ENABLE is cleared first because an enabled controller may refill its free-list caches at once after
+        FLUSH, and then memory alone no longer holds the state. CTRL is restored afterwards."""
+        ctrl = self.model.ctrl
+        if ctrl & ENABLE:
             await self.reg_write("CTRL", ctrl & ~ENABLE)
         await self.command(CMD_FLUSH, traffic)
-        if traffic and self.model.enabled:
-            ctrl, _, _ = await self.apb_access(False, OFFSET["CTRL"])
-            await self.reg_write("CTRL", ctrl & ~ENABLE)
-            await self.command(CMD_FLUSH, False)
         counts, cached = await self.free_counts()
         problems = mcc.check_image(self.model, self._ram_read, counts, cached, self.universe)
         for problem in problems[:40]:
@@ -803,7 +815,10 @@ class MccEnv:
         if not problems:
             self.model.bind_blocks(self._ram_read, counts)
             self.flushed = [list(blocks) for blocks in self.model.free]
-        if ctrl is not None:
+            if self.model.loose_counters:
+                self.model.rebase_counters(await self.reg_read("CNT_INFLATIONS", check=False),
+                                           await self.reg_read("CNT_REPACKS", check=False))
+        if ctrl & ENABLE:
             await self.reg_write("CTRL", ctrl)
         self.check()
         return counts

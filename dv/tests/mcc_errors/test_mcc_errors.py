@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from coo_model.axi import OKAY, SLVERR
-from coo_model.mcc import CMD_FLUSH, ENTRY_BYTES, IRQ_ERROR, TRANSFER_WORDS, LoggedError, free_list_words
+from coo_model.mcc import CMD_FLUSH, ENABLE, ENTRY_BYTES, IRQ_ERROR, TRANSFER_WORDS, LoggedError, free_list_words
 from mcc_env import FL_BASE, MccEnv
 from mcc_traffic import line_addr, line_of_size, random_line
 
@@ -71,6 +71,25 @@ async def test_data_write_error(dut):
     # The line is undefined until it is written again
     await env.wait([env.read(line_addr(2, 6)), env.write_line(line_addr(2, 6), line_of_size(rng, 2))])
     await env.read_back([line_addr(2, line) for line in range(16)])
+
+    # A write that takes an inflation slot fails the same way and keeps the slot
+    data = random_line(rng)
+    case, entry = env.predict(line_addr(2, 20), data)
+    if case == "inflation":
+        low = entry.address(20)
+        fault = env.inject("write", low, low + 64)
+        env.model.faults.add(("data_write", 2, 20))
+        write = env.write_line(line_addr(2, 20), data)
+        await env.wait([write])
+        expect_resp(env, write, SLVERR)
+        await env.check_registers()
+        env.require_hits(fault)
+        env.clear_faults()
+        await env.clear_error_log()
+        await env.wait([env.write_line(line_addr(2, 20), line_of_size(rng, 3))])
+    else:
+        env.error(f"a RAW write to an unwritten line of page 2 takes the {case} case, so no inflation write failed")
+    await env.read_back([line_addr(2, line) for line in range(24)])
     await env.finish()
 
 
@@ -199,8 +218,11 @@ async def adopt_lost_numbers(env, cls, before):
     """After a failed free-list transfer, take the stack that memory holds as the list, once it is shown to
     lose at most one transfer of numbers and to invent none."""
     await env.settle()
+    ctrl = env.model.ctrl
+    await env.reg_write("CTRL", ctrl & ~ENABLE)
     await env.command(CMD_FLUSH)
     counts, cached = await env.free_counts()
+    await env.reg_write("CTRL", ctrl)
     words = free_list_words(env._ram_read, FL_BASE[cls], counts[cls])
     lost = set(before) - set(words)
     if cached[cls] or not set(words) <= set(before) or len(words) != len(set(words)):
