@@ -43,6 +43,9 @@ module coo_mcc_meta_chk
     input md_op_t                                     m2_op,
     input md_op_t                                     m3_op,
     input md_op_t                                     m4_op,
+    input logic                                       m4_hit,
+    input md_plan_t                                   m4_plan,
+    input class_t                                     trigger_need,
     input logic                                       tag_hit,
     input md_way_t                                    victim_way,
     input page_t                                      victim_page,
@@ -310,6 +313,185 @@ module coo_mcc_meta_chk
   assert property (store && store_entry.mapped |-> layout_ok)
   else $error("entry written with slots outside the block or overlapping");
 
+  // LOCATE AND PLACEMENT
+  // The same rules as the placement proof, on the entry each op decided with and the entry it left.
+  localparam int unsigned SEGS_W = PAGE_SEG_W + 2;
+  localparam int unsigned PAGE_SEGS = PAGE_LINES * 4;
+  localparam int unsigned SEG_IDX_W = $clog2(PAGE_SEGS);
+  localparam int unsigned BEFORE = 0;  // entry the op decided with
+  localparam int unsigned AFTER = 1;  // entry it left
+
+  typedef logic [SEGS_W-1:0] segs_t;
+
+  function automatic segs_t block_segs(class_t cls);
+    return segs_t'(32) << cls;
+  endfunction
+
+  md_entry_t [           1:0]                view;
+  segs_t     [           1:0][PAGE_LINES-1:0] location;
+  logic      [           1:0][PAGE_LINES-1:0] infl_held;  // line holds an inflation slot
+  segs_t     [           1:0]                packed_area;
+  logic      [           1:0][  INFL_IDX_W:0] infl_taken;
+  logic      [           1:0]                apart;  // live lines inside the block and apart
+  logic                                placing;
+  logic                                reading;
+  logic                                written;
+  logic    [PAGE_LINES-1:0][SIZE_W-1:0] stored_new;
+  segs_t                               packed_new;
+  logic                                fits_in_place;
+  logic                                fits_inflation;
+  logic                                repack_needed;
+  segs_t                               write_end;
+  logic                                write_apart;
+  logic                                repack_slots_ok;
+  class_t                              need_q;
+
+  assign view[BEFORE] = m4_op.entry;
+  assign view[AFTER] = store_entry;
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_view
+    logic [PAGE_SEGS-1:0] used;
+
+    always_comb begin
+      packed_area[entry] = '0;
+      for (int line = 0; line < PAGE_LINES; line++) begin
+        location[entry][line] = packed_area[entry];
+        packed_area[entry] += SEGS_W'(view[entry].slot[line]);
+      end
+      infl_taken[entry] = '0;
+      infl_held[entry] = '0;
+      for (int slot = INFL_SLOTS - 1; slot >= 0; slot--) begin
+        infl_taken[entry] += (INFL_IDX_W + 1)'(view[entry].infl[slot].valid);
+        if (view[entry].infl[slot].valid) begin
+          infl_held[entry][view[entry].infl[slot].line] = 1'b1;
+          location[entry][view[entry].infl[slot].line] = block_segs(view[entry].cls)
+              - SEGS_W'(4 * (slot + 1));
+        end
+      end
+    end
+
+    always_comb begin
+      apart[entry] = 1'b1;
+      used = '0;
+      for (int line = 0; line < PAGE_LINES; line++) begin
+        if (location[entry][line] + SEGS_W'(view[entry].stored[line]) > block_segs(view[entry].cls)) begin
+          apart[entry] = 1'b0;
+        end else begin
+          for (int seg = 0; seg < 4; seg++) begin
+            if (seg < int'(view[entry].stored[line])) begin
+              if (used[SEG_IDX_W'(location[entry][line]+SEGS_W'(seg))]) apart[entry] = 1'b0;
+              used[SEG_IDX_W'(location[entry][line]+SEGS_W'(seg))] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign reading = m4_op.valid && m4_op.kind == MD_LOOKUP && m4_hit && !m4_plan.locked
+      && m4_op.mop != MOP_WRITE;
+  assign placing = m4_op.valid && m4_op.kind == MD_LOOKUP && m4_hit && !m4_plan.locked
+      && m4_op.mop == MOP_WRITE;
+  assign written = placing && m4_plan.wcase inside {CASE_INPLACE, CASE_INFL};
+
+  always_comb begin
+    stored_new = m4_op.entry.mapped ? m4_op.entry.stored : '0;
+    stored_new[m4_op.line] = m4_op.size;
+    packed_new = '0;
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      packed_new += segs_t'(stored_new[line]);
+    end
+  end
+
+  assign fits_in_place = m4_op.size <= (infl_held[BEFORE][m4_op.line] ? 3'd4
+      : m4_op.entry.slot[m4_op.line]);
+  assign fits_inflation = infl_taken[BEFORE] < (INFL_IDX_W + 1)'(INFL_SLOTS)
+      && packed_area[BEFORE] + segs_t'({infl_taken[BEFORE], 2'b00}) + segs_t'(4)
+      <= block_segs(m4_op.entry.cls);
+  assign repack_needed = m4_op.entry.mapped ? !fits_in_place && !fits_inflation
+      : m4_op.size != '0;
+  assign write_end = segs_t'(m4_plan.offset) + segs_t'(m4_op.size);
+
+  always_comb begin
+    write_apart = 1'b1;
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      if (page_line_t'(line) != m4_op.line && store_entry.stored[line] != '0
+          && segs_t'(m4_plan.offset) < location[AFTER][line] + segs_t'(store_entry.stored[line])
+          && location[AFTER][line] < write_end) begin
+        write_apart = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    repack_slots_ok = store_entry.mapped && store_entry.infl == '0;
+    for (int line = 0; line < PAGE_LINES; line++) begin
+      if (store_entry.slot[line] != (store_entry.cls == CLASS_FIXED ? 3'd4 : store_entry.stored[line])) begin
+        repack_slots_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      need_q <= '0;
+    end else if (trigger_valid) begin
+      need_q <= trigger_need;
+    end
+  end
+
+  a_layout_apart :
+  assert property (store && store_entry.mapped && layout_ok |-> apart[AFTER])
+  else $error("entry written with overlapping lines");
+
+  a_read_location :
+  assert property (reading && m4_op.entry.mapped && m4_op.entry.stored[m4_op.line] != '0
+      |-> m4_plan.size == m4_op.entry.stored[m4_op.line]
+      && segs_t'(m4_plan.offset) == location[BEFORE][m4_op.line])
+  else $error("line %0d located at segment %0d", m4_op.line, m4_plan.offset);
+
+  a_read_zero :
+  assert property (reading |-> m4_plan.zero == (!m4_op.entry.mapped
+      || m4_op.entry.stored[m4_op.line] == '0))
+  else $error("zero read of line %0d decided wrongly", m4_op.line);
+
+  a_repack_exact :
+  assert property (placing |-> (m4_plan.wcase == CASE_REPACK) == repack_needed)
+  else $error("repack decision %0d for a write that fits %0d", m4_plan.wcase, !repack_needed);
+
+  a_place_case :
+  assert property (placing && !repack_needed && m4_op.entry.mapped
+      |-> m4_plan.wcase == (fits_in_place ? CASE_INPLACE : CASE_INFL))
+  else $error("write placed by case %0d", m4_plan.wcase);
+
+  a_patch :
+  assert property (m4_op.valid && m4_op.kind == MD_LOOKUP
+      |-> store == written && (!written || store_entry.stored[m4_op.line] == m4_op.size))
+  else $error("entry update of line %0d does not match its write", m4_op.line);
+
+  a_write_location :
+  assert property (written |-> segs_t'(m4_plan.offset) == location[AFTER][m4_op.line])
+  else $error("write at segment %0d, its entry locates it elsewhere", m4_plan.offset);
+
+  a_write_inside :
+  assert property (written |-> write_end <= block_segs(m4_op.entry.cls))
+  else $error("write at segment %0d passes the block", m4_plan.offset);
+
+  a_write_apart :
+  assert property (written && m4_op.size != '0 |-> write_apart)
+  else $error("write at segment %0d meets another live line", m4_plan.offset);
+
+  a_need_class :
+  assert property (placing |-> (m4_plan.need_class == CLASS_FIXED
+      || packed_new <= block_segs(m4_plan.need_class))
+      && (m4_plan.need_class == '0 || packed_new > block_segs(m4_plan.need_class - 2'd1)))
+  else $error("class %0d for %0d segments", m4_plan.need_class, packed_new);
+
+  a_repack_layout :
+  assert property (m4_op.valid && m4_op.kind == MD_RP_INSTALL
+      |-> repack_slots_ok && layout_ok && apart[AFTER] && store_entry.cls >= need_q)
+  else $error("repacked entry breaks the class rule");
+
 endmodule
 
 bind coo_mcc_meta coo_mcc_meta_chk u_meta_chk (
@@ -351,6 +533,9 @@ bind coo_mcc_meta coo_mcc_meta_chk u_meta_chk (
     .m2_op        (m2),
     .m3_op        (m3),
     .m4_op        (m4),
+    .m4_hit       (m4_hit),
+    .m4_plan      (m4_plan),
+    .trigger_need (trigger.trigger.need_class),
     .tag_hit      (tag_hit),
     .victim_way   (victim_way),
     .victim_page  (victim_page),
