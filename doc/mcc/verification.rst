@@ -269,7 +269,7 @@ Limits
 Results
 -------
 
-The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite was run on the integrated RTL with its own seed, and all 53 tests pass. Every suite also passed with ``SEED=23``, and ``mcc_random`` passed seeds 16 to 27 with 2,000 requests each, on the same RTL. The times are the simulation times of one make run on one core.
+The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite was run on the integrated RTL with its own seed, and all 53 tests pass. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. The times are the simulation times of one make run on one core.
 
 .. list-table::
    :header-rows: 1
@@ -281,39 +281,39 @@ The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the s
    * - mcc_basic
      - 10
      - pass
-     - 21
+     - 26
    * - mcc_place
      - 10
      - pass
-     - 24
+     - 23
    * - mcc_meta
      - 5
      - pass
-     - 76
+     - 82
    * - mcc_pool
      - 5
      - pass
-     - 25
+     - 18
    * - mcc_errors
      - 8
      - pass
-     - 12
+     - 14
    * - mcc_cmd
      - 6
      - pass
-     - 38
+     - 35
    * - mcc_reset
      - 5
      - pass
-     - 31
+     - 39
    * - mcc_perf
      - 3
      - pass
-     - 48
+     - 54
    * - mcc_random
      - 1
      - pass
-     - 58
+     - 56
 
 The measured figures against the specification's limits:
 
@@ -351,7 +351,7 @@ The measured figures against the specification's limits:
 
 With AW held, the fill of a page whose metadata write-back had not sent its AW waited 5,435 cycles, until the AW was released (``m5_fill_with_writeback_aw_held``). The specification allows this. With B held, the second eviction sweep of test_m5_writeback_order completed before the release.
 
-Beyond CI, every suite also passed with ``SEED=7`` on the first integrated RTL, and ``mcc_random`` passed seeds 4 to 15 with 2,000 requests each on that RTL (``make test-mcc_random RANDOM_SEEDS="4 5 6 7 8 9" RANDOM_REQUESTS=2000``).
+Other seeds run as, for example, ``make test-mcc_random RANDOM_SEEDS="4 5 6 7 8 9" RANDOM_REQUESTS=2000``.
 
 Not run: the suites under Verilator (``SIM=verilator``) for line, branch and cover-point coverage, and mutants against these suites.
 
