@@ -269,7 +269,7 @@ Limits
 Results
 -------
 
-The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite was run on the integrated RTL with its own seed, and all 53 tests pass. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. The times are the simulation times of one make run on one core.
+The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite was run on the integrated RTL with its own seed, and all 53 tests pass. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. On the latest build it passed seeds 28 to 35 with 2,000 requests each. The times are the simulation times of one make run on one core.
 
 .. list-table::
    :header-rows: 1
