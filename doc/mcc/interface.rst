@@ -151,7 +151,7 @@ A WRAP burst with ``len`` 0 is performed as a single-beat transfer. Every other 
 
 A write changes exactly the bytes whose strobes are set. A write whose strobes cover all 64 bytes of its line is a full-line write. Every other write is a partial write, which the controller performs as a read of the old line, a merge and a full-line write, with the line held against every other request meanwhile. An exclusive access is performed as a normal access and answered OKAY.
 
-While ENABLE is 0, every request is answered with SLVERR in the same way and nothing is touched. An access to a page at or above PAGE_COUNT is answered with DECERR in the same way. The checks apply the values of ENABLE and PAGE_COUNT at the request's address handshake.
+While ENABLE is 0, every request is answered with SLVERR in the same way and nothing is touched. An access to a page at or above PAGE_COUNT is answered with DECERR in the same way. The checks apply the values of ENABLE and PAGE_COUNT at the request's address handshake. When more than one applies, ENABLE 0 decides first and an unsupported burst second (both SLVERR), and the page range (DECERR) last. A change of COMP_EN applies to the lines compressed after the APB write completes, so a write accepted just before it may be stored either way, and lines already stored keep their encoding.
 
 Ordering
 --------
