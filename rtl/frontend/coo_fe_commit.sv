@@ -27,6 +27,7 @@ module coo_fe_commit
     // Second pass
            coo_op_if.source     commit_op,
            coo_status_if.reader status,
+    input  logic                lock_set_read,  // the request table holds a read of the lock's set
     output logic                lock_wait
 );
 
@@ -40,6 +41,8 @@ module coo_fe_commit
   } cq_state_t;
 
   localparam int unsigned CqW = $clog2(CQ_ENTRIES);
+  localparam int unsigned READ_FIRST = 4;  // cycles after an unlock that the set's reads go first
+  localparam int unsigned READ_FIRST_W = $clog2(READ_FIRST + 1);
 
   cq_state_t  [CQ_ENTRIES-1:0]                 state;
   logic       [CQ_ENTRIES-1:0][  RT_IDX_W-1:0] entry;
@@ -150,16 +153,42 @@ module coo_fe_commit
   end
 
   // COMMIT PICK
-  logic [CQ_ENTRIES-1:0] retry_clear;
-  logic [CQ_ENTRIES-1:0] request;
-  logic [CQ_ENTRIES-1:0] grant;
-  set_idx_t [CQ_ENTRIES-1:0] entry_set;
-  logic commit_open;
-  logic [CqW-1:0] pick_idx;
+  logic     [  CQ_ENTRIES-1:0] retry_clear;
+  logic     [  CQ_ENTRIES-1:0] request;
+  logic     [  CQ_ENTRIES-1:0] grant;
+  set_idx_t [  CQ_ENTRIES-1:0] entry_set;
+  logic                        commit_open;
+  logic     [         CqW-1:0] pick_idx;
+
+  // READS FIRST AFTER AN UNLOCK
+  // Commits of the set just unlocked wait while the request table still holds reads of it, for
+  // at most READ_FIRST cycles. A read takes one pipeline slot, while a commit that allocates holds
+  // the set's next operation in T1 for two more, so the reads' wait no longer grows with the
+  // commits woken beside them.
+  logic                        lock_valid_q;
+  logic     [READ_FIRST_W-1:0] read_first_q;
+  logic                        read_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_valid_q <= 1'b0;
+      read_first_q <= '0;
+    end else begin
+      lock_valid_q <= status.lock_valid;
+      if (lock_valid_q && !status.lock_valid) begin
+        read_first_q <= READ_FIRST_W'(READ_FIRST - 1);
+      end else if (read_first_q != '0) begin
+        read_first_q <= read_first_q - 1'b1;
+      end
+    end
+  end
+
+  assign read_first = (read_first_q != '0 || (lock_valid_q && !status.lock_valid)) && lock_set_read;
 
   for (genvar c = 0; c < CQ_ENTRIES; c++) begin : gen_request
     assign entry_set[c] = addr_set(line[c]);
-    assign request[c]   = state[c] == CQ_READY && retry_clear[c];
+    assign request[c]   = state[c] == CQ_READY && retry_clear[c]
+        && !(read_first && entry_set[c] == status.lock_set);
   end
 
   logic [CQ_ENTRIES-1:0] entry_waiting;
