@@ -34,7 +34,9 @@ module coo_tag_pipe_chk
     input logic      [ POOL_ID_W-1:0] pool_grant_id,
     input logic      [  POOL_IDS-1:0] pool_waiters,
     input logic                       pool_turn_valid,
-    input logic      [ POOL_ID_W-1:0] pool_turn_id
+    input logic      [ POOL_ID_W-1:0] pool_turn_id,
+    input logic                       pool_turn_expire,
+    input logic      [  WB_CNT_W-1:0] pool_avail
 );
 
   localparam int unsigned CountW = 8;
@@ -186,18 +188,65 @@ module coo_tag_pipe_chk
 
   // EVICTION POOL ORDER
   // While an op waits for the pool, only the holder of the turn takes pool entries, and an
-  // op waits through at most one grant to each other identity.
+  // op waits through at most one grant to each other identity. A turn lasts at most TurnLimit
+  // cycles with the pool full, and the next turn starts at most TurnGap cycles after it, so an
+  // op waits at most PoolCycles cycles with the pool full. A holder whose turn ended without its
+  // grant starts both counts again.
   localparam int unsigned PoolBound = POOL_IDS - 1;
+  localparam int unsigned TurnLimit = 64;
+  localparam int unsigned TurnGap = 4;
+  localparam int unsigned PoolCycles = (POOL_IDS + 1) * (TurnLimit + TurnGap);
+  localparam int unsigned CycleW = 16;
 
-  logic [POOL_IDS-1:0][POOL_ID_W-1:0] others_granted;
-  logic [POOL_IDS-1:0]                pool_over_bound;
+  logic [ POOL_IDS-1:0][POOL_ID_W-1:0] others_granted;
+  logic [ POOL_IDS-1:0]                pool_over_bound;
+  logic [ POOL_IDS-1:0][   CycleW-1:0] full_cycles;
+  logic [ POOL_IDS-1:0]                pool_over_cycles;
+  logic [   CycleW-1:0]                turn_cycles;
+  logic                                pool_full;
+  logic                                expired;  // the turn holder's turn ended without a grant
+  logic [POOL_ID_W-1:0]                expired_id;
+
+  assign pool_full = pool_avail >= WB_CNT_W'(WB_POOL);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expired    <= 1'b0;
+      expired_id <= '0;
+    end else begin
+      expired    <= pool_turn_expire;
+      expired_id <= pool_turn_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_cycles <= '0;
+    end else begin
+      for (int id = 0; id < POOL_IDS; id++) begin
+        if (!pool_waiters[id] || (expired && expired_id == POOL_ID_W'(id))) begin
+          full_cycles[id] <= '0;
+        end else if (pool_full) begin
+          full_cycles[id] <= full_cycles[id] + CycleW'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !pool_turn_valid || pool_turn_expire) begin
+      turn_cycles <= '0;
+    end else if (pool_full) begin
+      turn_cycles <= turn_cycles + CycleW'(1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       others_granted <= '0;
     end else begin
       for (int id = 0; id < POOL_IDS; id++) begin
-        if (!pool_waiters[id]) begin
+        if (!pool_waiters[id] || (expired && expired_id == POOL_ID_W'(id))) begin
           others_granted[id] <= '0;
         end else if (pool_grant && pool_grant_id != POOL_ID_W'(id)) begin
           others_granted[id] <= others_granted[id] + POOL_ID_W'(1);
@@ -208,7 +257,8 @@ module coo_tag_pipe_chk
 
   always_comb begin
     for (int id = 0; id < POOL_IDS; id++) begin
-      pool_over_bound[id] = others_granted[id] > POOL_ID_W'(PoolBound);
+      pool_over_bound[id]  = others_granted[id] > POOL_ID_W'(PoolBound);
+      pool_over_cycles[id] = full_cycles[id] > CycleW'(PoolCycles);
     end
   end
 
@@ -224,6 +274,14 @@ module coo_tag_pipe_chk
   a_pool_bound :
   assert property (pool_over_bound == '0)
   else $error("pool waiter passed over more than %0d times", PoolBound);
+
+  a_pool_turn_cycles :
+  assert property (turn_cycles < CycleW'(TurnLimit))
+  else $error("pool turn kept for more than %0d cycles with the pool full", TurnLimit);
+
+  a_pool_wait_cycles :
+  assert property (pool_over_cycles == '0)
+  else $error("pool waiter waited more than %0d cycles with the pool full", PoolCycles);
 
 endmodule
 
@@ -259,5 +317,7 @@ bind coo_tag_pipe coo_tag_pipe_chk u_tag_pipe_chk (
     .pool_grant_id   (coo_tp_pkg::pool_id(t3_op.src, t3_op.tag_id)),
     .pool_waiters    (pool_waiters),
     .pool_turn_valid (status_out.pool_turn_valid),
-    .pool_turn_id    (coo_tp_pkg::pool_id(status_out.pool_turn_src, status_out.pool_turn_tag))
+    .pool_turn_id    (coo_tp_pkg::pool_id(status_out.pool_turn_src, status_out.pool_turn_tag)),
+    .pool_turn_expire(pool_turn_expire),
+    .pool_avail      (status.pool_avail)
 );

@@ -80,6 +80,7 @@ module coo_tag_pipe
   logic                         engine_ok;
   logic                         pool_refuse;
   logic       [   POOL_IDS-1:0] pool_waiters;
+  logic                         pool_turn_expire;
   retire_t                      t3_retire;
   set_state_t                   t3_state_out;
 
@@ -305,6 +306,7 @@ module coo_tag_pipe
       .turn_valid  (status_out.pool_turn_valid),
       .turn_src    (status_out.pool_turn_src),
       .turn_tag    (status_out.pool_turn_tag),
+      .turn_expire (pool_turn_expire),
       .waiters     (pool_waiters)
   );
 
