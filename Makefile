@@ -29,6 +29,9 @@ INFRA := $(BUILD)/infra
 MACRO_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MACRO_LIBS = $(addprefix $(MACRO_LIB_DIR)/,fakeram_256x128.lib fakeregfile_128x64.lib fakeregfile_32x46.lib)
 ELAB_BLACKBOXES ?=
+# Elaboration warnings that are accepted, each as CODE:FILE with its reason in a comment above it.
+# Any other warning fails make elab. None is accepted today.
+ELAB_WAIVED :=
 
 # SUITES
 SUITE_ROOTS ?= dv
@@ -93,6 +96,10 @@ elab: $(INFRA)/macros.v
 	@test -f $(TOP_FILE) || { echo "elab: $(TOP_FILE) is missing, so the design cannot be read"; exit 1; }
 	$(call elab_check,$(TOP),$(PRODUCT_LIST),$(INFRA)/macros.v,$(ELAB_BLACKBOXES)) > $(INFRA)/elab.log 2>&1 \
 		|| { cat $(INFRA)/elab.log; echo "elab: refused, see $(INFRA)/elab.log"; exit 1; }
+	@awk -v waived="$(ELAB_WAIVED)" 'BEGIN { n = split(waived, list, " "); for (i = 1; i <= n; i++) ok[list[i]] = 1 } \
+		/^[Ww]arning/ { code = $$2; gsub(/[][]/, "", code); file = $$3; sub(/:[0-9]*:?$$/, "", file); \
+		if (!((code ":" file) in ok)) { print; bad = 1 } } END { exit bad }' $(INFRA)/elab.log \
+		|| { echo "elab: warnings above are not listed in ELAB_WAIVED, see $(INFRA)/elab.log"; exit 1; }
 	@echo "elab: clean"
 
 # SYNTHESIS
