@@ -104,6 +104,9 @@ class RandomRun:
         self.env = env
         self.rng = random.Random(seed)
         self.seed = seed
+        # The environment's own generator draws the pauses and the AXI side fields. It is seeded from
+        # the run's seed, so that a seed gives the same stimulus whether it runs alone or after others.
+        env.rng.seed(self.rng.getrandbits(64))
         self.requests = requests
         self.footprint = Footprint(self.rng, wide)
         self.failing_writeback = set(self.footprint.writeback_fail)
@@ -370,10 +373,16 @@ class RandomRun:
 async def random_seeds(dut, wide):
     env = await LlcEnv.create(dut, watchdog=8000)
     total = 0
+    test = "test_random_wide" if wide else "test_random_small"
     for seed in SEEDS:
         await env.reset()
         env.model.forget_residency()
-        total += await RandomRun(env, seed if not wide else seed + 1000, wide, REQUESTS).run()
+        try:
+            total += await RandomRun(env, seed, wide, REQUESTS).run()
+        except BaseException:
+            env.log.error("seed %d failed, to run it alone: make test-top_random RANDOM_SEEDS=%d RANDOM_REQUESTS=%d"
+                          " TEST_FILTER=%s", seed, seed, REQUESTS, test)
+            raise
     env.result(f"random_{'wide' if wide else 'small'}_requests", total, "requests")
     cover_points.export()
 
