@@ -678,3 +678,94 @@ async def test_review_lock_wait_with_commits_behind(dut):
     for problem in problems:
         env.error(problem)
     await finish(env)
+
+
+async def build_packed_set(env, rng, set_index, first_tag):
+    """The lines of build_spread_set with the same sizes, but with the 3-segment lines of the first
+    seven super-blocks zero from the start, so that the 21 free segments form one run at the top."""
+    layout = SegmentMap()
+    lines = {}
+    for sblock in range(8):
+        for index, size in enumerate((1, 2, 4, 1) if sblock == 7 else (1, 2, 0, 2)):
+            line = address(first_tag + sblock, set_index, index)
+            lines[sblock, index] = line
+            await env.wait([env.write_line(line, sized_line(rng, size) if size else bytes(64), identifier=1)])
+            if layout.store(line, size) != "fit":
+                raise AssertionError(f"{line:#x} does not fit while set {set_index} is built")
+    await env.cycles(20)
+    return layout, lines
+
+
+# (super-block, line) of the requests of test_review_lock_wait_woken_requests
+WOKEN_GROW = (3, 0)
+WOKEN_GROWING = [(1, 0), (5, 0), (6, 3), (7, 0)]
+WOKEN_WRITTEN = [(sblock, 1) for sblock in range(7)]
+WOKEN_READ_OFFSETS = range(10, 50)
+WOKEN_WRITE_OFFSETS = range(12, 40, 4)
+
+
+@cocotb.test()
+async def test_review_lock_wait_woken_requests(dut):
+    """As many requests to a compacting set as can arrive while it is locked, and their waits.
+
+    A partial write grows a line of a set with 21 free segments in runs of 3, so the set compacts,
+    and four partial writes that grow other lines of the set follow it. One of them finds the commit
+    queue full. Single-beat reads of the other lines of the set are then offered every cycle for 40
+    cycles and full-line writes that keep their size every 4 cycles, so that the lock wakes the most
+    requests the channels can bring in its time, each kind of request among them. The same stream
+    runs first on a set with the same lines packed, where every write finds a run. Each request's
+    latency (from the first cycle it is offered to its first R beat or its B) less its latency in that
+    stream must be at most 48 cycles. The growing write itself is only reported.
+    """
+    env, rng = await start(dut, watchdog=6000)
+    _, packed = await build_packed_set(env, rng, 420, 0x80)
+    layout, spread = await build_spread_set(env, rng, 421, 0x90)
+    if layout.store(spread[WOKEN_GROW], RAW_SIZE) != "compact":
+        raise AssertionError("the layout does not force a compaction")
+    for key in WOKEN_GROWING:
+        if layout.store(spread[key], RAW_SIZE) != "fit":
+            raise AssertionError(f"{spread[key]:#x} finds no run after the compaction")
+    busy = {WOKEN_GROW, *WOKEN_GROWING, *WOKEN_WRITTEN}
+    readable = [key for key in sorted(spread) if key not in busy]
+
+    async def stream(lines):
+        first = env.cycle + 4
+        requests = [("grow write", raw_grow_write(env, rng, lines[WOKEN_GROW], 1, first - env.cycle))]
+        for index, key in enumerate(WOKEN_GROWING):
+            requests.append(("growing write", raw_grow_write(env, rng, lines[key], 2 + index,
+                                                             first + 1 + index - env.cycle)))
+        for index, (key, offset) in enumerate(zip(WOKEN_WRITTEN, WOKEN_WRITE_OFFSETS)):
+            requests.append(("full-line write", env.write_line(lines[key], sized_line(rng, 2), identifier=8 + index,
+                                                                delay=first + offset - env.cycle)))
+        for index, offset in enumerate(WOKEN_READ_OFFSETS):
+            requests.append(("read", env.read(lines[readable[index % len(readable)]], identifier=16 + index % 32,
+                                              length=0, delay=first + offset - env.cycle)))
+        await env.wait([request for _, request in requests])
+        await env.cycles(60)
+        return [(kind, (request.first_beat_cycle if kind == "read" else request.done_cycle) - request.start_cycle)
+                for kind, request in requests]
+
+    compactions = await env.reg_read("CNT_COMPACTIONS")
+    reference = await stream(packed)
+    if await env.reg_read("CNT_COMPACTIONS") != compactions:
+        env.error("the stream on the packed set compacted it, so it is no reference")
+    compactions = await env.reg_read("CNT_COMPACTIONS")
+    loaded = await stream(spread)
+    compacted = await env.reg_read("CNT_COMPACTIONS") - compactions
+    if compacted != 1:
+        env.error(f"the spread set compacted {compacted} times, but the case needs exactly one compaction")
+
+    added = {}
+    for (kind, with_lock), (_, without) in zip(loaded, reference):
+        added.setdefault(kind, []).append(with_lock - without)
+    for kind, values in added.items():
+        env.log.info("%s: added by the compaction %s", kind, values)
+        env.result(f"review_woken_{kind.replace(' ', '_').replace('-', '_')}_added", max(values), "cycles")
+    waits = [value for kind, values in added.items() if kind != "grow write" for value in values]
+    env.result("review_woken_requests", len(waits), "requests")
+    late = [value for value in waits if value > OWN_SET_WAIT_LIMIT]
+    if late:
+        env.error(f"{len(late)} of {len(waits)} requests to the compacting set waited more than"
+                  f" {OWN_SET_WAIT_LIMIT} cycles beyond the same stream without the compaction, up to {max(late)}")
+    await env.read_back(list(packed.values()) + list(spread.values()))
+    await finish(env)
