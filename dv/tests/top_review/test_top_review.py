@@ -700,8 +700,9 @@ async def build_packed_set(env, rng, set_index, first_tag):
 WOKEN_GROW = (3, 0)
 WOKEN_GROWING = [(1, 0), (5, 0), (6, 3), (7, 0)]
 WOKEN_WRITTEN = [(sblock, 1) for sblock in range(7)]
+WOKEN_GROWN = [(0, 0)]  # a full-line write from 1 segment to 2, which takes a new run
 WOKEN_READ_OFFSETS = range(10, 50)
-WOKEN_WRITE_OFFSETS = range(12, 40, 4)
+WOKEN_WRITE_OFFSETS = range(12, 44, 4)
 
 
 @cocotb.test()
@@ -718,14 +719,21 @@ async def test_review_lock_wait_woken_requests(dut):
     stream must be at most 48 cycles. The growing write itself is only reported.
     """
     env, rng = await start(dut, watchdog=6000)
-    _, packed = await build_packed_set(env, rng, 420, 0x80)
+    packed_layout, packed = await build_packed_set(env, rng, 420, 0x80)
     layout, spread = await build_spread_set(env, rng, 421, 0x90)
     if layout.store(spread[WOKEN_GROW], RAW_SIZE) != "compact":
         raise AssertionError("the layout does not force a compaction")
+    if packed_layout.store(packed[WOKEN_GROW], RAW_SIZE) != "fit":
+        raise AssertionError("the packed set does not place the growing write")
     for key in WOKEN_GROWING:
-        if layout.store(spread[key], RAW_SIZE) != "fit":
-            raise AssertionError(f"{spread[key]:#x} finds no run after the compaction")
-    busy = {WOKEN_GROW, *WOKEN_GROWING, *WOKEN_WRITTEN}
+        for lines, one in ((spread, layout), (packed, packed_layout)):
+            if one.store(lines[key], RAW_SIZE) != "fit":
+                raise AssertionError(f"{lines[key]:#x} finds no run after the first write")
+    for key in WOKEN_GROWN:
+        for lines, one in ((spread, layout), (packed, packed_layout)):
+            if one.store(lines[key], 2) != "fit":
+                raise AssertionError(f"{lines[key]:#x} finds no run of 2 after the growing writes")
+    busy = {WOKEN_GROW, *WOKEN_GROWING, *WOKEN_WRITTEN, *WOKEN_GROWN}
     readable = [key for key in sorted(spread) if key not in busy]
 
     async def stream(lines):
@@ -734,9 +742,10 @@ async def test_review_lock_wait_woken_requests(dut):
         for index, key in enumerate(WOKEN_GROWING):
             requests.append(("growing write", raw_grow_write(env, rng, lines[key], 2 + index,
                                                              first + 1 + index - env.cycle)))
-        for index, (key, offset) in enumerate(zip(WOKEN_WRITTEN, WOKEN_WRITE_OFFSETS)):
-            requests.append(("full-line write", env.write_line(lines[key], sized_line(rng, 2), identifier=8 + index,
-                                                                delay=first + offset - env.cycle)))
+        written = [(key, 2) for key in WOKEN_WRITTEN[:4] + WOKEN_GROWN + WOKEN_WRITTEN[4:]]
+        for index, ((key, size), offset) in enumerate(zip(written, WOKEN_WRITE_OFFSETS)):
+            requests.append(("full-line write", env.write_line(lines[key], sized_line(rng, size),
+                                                                identifier=8 + index, delay=first + offset - env.cycle)))
         for index, offset in enumerate(WOKEN_READ_OFFSETS):
             requests.append(("read", env.read(lines[readable[index % len(readable)]], identifier=16 + index % 32,
                                               length=0, delay=first + offset - env.cycle)))
