@@ -2,6 +2,7 @@
 module coo_compact_port
   import coo_pkg::*;
 #(
+    parameter  int unsigned NEAR  = 6,             // rows left in every bank for near_end
     localparam int unsigned ROWS  = SEGS / BANKS,
     localparam int unsigned ROW_W = $clog2(ROWS)
 ) (
@@ -21,6 +22,7 @@ module coo_compact_port
     output logic [BANKS-1:0][ROW_W-1:0] next_row,
     output logic [BANKS-1:0] next_force_grant,
     output logic done,
+    output logic near_end,  // at most NEAR rows pending in every bank
     output logic last  // every remaining row is requested now
 );
 
@@ -137,6 +139,13 @@ module coo_compact_port
     valid <= next_valid;
     row <= next_row;
     force_grant <= next_force_grant;
+  end
+
+  always_comb begin
+    near_end = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if ($countones(pending[bank]) > NEAR) near_end = 1'b0;
+    end
   end
 
   assign done = pending == '0 && valid == '0;

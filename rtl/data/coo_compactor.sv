@@ -114,6 +114,7 @@ module coo_compactor
   logic port_load;
   logic port_done;
   logic port_last;
+  logic port_near_end;
   logic [BANKS-1:0] port_valid;
   logic [BANKS-1:0][$clog2(ROWS)-1:0] port_row;
   logic [BANKS-1:0] port_force;
@@ -238,7 +239,12 @@ module coo_compactor
 
   assign compact_ok = enough_q && !need_tag_q;
   assign abort = state == CHOOSE && lock_q && !compact_ok;
-  assign send_commit = state == COMPACT && layout_done_q && !commit_sent_q;
+  // The CCOMMIT is sent when every bank has NEAR rows left to read, so that it reaches T4 in the
+  // cycle of the read pass's last row requests while each bank reads a row per cycle (a cycle to
+  // load its register, four from T0 to T4 and one for the port's request register). Its T4 makes
+  // no data access, so a last row that would meet the foreground there needs no forced grant.
+  assign send_commit = state == COMPACT && layout_done_q && !commit_sent_q
+      && (port_near_end || writing_q);
   assign start_pack = state == COMPACT && !writing_q && port_done && layout_done_q;
   // Requests are never refused, so the lock ends in the cycle of the last row requests.
   assign finish = state == COMPACT && writing_q && port_last && (port_valid & ~bg.grant) == '0
@@ -486,6 +492,7 @@ module coo_compactor
       .next_row        (port_next_row),
       .next_force_grant(port_next_force),
       .done            (port_done),
+      .near_end        (port_near_end),
       .last            (port_last)
   );
 
