@@ -87,8 +87,13 @@ class SetLayout:
             raise AssertionError(f"storing line {line:#x} with {size} segments depends on its own old run")
         return choice
 
-    def store(self, line, size):
-        result, start = self.outcome(line, size)
+    def store(self, line, size, own_free=None):
+        """Place the line with its new size. With own_free given, a case whose outcome depends on
+        the line's own old run is read that way instead of refused."""
+        if own_free is None:
+            result, start = self.outcome(line, size)
+        else:
+            result, start = self._choice(line, size, own_free)
         if result == "fit":
             self.runs[line] = (start, size)
         elif result == "compact":

@@ -8,7 +8,7 @@ import cover_points
 from coo_model.registers import ALLOC_EN, COMP_EN, COMPACT_EN, MAINT_BUSY, maint_command
 from coo_model.compression import RAW_SIZE
 from llc_env import LlcEnv
-from set_layout import FragmentedSet, fragmented_plan, sized_line
+from set_layout import FragmentedSet, fragmented_plan, grow_write, sblock_major_plan, sized_line
 from traffic import address, random_line, random_read_shape, sblock_lines
 
 
@@ -657,4 +657,119 @@ async def test_pool_holder_in_reserved_set(dut):
     env.result("pool_holder_in_reserved_set", env.cycle - start_cycle, "cycles")
     await env.wait(misses)
     await env.read_back(full_lines + other_lines + [t.request.line for t in [taker, holder] + misses])
+    await finish(env)
+
+
+# POOL WAITERS WHILE ONE SET COMPACTS AGAIN AND AGAIN
+# The turn holder is a clean of a set that four growing writes compact one after another, so the
+# clean is held while the set is reserved or locked. Every other waiter must still take its pool
+# entries within the bound of the specification, which counts the cycles in which the pool holds
+# its four entries. The pool count is not visible at the ports, so the test reads it inside.
+SRC_MAINT = 4
+POOL_FULL = 4
+POOL_WAIT_FULL_CYCLES = 99 * 68  # 99 turns of at most 64 cycles with the pool full and 4 between
+COMPACT_CHAIN = [(0, 2), (2, 2), (5, 2), (7, 2)]  # (super-block, line) grown from 3 segments to 4
+
+
+def pool_full(dut):
+    return int(dut.status.pool_avail.value) >= POOL_FULL
+
+
+def set_locked(dut, set_index):
+    return int(dut.status.lock_valid.value) and int(dut.status.lock_set.value) == set_index
+
+
+@cocotb.test()
+async def test_pool_waiters_against_repeated_compaction(dut):
+    env, rng = await start(dut, watchdog=12000)
+    chain_set, taker_set = 730, 740
+    waiter_sets = [742, 744, 746]
+
+    # A full set of sizes 1, 2, 3 and 2 with two holes of 2 segments, all dirty. Each of four growing
+    # writes finds no run of 4 and compacts it, because every compaction leaves one segment less free.
+    # From the second on, the set has fewer free segments than the line needs unless its own old run
+    # counts as free, as the specification says of a line that grows.
+    plan = sblock_major_plan(chain_set, 0x20, (1, 2, 3, 2))
+    holes = [address(0x21, chain_set, 3), address(0x24, chain_set, 3)]
+    chain = FragmentedSet(chain_set, plan, holes)
+    await chain.build(env, rng)
+    growing = [address(0x20 + sblock, chain_set, line) for sblock, line in COMPACT_CHAIN]
+    for line in growing:
+        if chain.layout.store(line, RAW_SIZE, own_free=True) != "compact":
+            raise AssertionError(f"growing {line:#x} does not compact set {chain_set}")
+
+    # Sets full of dirty two-segment lines, where a new super-block needs the whole pool.
+    dirty_lines = []
+    for set_index in [taker_set] + waiter_sets:
+        lines = [address(0x10 + tag, set_index, line) for tag in range(8) for line in range(4)]
+        await env.wait([env.write_line(line, sized_line(rng, 2), identifier=index % 4)
+                        for index, line in enumerate(lines)])
+        dirty_lines += lines
+
+    # Misses with their fill data held take every fill reservation, which leaves exactly the pool.
+    # With AW held, a new super-block takes the whole pool, a clean of the chain set takes the turn
+    # and new super-blocks of the other sets wait behind it.
+    env.hold_downstream(["aw", "r"])
+    misses = []
+    for index in range(16):
+        line = address(0x50, 760 + index)
+        env.preload(line, random_line(rng))
+        misses.append(env.read(line, identifier=index))
+    env.result("pool_chain_fills_outstanding", await fills_settle(env), "fills")
+    taker = env.write_line(address(0x40, taker_set), random_line(rng), identifier=0x20)
+    await until(env, lambda: any(line in env.downstream.aw_offered for line in dirty_lines), 2000,
+                "a write-back of the taker")
+    await env.cycles(50)
+    await env.reg_write("MAINT_CMD", maint_command(chain_set, 0, False))
+    await until(env, lambda: pool_turn(dut) == SRC_MAINT, 2000, "the pool turn for the clean")
+    waiters = [env.write_line(address(0x40, set_index), random_line(rng), identifier=0x21 + index)
+               for index, set_index in enumerate(waiter_sets)]
+    await env.cycles(50)
+
+    # The growing writes queue their commits, and AW is released once the first compaction holds the lock.
+    compactions = await env.reg_read("CNT_COMPACTIONS")
+    writes = [grow_write(env, rng, line, RAW_SIZE, identifier=0x30 + index, delay=index)
+              for index, line in enumerate(growing)]
+    await until(env, lambda: set_locked(dut, chain_set), 2000, "the lock of the chain set")
+    released = env.cycle
+    env.hold_downstream(["aw", "r"], held=False)
+
+    # Cycles with the pool full, and turns that ended without a grant, while the writes wait.
+    full_cycles = {id(write): 0 for write in waiters}
+    expired = 0
+    pool = dut.u_tag_pipe.u_pool
+    while not all(write.done for write in waiters + writes + misses + [taker]):
+        await env.cycles(1)
+        if env.cycle - released > 8000:
+            env.error("the writes were not answered within 8,000 cycles of the release")
+            break
+        expired += int(pool.turn_expire.value)
+        if pool_full(dut):
+            for write in waiters:
+                if not write.done:
+                    full_cycles[id(write)] += 1
+    await env.wait_maint()
+    compacted = await env.reg_read("CNT_COMPACTIONS") - compactions
+
+    answered = [write.done_cycle - released for write in waiters]
+    env.result("pool_chain_compactions", compacted, "compactions")
+    env.result("pool_chain_turns_passed_on", expired, "turns")
+    env.result("pool_chain_waiter_answered_max", max(answered), "cycles")
+    env.result("pool_chain_waiter_full_cycles_max", max(full_cycles.values()), "cycles")
+    env.log.info("waiting writes answered %s cycles after the release, growing writes %s, %d compactions",
+                 answered, [write.done_cycle - released for write in writes], compacted)
+    for write in waiters:
+        if full_cycles[id(write)] > POOL_WAIT_FULL_CYCLES:
+            env.error(f"{write.describe()} waited {full_cycles[id(write)]} cycles with the pool full,"
+                      f" more than the {POOL_WAIT_FULL_CYCLES} the specification allows")
+    # The growing writes may meet the slice in another order than the prediction, so the count is
+    # only reported, and the case needs the set compacted more than once.
+    if compacted < 2:
+        env.error(f"set {chain_set} compacted {compacted} times, so the case of repeated compactions was not built")
+
+    touched = chain.lines + dirty_lines + [write.request.line for write in waiters + misses + [taker]]
+    await env.read_back(touched)
+    for set_index in [chain_set, taker_set] + waiter_sets + [760 + index for index in range(16)]:
+        await env.maint_set(set_index, True)
+    check_memory(env, touched, "after the flush")
     await finish(env)
