@@ -1,11 +1,11 @@
 // Compacted layout of an eight-segment set checked against the set invariant.
 module coo_compact_invariant #(
     parameter int unsigned SEGS = 8,
+    parameter int unsigned ENTRIES = coo_pkg::WAYS * coo_pkg::SB_LINES,
     parameter logic [31:0] ACTIVE = 32'h8000_0203,  // entries that may hold a line
     localparam int unsigned IDX_W = $clog2(SEGS),
     localparam int unsigned COUNT_W = IDX_W + 1,
-    localparam int unsigned SIZE_W = coo_pkg::SIZE_W,
-    localparam int unsigned ENTRIES = coo_pkg::WAYS * coo_pkg::SB_LINES
+    localparam int unsigned SIZE_W = coo_pkg::SIZE_W
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -58,7 +58,8 @@ module coo_compact_invariant #(
   endfunction
 
   coo_compact_layout #(
-      .SEGS(SEGS)
+      .SEGS   (SEGS),
+      .ENTRIES(ENTRIES)
   ) u_layout (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -86,8 +87,9 @@ module coo_compact_invariant #(
   end
 
   // SET BEFORE COMPACTION
-  // Lines are kept to the ACTIVE entries because the solver does not finish with all 32 free.
-  // The default puts two lines in group 0 of the summing stage and one each in groups 1 and 3.
+  // Lines are kept to the ACTIVE entries, because the solver does not finish with all 32 of the
+  // shipped entry count free. The default puts two lines in group 0 of the summing stage and one
+  // each in groups 1 and 3. With the 4 entries of an 8-segment set every entry is active.
   always_comb begin
     logic [SEGS-1:0] taken;
     logic [SEGS-1:0] mask;

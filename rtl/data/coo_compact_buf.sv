@@ -2,36 +2,39 @@
 module coo_compact_buf
   import coo_pkg::*;
 #(
-    localparam int unsigned ROWS    = SEGS / BANKS,
-    localparam int unsigned ROW_W   = $clog2(ROWS),
-    localparam int unsigned BANK_W  = $clog2(BANKS),
-    localparam int unsigned ENTRIES = WAYS * SB_LINES,
-    localparam int unsigned COUNT_W = SEG_IDX_W + 1
+    parameter  int unsigned SET_SEGS = SEGS,              // 8 in the proofs
+    parameter  int unsigned ENTRIES  = WAYS * SB_LINES,
+    parameter  int unsigned BITS     = SEG_BITS,          // bits of a segment
+    localparam int unsigned IDX_W    = $clog2(SET_SEGS),
+    localparam int unsigned ROWS     = SET_SEGS / BANKS,
+    localparam int unsigned ROW_W    = $clog2(ROWS),
+    localparam int unsigned BANK_W   = $clog2(BANKS),
+    localparam int unsigned COUNT_W  = IDX_W + 1
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input logic clk,
+    input logic rst_n,
     // Background reads
-    input  logic  [  BANKS-1:0][    ROW_W-1:0] read_row,
-    input  logic  [  BANKS-1:0]                rvalid,
-    input  logic  [  BANKS-1:0][ SEG_BITS-1:0] rdata,
+    input logic [BANKS-1:0][ROW_W-1:0] read_row,
+    input logic [BANKS-1:0] rvalid,
+    input logic [BANKS-1:0][BITS-1:0] rdata,
     // Packing
-    input  logic                               pack_clear,
-    input  logic                               pack,
-    input  logic  [  ROW_W-1:0]                pack_row,
-    input  logic  [ENTRIES-1:0]                live,
-    input  logic  [ENTRIES-1:0][SEG_IDX_W-1:0] old_start,
-    input  logic  [ENTRIES-1:0][   SIZE_W-1:0] size,
-    input  logic  [ENTRIES-1:0][SEG_IDX_W-1:0] new_start,
-    input  logic  [COUNT_W-1:0]                used,
-    input  logic  [ SIZE_W-1:0]                held_size,
-    input  line_t                              payload,
-    output logic  [   ROWS-1:0]                packed_rows,  // includes the row written this cycle
+    input logic pack_clear,
+    input logic pack,
+    input logic [ROW_W-1:0] pack_row,
+    input logic [ENTRIES-1:0] live,
+    input logic [ENTRIES-1:0][IDX_W-1:0] old_start,
+    input logic [ENTRIES-1:0][SIZE_W-1:0] size,
+    input logic [ENTRIES-1:0][IDX_W-1:0] new_start,
+    input logic [COUNT_W-1:0] used,
+    input logic [SIZE_W-1:0] held_size,
+    input logic [RAW_SEGS*BITS-1:0] payload,
+    output logic [ROWS-1:0] packed_rows,  // includes the row written this cycle
     // Background writes
-    input  logic  [  BANKS-1:0][    ROW_W-1:0] write_row,
-    output logic  [  BANKS-1:0][ SEG_BITS-1:0] wdata
+    input logic [BANKS-1:0][ROW_W-1:0] write_row,
+    output logic [BANKS-1:0][BITS-1:0] wdata
 );
 
-  logic [SEGS-1:0][SEG_BITS-1:0] segs;
+  logic [SET_SEGS-1:0][BITS-1:0] segs;
   logic [BANKS-1:0][ROW_W-1:0] read_row_1;
   logic [BANKS-1:0][ROW_W-1:0] read_row_2;
   logic [ROWS-1:0] packed_q;
@@ -45,11 +48,11 @@ module coo_compact_buf
   logic pack_2;
   logic [ROW_W-1:0] row_2;
   logic [BANKS-1:0] move_2;
-  logic [BANKS-1:0][SEG_IDX_W-1:0] source_2;
+  logic [BANKS-1:0][IDX_W-1:0] source_2;
   logic [BANKS-1:0] pay_2;
   logic [BANKS-1:0][BANK_W-1:0] pay_seg_2;
 
-  logic [BANKS-1:0][SEG_BITS-1:0] pack_data;
+  logic [BANKS-1:0][BITS-1:0] pack_data;
 
   // READ RETURN ROWS
   always_ff @(posedge clk) begin
@@ -61,15 +64,15 @@ module coo_compact_buf
   always_ff @(posedge clk) begin
     row_1 <= pack_row;
     for (int bank = 0; bank < BANKS; bank++) begin
-      logic [SEG_IDX_W-1:0] seg;
-      logic [  COUNT_W-1:0] above_used;
+      logic [  IDX_W-1:0] seg;
+      logic [COUNT_W-1:0] above_used;
       seg = {pack_row, BANK_W'(bank)};
       above_used = COUNT_W'(seg) - used;
       for (int i = 0; i < ENTRIES; i++) begin
-        logic [SEG_IDX_W-1:0] offset;
+        logic [IDX_W-1:0] offset;
         offset = seg - new_start[i];
         hit_1[bank][i] <= live[i] && size[i] != '0 && seg >= new_start[i]
-            && offset < SEG_IDX_W'(size[i]);
+            && COUNT_W'(offset) < COUNT_W'(size[i]);
       end
       pay_1[bank] <= COUNT_W'(seg) >= used && above_used < COUNT_W'(held_size);
       pay_seg_1[bank] <= above_used[BANK_W-1:0];
@@ -82,7 +85,7 @@ module coo_compact_buf
     pay_2 <= pay_1;
     pay_seg_2 <= pay_seg_1;
     for (int bank = 0; bank < BANKS; bank++) begin
-      logic [SEG_IDX_W-1:0] base;
+      logic [ IDX_W-1:0] base;
       logic [BANK_W-1:0] offset;
       base   = '0;
       offset = '0;
@@ -93,7 +96,7 @@ module coo_compact_buf
         end
       end
       move_2[bank]   <= |hit_1[bank];
-      source_2[bank] <= base + SEG_IDX_W'(offset);
+      source_2[bank] <= base + IDX_W'(offset);
     end
   end
 
@@ -101,11 +104,11 @@ module coo_compact_buf
   // A packed segment never comes from below its new position, so rewriting rows in
   // ascending order reads only segments that still hold their old contents.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_pack_data
-    assign pack_data[bank] = pay_2[bank] ? payload[pay_seg_2[bank]*SEG_BITS+:SEG_BITS]
+    assign pack_data[bank] = pay_2[bank] ? payload[pay_seg_2[bank]*BITS+:BITS]
         : segs[source_2[bank]];
   end
 
-  for (genvar seg = 0; seg < SEGS; seg++) begin : g_seg
+  for (genvar seg = 0; seg < SET_SEGS; seg++) begin : g_seg
     localparam int unsigned Bank = seg % BANKS;
     localparam int unsigned Row = seg / BANKS;
 

@@ -1,10 +1,10 @@
 // Packed layout of one set with the held line placed just above the live data.
 module coo_compact_layout #(
     parameter  int unsigned SEGS    = 64,
+    parameter  int unsigned ENTRIES = coo_pkg::WAYS * coo_pkg::SB_LINES,  // a multiple of 4
     localparam int unsigned IDX_W   = $clog2(SEGS),
     localparam int unsigned COUNT_W = IDX_W + 1,
-    localparam int unsigned SIZE_W  = coo_pkg::SIZE_W,
-    localparam int unsigned ENTRIES = coo_pkg::WAYS * coo_pkg::SB_LINES
+    localparam int unsigned SIZE_W  = coo_pkg::SIZE_W
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -22,8 +22,8 @@ module coo_compact_layout #(
 );
 
   localparam int unsigned LATENCY = 4;
-  localparam int unsigned GROUPS = 8;  // four entries each, to keep the stage 2 sums short
-  localparam int unsigned GROUP_SIZE = ENTRIES / GROUPS;
+  localparam int unsigned GROUP_SIZE = 4;  // entries per stage 2 sum, to keep the sums short
+  localparam int unsigned GROUPS = ENTRIES / GROUP_SIZE;
   localparam int unsigned PART_W = $clog2(GROUP_SIZE * coo_pkg::RAW_SEGS + 1);
 
   typedef struct packed {
