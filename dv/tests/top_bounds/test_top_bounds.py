@@ -29,9 +29,23 @@ async def finish(env):
     cover_points.export()
 
 
-def offered_latency(read):
-    """Cycles from the first cycle the AR was offered to the first R beat, so ARREADY waits count."""
-    return read.first_beat_cycle - read.start_cycle
+def offered_latency(request):
+    """Cycles from the first cycle the AR or AW was offered to the first R beat or the B, so READY
+    waits count."""
+    if request.kind == "read":
+        return request.first_beat_cycle - request.start_cycle
+    return request.done_cycle - request.start_cycle
+
+
+async def unloaded_write_latencies(env, written, identifier=7):
+    """Latency of each full-line write alone, written with the contents it gets in the stream."""
+    latencies = {}
+    for line, data in written.items():
+        write = env.write_line(line, data, identifier)
+        await env.wait([write])
+        await env.cycles(12)
+        latencies[line] = offered_latency(write)
+    return latencies
 
 
 async def unloaded_latencies(env, lines, identifier=7):
@@ -172,23 +186,29 @@ async def test_grow_waits_for_busy_engine(dut):
 
 
 # COMPACTION LOCK UNDER TRAFFIC TO SHARED SUB-ARRAYS
-async def lock_under_stream(env, rng, set_index, first_tag, stream_lines, order, stream_cycles=96):
+async def lock_under_stream(env, rng, set_index, first_tag, stream_lines, order, stream_cycles=96,
+                            own_cycles=OWN_HIT_CYCLES, own_write_cycles=()):
     """Grow a line of a fragmented set while single-beat hits to other sets are offered every cycle.
 
     The stream starts two cycles after the growing write, so that the write is not queued behind it,
     and the hit offered in cycle k of the stream reads stream_lines[order(k)]. Hits to the compacting
     set take the stream's place 18, 21, 24 and 27 cycles after the growing write, where the set is
-    locked. The same stream is run once before with a write that fits in place instead, and each hit's
-    latency is compared with its counterpart there, so that only the compaction's share is counted.
-    Returns the set, the waits of the own-set hits, the stream's latencies over unloaded and the
-    latencies added by the compaction.
+    locked, or in own_cycles. In own_write_cycles a full-line write that keeps its line's size takes
+    the place of a hit to the set. The same stream is run once before with a write that fits in place
+    instead, and each request's latency is compared with its counterpart there, so that only the
+    compaction's share is counted. Returns the set, the waits of the requests to the set beyond
+    unloaded, the stream's latencies over unloaded and the latencies added by the compaction.
     """
     fragmented, grow, live = await fragmented_set(env, rng, set_index, first_tag)
-    own_lines = live[1:5]
-    quiet_line = live[5]
-    own_at = dict(zip(OWN_HIT_CYCLES, own_lines))
+    own_count = len(own_cycles) + len(own_write_cycles)
+    own_lines = live[1:1 + own_count]
+    quiet_line = live[1 + own_count]
+    own_at = dict(zip(sorted(own_cycles) + sorted(own_write_cycles), own_lines))
+    written = {own_at[cycle]: sized_line(rng, fragmented.layout.runs[own_at[cycle]][1]) for cycle in own_write_cycles}
     schedule = [(cycle, own_at.get(cycle, stream_lines[order(cycle)])) for cycle in range(2, 2 + stream_cycles)]
-    unloaded = await unloaded_latencies(env, sorted(set(line for _, line in schedule)))
+    unloaded = await unloaded_latencies(env, sorted(set(line for cycle, line in schedule
+                                                        if cycle not in own_write_cycles)))
+    unloaded.update(await unloaded_write_latencies(env, written))
     await env.cycles(20)
 
     async def stream(write_line):
@@ -198,11 +218,17 @@ async def lock_under_stream(env, rng, set_index, first_tag, stream_lines, order,
         else:
             data = int.from_bytes(env.model.line(write_line)[:32], "little")
             write = env.write_partial(write_line, data, identifier=1, delay=first - env.cycle)
-        reads = [env.read(line, identifier=(2 + cycle % 4) if cycle in own_at else 16 + cycle % 32, length=0,
-                          delay=first - env.cycle + cycle) for cycle, line in schedule]
-        await env.wait(reads + [write])
+        requests = []
+        for cycle, line in schedule:
+            identifier = (2 + cycle % 4) if cycle in own_at else 16 + cycle % 32
+            if cycle in own_write_cycles:
+                requests.append(env.write_line(line, written[line], identifier=0x60 + cycle % 32,
+                                               delay=first - env.cycle + cycle))
+            else:
+                requests.append(env.read(line, identifier=identifier, length=0, delay=first - env.cycle + cycle))
+        await env.wait(requests + [write])
         await env.cycles(60)
-        return write, [offered_latency(read) - unloaded[read.request.line] for read in reads]
+        return write, [offered_latency(request) - unloaded[request.request.line] for request in requests]
 
     _, quiet = await stream(quiet_line)
     write, loaded = await stream(grow)
@@ -333,4 +359,44 @@ async def test_lock_rows_still_needed(dut):
     await env.read_back(touched)
     for problem in problems:
         env.error(problem)
+    await finish(env)
+
+
+# Cycles after the growing write in which requests to the compacting set are offered, so that the
+# ones offered last are still in flight when the engine decides on the LOCK.
+IN_FLIGHT_READ_CYCLES = (8, 10, 12, 14, 16, 18)
+IN_FLIGHT_WRITE_CYCLES = (9, 11, 13, 15, 17)
+
+
+@cocotb.test()
+async def test_lock_stream_with_own_set_in_flight(dut):
+    """The stream of test_lock_shared_subarray_other_sets, with requests to the compacting set in every
+    cycle from 8 to 18 after the growing write, reads and full-line writes that keep their size in
+    turn, so that as many of them as the pipeline and the issue register hold are in flight when the
+    engine decides on the LOCK. Each hit to another set may take at most 2 cycles more than in the same
+    stream with a write that needs no compaction, and each request to the compacting set may wait at
+    most 48 cycles more than its unloaded latency.
+    """
+    env, rng = await start(dut, watchdog=4000)
+    set_index = 330
+    stream_lines = []
+    touched = []
+    for index, distance in enumerate((1, 5, 9, 14)):
+        neighbour, neighbour_row = shared_row(set_index, ROWS - 1, distance)
+        lines = await raw_rows(env, rng, neighbour, 0x300 + 4 * index, neighbour_row + 1)
+        stream_lines.append(lines[-1])
+        touched += lines
+    fragmented, own_waits, _, added = await lock_under_stream(
+        env, rng, set_index, 0x40, stream_lines, lambda cycle: cycle % len(stream_lines),
+        own_cycles=IN_FLIGHT_READ_CYCLES, own_write_cycles=IN_FLIGHT_WRITE_CYCLES)
+    touched += fragmented.lines
+    env.result("lock_in_flight_other_set_added", max(added), "cycles")
+    env.result("lock_in_flight_own_set_wait", max(own_waits), "cycles")
+    await env.read_back(touched)
+    late = [value for value in added if value > OTHER_SET_ADDED_LIMIT]
+    if late:
+        env.error(f"with requests to set {set_index} in flight at its LOCK, {len(late)} hits to other sets took up"
+                  f" to {max(added)} cycles more than in the same stream without the compaction")
+    if max(own_waits) > OWN_SET_WAIT_LIMIT:
+        env.error(f"requests to set {set_index} waited up to {max(own_waits)} cycles beyond their unloaded latency")
     await finish(env)
