@@ -199,8 +199,8 @@ A third review checked the row steering of the compaction engine and its hand-of
    * - C2
      - The limit of 48 cycles is on a request's wait, not on the lock. A read replayed on the lock is re-issued after the unlock behind up to four COMMITs of the same set that the unlock wakes too, which take T0 first and hold it in T1 behind their allocations, for about 51 cycles
      - target missed
-     - Partly fixed. The lock ends in the cycle of the engine's last row requests, one cycle earlier. The order in which the unlock wakes the set's waiting requests is not changed, so the case stays open and is listed as a known issue
-     - top_review::test_review_lock_wait_with_commits_behind builds the case with four growing partial writes behind the lock and a read at several offsets from it. It fails the limit with a wait of 54 cycles and is listed as a known issue. top_compaction::test_grow_one_to_four_fragmented measures the wait without the waiting COMMITs
+     - Fixed for the case (W1). The lock ends in the cycle of the engine's last row requests, one cycle earlier, and after the unlock the set's reads go ahead of its commits for 4 cycles
+     - top_review::test_review_lock_wait_with_commits_behind builds the case with four growing partial writes behind the lock and a read at several offsets from it, and the read waits at most 46 cycles. top_compaction::test_grow_one_to_four_fragmented measures the wait without the waiting COMMITs
    * - C3
      - An INSTALL that needs pool entries at T2 and the engine at T3 loses the engine turn after 32 cycles while it waits for the pool, and the pool turn on its engine-busy replay, and alternates between the two for ever
      - hang
@@ -229,8 +229,8 @@ The rotation of the eviction pool was reviewed before its design work by a reade
    * - P2
      - A flush of a super-block with 4 dirty lines reaches its turn while its set is locked for compaction, leaves the rotation on the lock replay and joins again behind every other waiter. Repeated compactions of the set can repeat this for ever
      - hang
-     - Fixed. The holder keeps its turn through a replay on the compaction lock, which ends within its own bound and needs nothing from the pool. A set reservation still takes the holder out, because the engine may need the pool to end it. While compactions of the holder's set follow each other, other operations wait for the pool, but none is granted ahead of the holder, so the bound in grants holds. No bound in cycles is given for that case, which the README lists as a known issue
-     - tag_pipe::test_pool_turn
+     - Fixed. The holder keeps its turn through a replay on the compaction lock, which ends within its own bound and needs nothing from the pool. A set reservation still takes the holder out, because the engine may need the pool to end it. While compactions of the holder's set follow each other, other operations wait for the pool, but none is granted ahead of the holder, so the bound in grants holds. The turn now also ends after 64 cycles with the pool full (W5)
+     - tag_pipe::test_pool_turn, top_pool::test_pool_waiters_against_repeated_compaction
    * - P3
      - Write-backs leave slowly, full-line raw writes to full sets each need an engine eviction with one pool entry, and then a read misses. The engine takes each entry as soon as it is freed, so the free count never rises above the reservations, the claims and the pool, and the read's fill reservation is refused for as long as the writes keep coming
      - hang
@@ -238,6 +238,66 @@ The rotation of the eviction pool was reviewed before its design work by a reade
      - top_pool::test_fill_reservation_under_pool_stream, coo_wb_buf_chk (a_fill_not_starved)
 
 P3 was not found by the review. A top-level test found it after the RTL was written. Without the fix that test fails its bound of 1,000 cycles, and with the bound lifted its fill was issued 5,116 cycles after the read (``make test-top_pool``, seed 1313). With the fix the same run gives 358 cycles.
+
+Compaction limits and release 1.0
+---------------------------------
+
+The limits that release 1.0 missed, the eviction pool's wait in cycles and the loose ends of the release were worked through again with traces of the failing tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A read replayed on the lock waits 54 cycles, because the unlock wakes three growing COMMITs of the set first, each holding the next operation in T1 for two cycles behind its allocation, and a partial write that found the commit queue full
+     - target missed
+     - Fixed for this case. For 4 cycles after an unlock the commit queue holds back commits of the set while the request table holds reads of it. The read waits 46 cycles
+     - top_review::test_review_lock_wait_with_commits_behind
+   * - W2
+     - The lock wakes as many requests as the channels bring in its time: reads, full-line writes, growing partial writes and one that finds the commit queue full
+     - target missed
+     - Measured at the limit: 48 cycles beyond the same stream on a packed set, for 51 requests. The sum of parts with the lock stretched by the worst traffic is 50 (Cooma-LLC microarchitecture, section Own set), so the limit is not met in every case
+     - top_review::test_review_lock_wait_woken_requests
+   * - W3
+     - Hits at one per cycle to the sets that share row 15's sub-array take 3 cycles more than without the compaction. The trace shows no replay of hits to the locked set. The stream loses the LOCK's and the CCOMMIT's slots and a forced row in each pass
+     - target missed
+     - Fixed for this stream. The CCOMMIT is sent when every bank has 6 rows left to read, so its T4, which makes no data access, meets the read pass's last rows. The stream takes 2 cycles more. Making the last rows wait for the CCOMMIT instead lengthened the lock to 42 cycles against its bound of 40 in compactor::test_compact_worst_traffic, so that variant was dropped
+     - top_bounds::test_lock_shared_subarray_other_sets
+   * - W4
+     - The same stream with requests to the compacting set in flight when the LOCK is decided
+     - target missed
+     - Open, a known issue. Hits to other sets take 7 cycles more and a write to the set waits 50 cycles. The request behind the handed-off operation waits 2 cycles in T1, and the LOCK, the CCOMMIT and the write pass's forced row each take a slot
+     - top_bounds::test_lock_stream_with_own_set_in_flight
+   * - W5
+     - The pool turn holder keeps its turn while one compaction of its set follows another, so the other waiters get no entries in that time. The bound in grants holds, but none in cycles (P2)
+     - starvation
+     - Fixed. A turn ends after 64 cycles with the pool full, and its holder keeps its place. A waiter takes its entries within 6,732 such cycles, which ``coo_tag_pipe_chk`` asserts
+     - top_pool::test_pool_waiters_against_repeated_compaction, where one turn passed on and the waiting writes were answered 122 cycles after the release against 149 on a copy without the limit
+   * - W6
+     - The layout proof covers 4 of the 32 line entries at a time, and nothing proves the set across a whole pass
+     - proof incomplete
+     - Fixed. The entry count is a parameter, and the layout is proved with all 4 entries of an 8-segment set. A bounded proof of depth 16 runs the layout, the set buffer and the pointer update of one whole pass
+     - compact_layout_all, compact_pass (``make formal``)
+   * - W7
+     - ``make elab`` prints clean with a warning in its log, a 7-bit index into the 98 waiting bits of the pool
+     - process
+     - Fixed. The turn and the pick are kept one-hot as well, and ``make elab`` fails on any warning that ``ELAB_WAIVED`` does not list with a reason
+     - ``make elab``
+   * - W8
+     - A seed of the random suite draws other stimulus in the wide test and after other seeds, and a failure does not say how to repeat it
+     - process
+     - Fixed. Each run seeds the environment's generator from its own seed, and a failing seed prints its make command
+     - top_random::test_random_small, top_random::test_random_wide
+   * - W9
+     - The CI step times for 2 cores were estimates
+     - process
+     - Removed from the CI section of the verification document
+     - none
 
 Model findings
 --------------

@@ -121,15 +121,18 @@ The slice reads a whole line from memory on a miss (a fill) and writes a whole l
 
 ARID values are unique among outstanding fills, and AWID values among outstanding write-backs. RREADY and BREADY are always high. The slice never issues a fill of a line while a write-back of that line has not received its B response, and never issues a second write-back of a line before the first one's B, so memory always returns the newest data. At most 12 fills and 16 write-backs are outstanding downstream at once. Each fill holds a write-back reservation for the victim it may evict, which limits fills to 12, while up to 32 misses wait inside the slice.
 
-The other 4 write-back entries form an eviction pool, which fill reservations never take. Pool entries are used by a write or a fill that evicts a super-block with dirty lines (a fill pays for the first of them with its reservation), by the compaction engine's evictions, by a clean or flush, and by a write that misses with allocation disabled. A partial write that missed pays for that write-back with its fill reservation instead. An operation takes pool entries only when the pool holds its whole need. An operation that is refused for lack of pool entries waits in a rotation of 98 places, one each for the engine, the maintenance port, every MSHR and every request table entry. While any operation waits, only the one whose turn it is takes pool entries, and the turn passes in rotation order. The bound that tests check is this one:
+The other 4 write-back entries form an eviction pool, which fill reservations never take. Pool entries are used by a write or a fill that evicts a super-block with dirty lines (a fill pays for the first of them with its reservation), by the compaction engine's evictions, by a clean or flush, and by a write that misses with allocation disabled. A partial write that missed pays for that write-back with its fill reservation instead. An operation takes pool entries only when the pool holds its whole need. An operation that is refused for lack of pool entries waits in a rotation of 98 places, one each for the engine, the maintenance port, every MSHR and every request table entry. While any operation waits, only the one whose turn it is takes pool entries, and the turn passes in rotation order. The bounds that tests check are these:
 
 - From the cycle after an operation's replay for the pool is resolved to its source, at most 97 other operations take pool entries before it does.
+- From the same cycle, it takes its pool entries before 6,732 cycles pass in which all 4 pool entries are free. In the other cycles of its wait the pool waits for the B responses of write-backs granted earlier, which memory decides.
+
+The turn passes to the next waiter after 64 cycles with the pool full, even if its operation has not taken its entries, for example while its set is compacted again and again. That operation keeps its place in the rotation, and both bounds above start again for it.
 
 A fill reservation needs 5 free entries beyond the reservations held and the pool entries already granted, so that the pool keeps its 4. While a fill is refused for that reason and fewer than 12 reservations are held, the pool is closed to new grants, and the entries freed by B responses go to the reservation. After every reservation the pool may make one grant before it closes again. The bound that tests check is this one:
 
 - From the cycle after a fill is refused its reservation with fewer than 12 held, at most one operation takes pool entries before a reservation is granted.
 
-An operation stays in the rotation while it is refused for the pool, and the one whose turn it is also stays while it is refused by the compaction lock of its set. Refused for any other reason (a set reservation, a busy engine, a busy MSHR), it leaves the rotation and joins again at its own place if it is later refused for the pool. An operation that finds no run and goes to the compaction engine is never refused for the pool. A reset empties the rotation.
+An operation stays in the rotation while it is refused for the pool, and the one whose turn it is also stays, and keeps its turn within the 64 cycles above, while it is refused by the compaction lock of its set. Refused for any other reason (a set reservation, a busy engine, a busy MSHR), it leaves the rotation and joins again at its own place if it is later refused for the pool. An operation that finds no run and goes to the compaction engine is never refused for the pool. A reset empties the rotation.
 
 Latency and throughput
 ----------------------

@@ -155,7 +155,9 @@ The pool is checked in T3, after the first fit, against the pool count less the 
 
 ``coo_tp_pool`` keeps a waiting bit for each of 98 identities: the engine (0), the maintenance port (1), MSHR i (2 + i) and request table entry e (34 + e). The front-end and commit ports share the entry's identity, since an entry carries one operation at a time. The bit is set when an operation resolves as replayed for the pool and cleared by any other resolution of that identity. The one exception is the holder of the turn when it is replayed by the compaction lock of its set. It keeps the turn, because the lock ends within its own bound and needs nothing from the pool, so losing the turn there would only send it to the back.
 
-When no turn is held and some bit is set, the turn goes to the first waiting identity after the last holder, in rotation order. The engine has a place in the rotation like any other source, with no claim ahead of the others. While any bit is set, the check refuses every operation that needs pool entries except the holder. The holder's bit clears at its resolution, usually after its grant. The turn is released one cycle later, and the pick of the next holder is registered, so the next turn starts two cycles after the release if the picked op still waits. Nobody is granted in those cycles while others wait. This keeps the T4 resolution and the 98-way pick in cycles of their own. A waiter that joined in the cycle before a pick can be passed over once, but the rotation reaches it before it reaches that holder again. Each other identity can therefore hold the turn at most once while an operation waits, which gives the bound of 97 grants in the specification. ``coo_tag_pipe_chk`` asserts both the turn and the bound.
+A turn lasts at most 64 cycles in which the pool count shows all 4 entries. If the holder has not taken its entries by then, the turn passes to the next waiter, and the holder keeps its bit and so its place in the rotation. A holder that is held in its source or replayed while one compaction of its set follows another would otherwise keep the turn for as long as the compactions go on, and every other waiter with it. A holder that can take the pool does so within a few cycles of the pool count reaching 4, so the limit ends a turn only in that case. The turn is kept as a register of 98 one-hot bits beside its 7-bit identity, so that the turn and the pick read the waiting bits with a one-hot mask and never index past the last identity.
+
+When no turn is held and some bit is set, the turn goes to the first waiting identity after the last holder, in rotation order. The engine has a place in the rotation like any other source, with no claim ahead of the others. While any bit is set, the check refuses every operation that needs pool entries except the holder. The holder's bit clears at its resolution, usually after its grant. The turn is released one cycle later, and the pick of the next holder is registered, so the next turn starts two cycles after the release if the picked op still waits. Nobody is granted in those cycles while others wait. This keeps the T4 resolution and the 98-way pick in cycles of their own. A waiter that joined in the cycle before a pick can be passed over once, but the rotation reaches it before it reaches that holder again. Each other identity can therefore hold the turn at most once while an operation waits, which gives the bound of 97 grants in the specification. In cycles, a waiter sees at most 99 turns (97 others, one passed over and its own), each of at most 64 cycles with the pool full and 4 cycles between turns, so it waits at most 99 x 68 = 6,732 cycles in which the pool holds its 4 entries. The other cycles wait for the B responses of write-backs already granted, which memory decides. A holder whose turn ended without a grant starts both counts again. ``coo_tag_pipe_chk`` asserts the turn, the bound in grants, the turn's 64 cycles (``a_pool_turn_cycles``) and the bound in cycles (``a_pool_wait_cycles``).
 
 An MSHR, the maintenance port and a request table entry replayed for the pool retry only when the tag pipeline's status shows the turn as theirs and the pool count has reached 4, so waiting costs no pipeline slots. This relies on every source being able to present any of its waiting operations, which holds because the MSHR file, the commit queue and the request table each pick among their ready entries. A quiet waiter at the head of a source therefore never blocks the holder behind it. The engine retries on the pool count alone. Until the turn is its own, its EVICT is refused again, which costs a T0 slot every few cycles and nothing more.
 
@@ -288,7 +290,7 @@ Compaction then runs as four overlapping steps:
 - ``coo_compact_buf`` packs the buffer in place, one row of four segments per cycle in ascending order, with the held operation's payload written into its run. This is safe because a packed segment never comes from below its new position.
 - Every segment whose contents change is written back, taking rows in any order as soon as they are packed. Segments that become free are not written.
 
-The CCOMMIT is sent as soon as the layout is known and usually completes long before the writes. The engine unlocks when the writes and the CCOMMIT are both done, pulses ``compaction_done`` and goes idle.
+The CCOMMIT is sent once the layout is known and every bank has 6 rows left to read. Each bank reads a row per cycle until its last one, so the CCOMMIT's T4 then falls in the cycle of the read pass's last row requests (a cycle to load the engine's op register, four from T0 to T4 and one for the port's request register). The CCOMMIT makes no data access in T4, so a last row whose sub-array a stream of hits takes in every other cycle is read there without a forced grant. A pipeline stall that delays the CCOMMIT moves its T4 off that cycle, and the row is then forced as before. The CCOMMIT still completes long before the writes. The engine unlocks when the writes and the CCOMMIT are both done, pulses ``compaction_done`` and goes idle.
 
 The layout module has a ``SEGS`` parameter (64 in the product, 8 for proofs) and is checked at 8 segments against the model in the unit testbench.
 
@@ -370,8 +372,8 @@ Cycles are counted from the cycle in which the LOCK is granted in T0.
      - LOCK resolution with the final set state
    * - 5 to 20
      - row reads, check and layout (layout ready in cycle 9)
-   * - 11
-     - CCOMMIT granted in T0 (resolved in cycle 15)
+   * - 16
+     - CCOMMIT granted in T0 once every bank has 6 rows left to read (resolved in cycle 20, in the cycle of the read pass's last row requests)
    * - 22 to 39
      - packing, one row per cycle (row 0 written into the buffer in cycle 24)
    * - 25 to 40
@@ -401,7 +403,53 @@ The engine leaves COMPACT in the cycle of its last row requests, because a reque
    * - Total
      - 40
 
-A hit in another set loses at most one cycle to a compaction. The LOCK and the CCOMMIT each take one T0 slot, and each pass has at most one forced cycle. These four events lie at least 5 cycles apart, which is longer than a hit spends between T0 and T4, so no single hit meets two of them. This counts the engine's own slots only. Requests to the locked set that were replayed retry at the unlock and take T0 slots as well, and with hits offered at one per cycle a hit to another set was measured up to 3 cycles later than in the same stream without the compaction (``make test-top_bounds``, a known issue).
+Hits in other sets
+~~~~~~~~~~~~~~~~~~
+
+A hit in another set is delayed by the pipeline slots that the compaction takes from the stream. When hits are offered at one per cycle a lost slot is never made up, so every later hit of the stream is late by the sum of the slots lost so far. A request to the locked set that is held in the front end gives its slot to the stream and takes a slot back when it re-enters, so it moves the stream's hits without changing the sum. The worst case is the sum below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+   * - LOCK's T0 slot
+     - 1
+   * - CCOMMIT's T0 slot
+     - 1
+   * - forced row of the read pass, unless it falls in the CCOMMIT's T4
+     - 0 or 1
+   * - forced row of the write pass
+     - 1
+   * - T1 wait of a request to the set directly behind the operation handed to the engine, which counts as allocating until its T3
+     - 2
+   * - Total
+     - 5, or 6 when a stall moves the CCOMMIT's T4
+
+Without requests to the set in flight the sum is 3, and the stream of ``test_lock_shared_subarray_other_sets`` took 2 cycles more than without the compaction (``make test-top_bounds``). With requests to the set in every cycle up to the LOCK, ``test_lock_stream_with_own_set_in_flight`` measured 7 cycles, 2 more than the parts above account for, and the 2 were not traced. Both exceed the specification's 2 cycles, which is a known issue. Meeting the limit needs the LOCK to take no slot of its own (the handed-off operation could lock the set in its T4) and a cycle without foreground access for the write pass's forced row as well.
+
+Own set
+~~~~~~~
+
+The front end holds every request to a set from the cycle after the engine takes an operation of that set, and the pipeline replays younger operations to the set from the LOCK's T2 on. After the unlock the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table still holds reads of the set. A read takes one slot, while a commit that allocates holds the next operation of the set in T1 for two more. A request waits, beyond the same request in a stream without the compaction, for the parts below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+   * - engine takes the operation to the LOCK's grant in T0 (the front end holds the set from the first of these)
+     - 3
+   * - LOCK's grant to the unlock, worst traffic on the set's sub-arrays (table above, 40 from the LOCK's T2)
+     - 41
+   * - reads of the set first after the unlock, for a commit
+     - 4
+   * - T1 waits behind woken operations of the set that allocate and are older, 2 each
+     - 2 per operation
+   * - Total for a commit with one allocating commit ahead
+     - 50
+
+The unlock itself adds no cycle, because a held request reaches T0 two cycles after the unlock as an unheld one does after its handshake. The sum exceeds 48 when the lock meets the worst traffic and a commit waits behind reads and another allocating commit. ``test_review_lock_wait_woken_requests`` wakes 51 requests of every kind without traffic on other sets, where the lock lasted 38 cycles from its grant, and its worst request waited 48 cycles more than in the same stream on a packed set (``make test-top_review``). ``test_lock_stream_with_own_set_in_flight`` measured 50 cycles for a full-line write held from the engine's hand-off with the worst traffic, a known issue.
 
 Register block
 --------------

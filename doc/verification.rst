@@ -178,6 +178,8 @@ We allow 2% below one request per cycle and one line per two cycles for filling 
      - Nine sets each hold 21 lines of 3 segments with one of them zeroed, so 4 segments are free in runs of 3 and 1. Reads miss on an absent raw line in eight of them while fill data are held, the data are released together so that the INSTALLs reach the engine one behind the other, and 12 cycles later a full-line write of a raw line arrives for the ninth set. Each of the nine lines must cause one compaction, and the write's B may follow at most two of the fills' compactions
    * - test_review_lock_wait_with_commits_behind
      - A partial write grows a line from 1 segment to 4 in a set with 21 free segments in runs of 3, so the set compacts. Four partial writes that grow other lines of the set to 4 segments follow it 1 to 8 cycles later, and their second passes wait for the lock. A read of another line of the set follows 8 to 32 cycles after the first write. Its first R beat less its AR handshake and less its unloaded latency must be at most 48 cycles, and the set must compact exactly once. Four more trials leave out the four writes, so the two waits can be compared
+   * - test_review_lock_wait_woken_requests
+     - The set and writes of test_review_lock_wait_with_commits_behind, with one of the four growing partial writes finding the commit queue full. Single-beat reads of the other lines of the set follow every cycle from 10 to 49 cycles after the first write, and eight full-line writes every 4 cycles from 12 on, one of them growing a line into a new run, so the lock wakes 51 requests of every kind. The same stream runs first on a set with the same lines packed, where every write finds a run. Each request's latency from its first offered cycle, less its latency in that stream, must be at most 48 cycles, and the set must compact once
 
 .. list-table:: top_compaction
    :header-rows: 1
@@ -226,6 +228,8 @@ The capacity runs read their lines instead of writing them, and the run without 
      - The stream of test_lock_with_shared_subarray_held for row 15 of one set. Each hit to another set may take at most 2 cycles more than in the same stream with a write that needs no compaction
    * - test_lock_rows_still_needed
      - The same stream sweeps the 16 sub-arrays of the compacting set's rows in ascending order from row 0 or 8, or descending from row 15. Hits to the compacting set may wait at most 48 cycles, and each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction
+   * - test_lock_stream_with_own_set_in_flight
+     - The stream of test_lock_shared_subarray_other_sets, with a request to the compacting set in every cycle from 8 to 18 after the growing write, reads and full-line writes that keep their size in turn, so that the pipeline and the issue register hold requests to the set when the engine decides on the LOCK. Each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction, and each request to the set may wait at most 48 cycles beyond its unloaded latency. It fails both limits and is listed as a known issue
 
 .. list-table:: top_buffers
    :header-rows: 1
@@ -300,7 +304,7 @@ The other unit suites each drive one unit with its checker bound.
    * - test_random_wide
      - As test_random_small on twelve sets (two pairs of them sharing sub-arrays) with twenty super-blocks each and 48 IDs. The working set of 160 lines moves every 500 requests, so that super-blocks and single lines are evicted and sets are compacted
 
-CI runs three seeds of each test with 3,000 requests each. A make run of the suite answers and checks about 15,700 requests, read-backs included, in about 100 seconds on one core (``make test-top_random``). ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` on the make command line run other seeds and lengths, for example ``make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=10000``.
+CI runs three seeds of each test with 3,000 requests each. The seed alone decides a run's stimulus: the environment's own generator, which draws the pauses and the AXI side fields, is seeded from the run's seed at its start, so a seed gives the same requests alone or after others. A failing seed prints the make command that runs it alone, for example ``make test-top_random RANDOM_SEEDS=34 RANDOM_REQUESTS=12000 TEST_FILTER=test_random_wide``. Before this change the wide test added 1,000 to its seeds and the generator ran on from the seeds before, so the runs listed below drew other stimulus than the same seeds do now. A make run of the suite answers and checks about 15,700 requests, read-backs included, in about 100 seconds on one core (``make test-top_random``). ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` on the make command line run other seeds and lengths, for example ``make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=10000``.
 
 Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 with 6,000 requests (20 to 27 under Verilator) and seeds 28 to 35 with 12,000. A set answered and checked about 76,000 requests at 6,000 and 146,000 at 12,000, in 6 to 7 and 12.5 minutes on one core. Seeds 4 to 27 ran before the front end counted the requests it held. On that RTL seed 34 of test_random_wide with 12,000 requests stopped the slice with 48 requests accepted, their write data all taken and nothing outstanding downstream, while a clean command kept BUSY set. With the count in place seeds 28 to 35 pass (``make test-top_random RANDOM_SEEDS="28 29 30 31 32 33 34 35" RANDOM_REQUESTS=12000``). The cause of that stop has since been found, and the count only changed the order of requests around it. A front-end write held the eviction pool turn while the compaction engine reserved its set. The request table held the write back because of the reservation, and the engine's EVICT was refused because the write held the turn. The holder is now sent in while its set is only reserved, and ``top_pool::test_pool_holder_in_reserved_set`` builds the case directly. It stops without the change and passes with it. The other top-level suites ran with one to six further seeds each (7, 23, 31, 47, 101 and 211), thirteen of them also under Verilator, and passed apart from their known issues.
 
@@ -333,6 +337,8 @@ Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 wit
      - Growing writes to two fragmented sets need compactions while four other sets full of two-segment lines hand the engine a growing partial write every 3 to 7 cycles, each line written once. Both writes must be answered while the stream runs, and at most 13 writes of the stream may be answered while either waits, which is the set in progress and two rounds of the three other kinds for each of the two writes of one kind
    * - test_fill_reservation_under_pool_stream
      - Four sets are full of dirty raw lines, and with AW slowed a stream of eight full-line writes to new lines of those sets keeps the engine taking a pool entry for each eviction. One read miss to an empty set then needs only its fill reservation. Its fill must go out within 1,000 cycles of its AR handshake, and the read must return the model's data. One pool grant may pass the waiting fill, so only a few write-backs beyond five need their B first
+   * - test_pool_waiters_against_repeated_compaction
+     - Misses hold every fill reservation and, with AW held, a new super-block takes the whole pool. A clean of a set full of dirty lines then takes the pool turn, new super-blocks of three sets full of dirty lines wait behind it, and four growing partial writes compact that set one after another, each leaving one segment less free. AW is released once the first compaction holds the lock. Each waiting write may see at most 6,732 cycles with the pool full (read inside the slice, since the pool count is not at the ports) before its B, the set must compact more than once, and every line reads back and reaches memory on a flush
    * - test_pool_holder_in_reserved_set
      - Two sets are full of dirty two-segment lines. With fill data and AW held, misses take every fill reservation and a new super-block in one set takes the whole pool. A new super-block in the other set is then refused for the pool and must hold the turn, and a growing write to that set must give the engine a reservation of it while the turn stays with the front end. Once AW and fill data are released, both writes must be answered within 3,000 cycles and every line reads back
 
@@ -401,15 +407,15 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``capacity_lines_compressed``, ``capacity_lines_raw`` and ``capacity_ratio`` from test_capacity_mix
 - ``occupancy_lines``, ``flush_under_miss_stream`` and ``review_grow_compactions`` from the register and review suites
 - ``review_engine_turn_compactions_ahead_of_write`` and ``review_engine_turn_compactions`` from test_review_engine_turn_under_install_stream
-- ``review_release_near_bound_probes``, ``review_release_longest_kept_gap``, ``review_release_shortest_released_gap`` and ``review_release_kept_after_fill`` from test_review_release_under_read_stream, and ``review_lock_wait`` and ``review_lock_wait_without_commits`` (the longest wait of the read beyond its unloaded latency, with and without the four writes) from test_review_lock_wait_with_commits_behind
+- ``review_release_near_bound_probes``, ``review_release_longest_kept_gap``, ``review_release_shortest_released_gap`` and ``review_release_kept_after_fill`` from test_review_release_under_read_stream, and ``review_lock_wait`` and ``review_lock_wait_without_commits`` (the longest wait of the read beyond its unloaded latency, with and without the four writes) from test_review_lock_wait_with_commits_behind, and ``review_woken_requests`` and ``review_woken_<kind>_added`` (the largest latency added by the compaction to each kind of request) from test_review_lock_wait_woken_requests
 - ``buffers_writebacks_open_max`` and ``buffers_no_allocate_fills`` from the buffer suite
 - ``compaction_own_set_wait`` (the longest wait beyond the unloaded latency of a hit to a compacting set), ``compaction_first_hit_wait`` and ``compaction_grow_write_response`` from test_grow_one_to_four_fragmented, ``compaction_fill_outstanding_wait`` from test_compaction_with_fill_outstanding
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
 - ``random_small_requests`` and ``random_wide_requests`` (requests answered and checked over all seeds) from the random suite, and ``rrip_checked_evictions`` from test_rrip_victim_order
-- ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding``, the cycles the misses took with the pool short, ``pool_install_wait_under_eviction_stream``, ``fill_reservation_wait_under_pool_stream``, ``no_allocate_merge_fills_held`` and ``no_allocate_merge_fills_slow`` (fills for 128 reads of four lines) and ``engine_wait_against_handoff_stream``, from the pool suite
+- ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding``, the cycles the misses took with the pool short, ``pool_install_wait_under_eviction_stream``, ``fill_reservation_wait_under_pool_stream``, ``no_allocate_merge_fills_held`` and ``no_allocate_merge_fills_slow`` (fills for 128 reads of four lines) and ``engine_wait_against_handoff_stream``, and from test_pool_waiters_against_repeated_compaction ``pool_chain_compactions``, ``pool_chain_turns_passed_on`` (turns that ended without a grant), ``pool_chain_waiter_answered_max`` (cycles from the AW release to the last waiting write's B) and ``pool_chain_waiter_full_cycles_max``, from the pool suite
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 - ``writebacks_outstanding_with_b_held`` from test_sixteen_writebacks_slow_b and ``engine_busy_follower_response`` from test_grow_waits_for_busy_engine
-- ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, ``lock_held_subarray_one_set_added`` from test_lock_shared_subarray_other_sets, and the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction
+- ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, ``lock_held_subarray_one_set_added`` from test_lock_shared_subarray_other_sets, the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed, and ``lock_in_flight_other_set_added`` and ``lock_in_flight_own_set_wait`` from test_lock_stream_with_own_set_in_flight. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction
 - ``r_stalled_cycles_<pattern>`` (cycles a valid R beat waited for RREADY), ``raw_hit_cycles``, ``compressed_hit_cycles`` and ``hit_lines_per_two_cycles``, ``accepted_requests_per_cycle`` and ``refused_cycles_saturated_<channel>``, ``requests_held_unanswered_<mix>_<round>``, ``writeback_w_stalled_cycles_<pattern>`` and ``writebacks_compared``, ``cnt_lines_reads_under_traffic``, ``compactions_per_episode`` and ``requests_during_growing_write`` from top_ports
 
 Limits
@@ -428,11 +434,13 @@ Limits
 - A write's W data are held from the acceptance of its last W beat until its B, as far as the port shows. The pool suite's test_line_buffers_full counts 16 such writes, but the specification does not say that a 17th must wait, so it is only reported.
 - When a no-allocate line is let go cannot be seen at the ports, and the specification gives no time for the release to take effect. test_review_release_under_read_stream takes a read as taken on between its AR handshake and its first R beat less the quickest latency of a merged read, counts the next read from its handshake, and allows 5 cycles either side of the 15-cycle bound and 10 either side of the 255-cycle bound. Inside those margins either outcome passes.
 - The case of test_review_lock_wait_with_commits_behind cannot place its read on the lock directly, because the lock is not visible at the ports. The test varies the read's offset from the first growing write instead.
+- A request that waits behind other requests to its own set waits for them as well as for the lock. test_review_lock_wait_woken_requests therefore compares each request with the same stream on a set whose writes all find a run, so that only the compaction's share is counted.
+- The pool count is not visible at the ports. test_pool_waiters_against_repeated_compaction reads it inside the slice to count the cycles with the pool full, and the bound checker asserts the same bound on every waiter.
 
 Formal proofs
 -------------
 
-We prove the segment allocator, the set invariant and the compaction layout with SymbiYosys on an 8-segment set. Yosys reads the sources through ``read_slang``, whose proofs take immediate assertions or a clocked assertion of one expression, so every proved property is written as an immediate assertion in a proof wrapper under ``formal/``. Each of them also runs in simulation as a concurrent assertion of the same name in a bound checker. The allocator has no clock, so ``coo_first_fit_chk`` is bound to the tag pipeline and to the compaction engine and checks their allocator instance at every clock edge. ``coo_seg_alloc_chk`` keeps deferred immediate assertions of the same properties on every allocator instance, the clockless unit testbench included. The set invariant is asserted on every tag write by ``coo_tag_pipe_chk``, and the layout properties on every layout result the engine uses by ``coo_compactor_chk``.
+We prove the segment allocator, the set invariant, the compaction layout and a whole compaction pass with SymbiYosys on an 8-segment set. Yosys reads the sources through ``read_slang``, whose proofs take immediate assertions or a clocked assertion of one expression, so every proved property is written as an immediate assertion in a proof wrapper under ``formal/``. Each of them also runs in simulation as a concurrent assertion of the same name in a bound checker. The allocator has no clock, so ``coo_first_fit_chk`` is bound to the tag pipeline and to the compaction engine and checks their allocator instance at every clock edge. ``coo_seg_alloc_chk`` keeps deferred immediate assertions of the same properties on every allocator instance, the clockless unit testbench included. The set invariant is asserted on every tag write by ``coo_tag_pipe_chk``, and the layout properties on every layout result the engine uses by ``coo_compactor_chk``.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -473,8 +481,20 @@ We prove the segment allocator, the set invariant and the compaction layout with
      - k-induction, depth 6
      - 12
      - 127 s
+   * - compact_layout_all
+     - coo_compact_invariant
+     - 8
+     - k-induction, depth 6
+     - 12
+     - 5 s
+   * - compact_pass
+     - coo_compact_pass
+     - 8
+     - bounded, depth 16
+     - 6
+     - 162 s
 
-The times are from one ``make formal`` run on the 8-core build machine while other jobs kept its load average near 25. An idle machine is faster.
+The times of the first five are from one ``make formal`` run on the 8-core build machine while other jobs kept its load average near 25, and those of the last two from their first runs on the same machine. An idle machine is faster.
 
 .. list-table:: Proved properties and their simulation checks
    :header-rows: 1
@@ -489,8 +509,11 @@ The times are from one ``make formal`` run on the 8-core build machine while oth
      - set_invariant (``formal/coo_set_invariant.sv``)
      - ``coo_tag_pipe_chk``, concurrent, on every tag write
    * - ``a_layout_overlap``, ``a_layout_wrap``, ``a_layout_free_map``, ``a_layout_count``, ``a_layout_order``, ``a_layout_no_rise``, ``a_layout_packed``, ``a_layout_used``, ``a_layout_held_start``, ``a_layout_invalid``, ``a_layout_moved``, ``a_layout_moved_used``
-     - compact_invariant, compact_invariant_groups (``formal/coo_compact_invariant.sv``)
+     - compact_invariant, compact_invariant_groups, compact_layout_all (``formal/coo_compact_invariant.sv``)
      - ``coo_compactor_chk``, concurrent, on every layout result read under the lock
+   * - ``a_pass_count``, ``a_pass_overlap``, ``a_pass_valid_free``, ``a_pass_wrap``, ``a_pass_data``, ``a_pass_packed``
+     - compact_pass (``formal/coo_compact_pass.sv``)
+     - none of the same name. The set after the CCOMMIT is checked by ``a_set_count``, ``a_set_overlap``, ``a_set_valid_free`` and ``a_set_wrap`` of ``coo_tag_pipe_chk`` on its tag write, and the moved data by the data array model of the compactor unit testbench and the read-backs of every compaction test
 
 The allocator proof leaves ``free_map`` and all eight codes of ``size`` free. The wrapper computes its reference from shifted run masks and asserts:
 
@@ -512,14 +535,16 @@ An operation whose condition fails leaves the set unchanged. The invariant has f
 
 The compaction proof drives ``coo_compact_layout`` as the engine does, with a reset in the first cycle and ``calc`` and the set inputs free in every cycle after it. The wrapper keeps the inputs of the last ``Latency`` cycles and checks each result when ``ready`` is asserted, ``Latency`` cycles after its ``calc``, against the set it was computed from. ``Latency`` is a constant of the wrapper equal to the layout's four stages, and nothing else in the proofs depends on it. A set given with ``calc`` is assumed to meet the set invariant. Exactly one entry is held, no two valid runs overlap (the held line's old run included), no valid run wraps, and the sizes of the kept lines (valid and not held) plus the held size are at most 8. The layout has no free map input, so the count part of the invariant reduces to that bound.
 
-The module's 32 line entries are fixed by the package, and a proof over all of them does not finish. Every result compares the 32 new starts pairwise, and the summing stage adds up to 32 sizes into every start, which is too wide for the solvers we have. We tried the following, on a machine shared with other jobs:
+The shipped module has 32 line entries, and a proof over all of them does not finish. Every result compares the 32 new starts pairwise, and the summing stage adds up to 32 sizes into every start, which is too wide for the solvers we have. We tried the following, on a machine shared with other jobs:
 
 - k-induction with Bitwuzla and all 32 entries free, stopped after 10 minutes;
 - a bounded run of depth 6 with all 32 entries free, which is complete for this feed-forward pipeline, stopped after 10 minutes in step 5 (the first step with a result) with Bitwuzla and with ABC's ``bmc3``;
 - k-induction with eight entries, two in each of the four groups the summing stage had then, stopped after 11 minutes;
 - ABC's ``pdr`` on the four-entry proof below, stopped undecided after 8 minutes.
 
-Each proof therefore confines lines to the four entries in the wrapper's ``ACTIVE`` parameter, and the other 28 entries are assumed invalid and not held. ``compact_invariant`` uses entries 0, 1, 9 and 31, which puts two lines in one group of the summing stage, and ``compact_invariant_groups`` uses entries 4, 13, 22 and 31, each in a different group (the stage has eight groups of four entries). Sizes range over 0 to 7. The module treats every entry alike apart from the group whose sum takes its size, and no sum can overflow (a group sums at most 4 sizes of 7 in 5 bits), so each proof also stands for any four entries spread over the groups in the same way. That is an argument from the source, not part of the proof. The split leaves out sets with more than four lines, that is five to eight lines of size 1 or more, or more than four lines when lines of size 0 are counted. It also leaves out four lines spread over the groups in other ways, for example all four in one group. These sets are checked only in simulation, by ``coo_compactor_chk`` on every compaction and by the model comparison of the layout at 8 segments in the compactor unit testbench. The assertions are:
+The entry count is now a parameter of the layout (``ENTRIES``, a multiple of 4, 32 in the product), and the summing stage has one group for every four entries. A set of 64 segments has 32 entries, so a set of 8 segments has 4, and ``compact_layout_all`` proves the layout with all 4 entries of such a set free, in a few seconds. With 8 entries at 8 segments the same proof did not finish within 5 minutes.
+
+``compact_invariant`` and ``compact_invariant_groups`` keep checking the shipped 32 entries, which the whole proof does not, because its summing stage has a single group. Each confines lines to the four entries in the wrapper's ``ACTIVE`` parameter, and the other 28 entries are assumed invalid and not held. ``compact_invariant`` uses entries 0, 1, 9 and 31, which puts two lines in one group of the summing stage, and ``compact_invariant_groups`` uses entries 4, 13, 22 and 31, each in a different group (the stage has eight groups of four entries). Sizes range over 0 to 7. Sets of more than four lines at 32 entries are checked only in simulation, by ``coo_compactor_chk`` on every compaction and by the model comparison of the layout in the compactor unit testbench. The assertions of all three proofs are:
 
 - ``a_layout_overlap``: no two runs of the new layout overlap, the held run included.
 - ``a_layout_wrap``: no run passes segment 7.
@@ -534,11 +559,20 @@ Each proof therefore confines lines to the four entries in the wrapper's ``ACTIV
 
 A line of size 0 holds no segment, so ``a_layout_order`` and ``a_layout_no_rise`` skip it. Without that exception the proof fails on a size-0 line whose old start lies inside another line's run, which then gets the same new start as the next line. Nothing is moved for such a line, so the result is harmless. Depth 6 lets the base case run one result from reset to ``ready``. Induction needs a depth of at least ``Latency``, so the same depth also proves a layout with a fifth stage, where the base case then ends before the first result. We tried this on a copy of the module with an extra output stage: with ``Latency`` set to 5 the proof passes, and with ``Latency`` left at 4 the induction fails on ``a_layout_used`` and the proof ends undecided, which ``make formal`` counts as a failure. Adding a stage to the layout therefore needs only the ``Latency`` line of the wrapper changed. A copy of the module with ``<=`` in the order compare, and one with ``>`` in the free map compare, each end in a counterexample.
 
-``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. ``make ci`` runs it after ``make coverage``, and the run of the table above took 5 min 16 s of wall time (the sum of its times) and 2 min 33 s of processor time.
+The pass proof takes the layout and the set buffer (``coo_compact_buf``, with its segment count, entry count and segment width as parameters) at 8 segments, 4 entries and 4 bits per segment, and runs one compaction from reset as the engine does. In the first cycle after reset the locked set, its free map, the contents of its 8 segments and the held line's payload are free, and the set is assumed to meet the set invariant with its free map the complement of its runs, one entry held and the held size no larger than the free segments with the held line's old run counted. The wrapper then reads the 2 rows of each bank into the buffer, computes the layout, packs the rows in ascending order and applies the pointer update as the CCOMMIT does: kept lines take their new starts, the held entry becomes valid with its new start and size, and the free map is replaced. From then on it checks:
+
+- ``a_pass_count``, ``a_pass_overlap``, ``a_pass_valid_free`` and ``a_pass_wrap``: the updated set meets the set invariant;
+- ``a_pass_data``: every segment of a kept line's new run holds the segment of its old run at the same offset, and every segment of the held run holds the payload, as the row writes read it from the buffer, for any row of every bank;
+- ``a_pass_packed``: every row is marked packed.
+
+The wrapper runs one pass and then holds still, so the bounded run of depth 16, five cycles past the first check, covers every pass of such a set. A copy of the buffer that takes each source segment one place too high ends in a counterexample on ``a_pass_data`` at depth 12. The proof covers the layout, the buffer and the pointer update. The row requests, the lock and the CCOMMIT's path through the tag pipeline are left to simulation.
+
+``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. ``make ci`` runs it after ``make coverage``. The release run of the first five proofs took 5 min 16 s of wall time (the sum of their times) and 2 min 33 s of processor time.
 
 The proofs leave out the following:
 
-- The compaction proofs cover four of the 32 line entries each, so sets of more than four lines are not proved (see above).
+- The layout is proved over every entry only at 4 entries. At the shipped 32 entries the proofs cover four entries at a time (see above).
+- The pass proof takes the row reads and the packing order as the engine issues them, and does not prove the engine's own sequencing, the row steering or the CCOMMIT's path through the tag pipeline.
 - The layout is checked only in the cycle of ``ready``. The engine reads it later, which is correct only while the engine holds the set inputs unchanged. That is not proved, and ``a_layout_inputs_held`` in ``coo_compactor_chk`` asserts it in simulation.
 - The set proof checks the allocator inside a model of the set update. The tag pipeline's own update, which forms the free map in T3 and clears the placed run in T4, is checked only by ``coo_tag_pipe_chk`` in simulation.
 
@@ -610,37 +644,29 @@ Continuous integration
 
 ``make lint`` ends with ``dv/scripts/check_regs_header.py``, which compares the C header ``include/coo_llc_regs.h`` with the register map table in the section Registers of the interface specification. It reads offsets, field positions, access types and reset values from the table, and offsets, ``_SHIFT`` and ``_MASK`` pairs and value constants from the header. The step fails on every difference, on a mask that is not contiguous, on two registers at one offset and on a table row or ``#define`` that it cannot parse. A header field named by a prefix that several registers share (``COO_LLC_IRQ_FILL_ERR_MASK`` for IRQ_STATUS and IRQ_ENABLE) must match the field in each of them. The unit test ``test_register_table`` of the regs suite reads the same table through the script, checks the reset value of every register and writes and reads back every writable field of the register block.
 
-We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on the 8-core build machine, while an equivalence check finished beside it in the first minute. The run started with no Verilator model, no simulator build and no Python environment, and took 16.5 minutes from the package install to the end of ``mutants``. The 2-core figures are estimates from the CPU time of an earlier run that built every model, before the top_ports suite (about 70 s of simulation) was added, and are not measurements.
+We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on the 8-core build machine, while an equivalence check finished beside it in the first minute. The run started with no Verilator model, no simulator build and no Python environment, and took 16.5 minutes from the package install to the end of ``mutants``. No run on fewer cores has been timed, so no figure is given for one. The table is of that release run. The tests and proofs added since are timed in their own sections.
 
 .. list-table:: Time of each step of ``make ci``
    :header-rows: 1
 
    * - Step
      - Wall clock, 8 cores
-     - Estimate, 2 cores
    * - lint
-     - 15 s
      - 15 s
    * - test
      - 5.3 min
-     - 6 min
    * - elab
-     - 1 s
      - 1 s
    * - coverage
      - 5.3 min
-     - 13 min
    * - formal
      - 1.3 min
-     - 1.5 min
    * - mutants
      - 3.8 min (31 rows)
-     - 8 min
    * - total
      - 16 min, and 16.5 min with the install
-     - 29 min
 
-The longest single jobs are the simulation of top_capacity (5.3 min under the simulator in this run) and the build of the top-level Verilator model (1.9 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a ``make coverage`` run after the last RTL change, which moved the tag pipeline's victim pick into a function and removed one line and two branches from the count.
+The longest single jobs are the simulation of top_capacity (5.3 min under the simulator in this run) and the build of the top-level Verilator model (1.9 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a ``make coverage`` run on the release RTL. It has not been run since the changes to the commit queue, the eviction pool turn and the compaction engine's CCOMMIT timing.
 
 Netlist simulation
 ------------------
