@@ -105,8 +105,9 @@ make formal
 | Read hit latency, compressed line | at most 12 cycles, identical | 11 cycles on every compressed hit | `make test-top_perf` |
 | Request acceptance with hits | one per cycle | 1.000 per cycle, one ID and many | `make test-top_perf` |
 | Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
-| Compaction, wait in its own set | at most 48 cycles | 44 cycles, 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays, and 54 with four growing partial writes of the same set waiting behind the lock (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
-| Compaction, added to hits in other sets | at most 2 cycles | 1 cycle with hits every cycle sweeping the set's sub-arrays, 3 cycles with hits every cycle holding one shared sub-array (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
+| Compaction, wait in its own set | at most 48 cycles | 44 cycles, 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays, 46 with four growing partial writes of the same set waiting behind the lock, 48 for the 51 requests of every kind that one lock wakes (beyond the same stream without compaction), and 50 for a write held with requests of the set in flight at the LOCK and hits at full rate on its sub-arrays (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
+| Compaction, added to hits in other sets | at most 2 cycles | 1 cycle with hits every cycle sweeping the set's sub-arrays, 2 cycles with hits every cycle holding one shared sub-array, and 7 cycles when requests to the compacting set are in flight at its LOCK as well (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
+| Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner, full size | at least 0 | +18.5 ps in the report, at high effort | `make synth` |
 | Cells, full size | none | 491,502 with 256 + 80 + 84 macros, 66,886 registers | `make synth` |
@@ -114,8 +115,8 @@ make formal
 | Layout at 512 sets: setup and hold slack at 533 MHz, WC and BC | at least 0 | after global routing -317.1 ps setup (WC, a register-driven output port), -78.2 ps between registers, -0.8 ps hold; no final figures | `make pnr` |
 | Routed netlist against the RTL | proved equal | no routed netlist; the second round's netlist after global routing was not decided within one hour; in the first round the synthesized netlist and the netlist after global routing were proved equal | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits | `make pnr` (`make test-gl_smoke`) |
-| Line and branch coverage | at least 90% | 98.4% lines, 96.6% branches, every cover point hit | `make coverage` |
-| Planted faults (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Line and branch coverage | at least 90% | 98.4% lines, 96.6% branches, every cover point hit, on the release RTL (not rerun after the compaction and pool changes) | `make coverage` |
+| Planted faults (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived, on the release RTL (not rerun after the compaction and pool changes; every row still applies) | `make mutants` |
 
 ## Verification
 
@@ -124,7 +125,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 - 15 top-level suites (`dv/tests/top_*`) run the whole slice under the simulator with the checker modules bound, from a random initial state with a fixed seed.
 - 7 unit suites (`dv/unit`) test the tag pipeline, the data controller, the compaction engine, the segment allocator, the compressor, the decompressor and the register block on their own.
 - The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`.
-- `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, and the compaction layout on four of its 32 line entries at a time.
+- `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, the compaction layout over all 4 line entries of an 8-segment set and on four of the shipped 32 at a time, and one whole compaction pass (layout, set buffer and pointer update) at 8 segments in a bounded proof of depth 16.
 - `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`).
 - `make coverage` runs every suite under Verilator for line, branch and cover-point coverage.
 - `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
@@ -147,7 +148,4 @@ The testbenches are written in cocotb from the interface specification, and expe
 |---|---|
 | Layout not met | `make pnr` fails after two layout rounds, and no third was run. In the second round detailed routing stopped with 6,033 DRC violations and 25 opens, nearly all on M4 and M5 in a region of about 200 um x 200 um near the middle of the core, where the placed cells and hold buffers crowd the supply straps between the macro columns. After global routing the worst setup slack is -317.1 ps at the slow corner, on register-driven output ports whose clock arrives 1,156 ps after the port's (1,173 endpoints fail, total -68.6 ns). The worst path between registers is -78.2 ps, from the eviction pool turn into a sub-array select register of the data controller, and one hold path is at -0.8 ps. doc/synthesis.rst (Layout) gives the causes and both rounds' figures |
 | Routed netlist not proved | The flow stopped before it wrote a routed netlist, so the equivalence check of `make pnr` has nothing to prove. The second round's netlist after global routing, written from the flow's database, was checked with the same job and ended undecided after its one-hour budget (exit 2), so no netlist of that round is proved. In the first round the synthesized netlist and the netlist after global routing were proved equal to the RTL at 512 sets |
-| Compaction wait behind woken partial writes | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind the second passes of partial writes to the same set woken with it, which take the pipeline first. With four of them the read waits 54 cycles over its unloaded latency against the limit of 48, and 40 without them (`top_review::test_review_lock_wait_with_commits_behind`) |
-| Compaction delay of hits in other sets | Hits to other sets offered at one per cycle while one of them holds a sub-array the compacting set shares take up to 3 cycles more than the same stream without compaction, once the hits replayed on the lock retry at the unlock, against the limit of 2 (`top_bounds::test_lock_shared_subarray_other_sets`) |
-| Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
-| Compaction proof size | The formal proof of the compaction layout covers 4 of the 32 line entries at a time. Proofs over all entries did not finish (doc/verification.rst, Formal proofs) |
+| Compaction limits with requests in flight at the LOCK | With hits offered at one per cycle to the sets that share a sub-array with the compacting set and requests to that set in flight when its LOCK is decided, hits to other sets take up to 7 cycles more than the same stream without compaction (limit 2) and a write to the set waits 50 cycles (limit 48). A full-rate stream never gets back a lost pipeline slot, and the compaction takes the LOCK's and the CCOMMIT's slots, a forced row of the write pass and two cycles of T1 wait of the set's request behind the handed-off operation. The sums of parts are in doc/microarchitecture.rst (Hits in other sets, Own set) (`top_bounds::test_lock_stream_with_own_set_in_flight`) |
