@@ -141,11 +141,19 @@ module coo_compact_port
     force_grant <= next_force_grant;
   end
 
+  // Registered from the next pending rows, so that the count stays off the request path. A reset
+  // clears the pending rows, so it sets near_end as well.
+  logic near_next;
+
   always_comb begin
-    near_end = 1'b1;
+    near_next = 1'b1;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if ($countones(pending[bank]) > NEAR) near_end = 1'b0;
+      if ($countones(next_pending[bank]) > NEAR) near_next = 1'b0;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    near_end <= near_next;
   end
 
   assign done = pending == '0 && valid == '0;
