@@ -642,6 +642,8 @@ Continuous integration
 
 ``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` in that order, stops at the first step that fails and prints the wall-clock time of each. ``.ci/run`` installs the system packages and the Python environment and then calls it.
 
+``make elab`` reads the design with the synthesis front end, which refuses latches, loops, undriven and multiply driven nets. It fails as well on any warning of that front end that ``ELAB_WAIVED`` in the Makefile does not list with its reason, and none is listed.
+
 ``make lint`` ends with ``dv/scripts/check_regs_header.py``, which compares the C header ``include/coo_llc_regs.h`` with the register map table in the section Registers of the interface specification. It reads offsets, field positions, access types and reset values from the table, and offsets, ``_SHIFT`` and ``_MASK`` pairs and value constants from the header. The step fails on every difference, on a mask that is not contiguous, on two registers at one offset and on a table row or ``#define`` that it cannot parse. A header field named by a prefix that several registers share (``COO_LLC_IRQ_FILL_ERR_MASK`` for IRQ_STATUS and IRQ_ENABLE) must match the field in each of them. The unit test ``test_register_table`` of the regs suite reads the same table through the script, checks the reset value of every register and writes and reads back every writable field of the register block.
 
 We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on the 8-core build machine, while an equivalence check finished beside it in the first minute. The run started with no Verilator model, no simulator build and no Python environment, and took 16.5 minutes from the package install to the end of ``mutants``. No run on fewer cores has been timed, so no figure is given for one. The table is of that release run. The tests and proofs added since are timed in their own sections.
