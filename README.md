@@ -109,8 +109,8 @@ make formal
 | Compaction, added to hits in other sets | at most 2 cycles | 1 cycle with hits every cycle sweeping the set's sub-arrays, 2 cycles with hits every cycle holding one shared sub-array, and 7 cycles when requests to the compacting set are in flight at its LOCK as well (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +18.5 ps in the report, at high effort | `make synth` |
-| Cells, full size | none | 491,502 with 256 + 80 + 84 macros, 66,886 registers | `make synth` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +13.3 ps in the report, at high effort | `make synth` |
+| Cells, full size | none | 489,176 with 256 + 80 + 84 macros, 67,093 registers | `make synth` |
 | Layout at 512 sets: unrouted nets and DRC violations | none | the router stopped with 25 opens and 6,033 DRC violations, in one region near the middle of the core | `make pnr` |
 | Layout at 512 sets: setup and hold slack at 533 MHz, WC and BC | at least 0 | after global routing -317.1 ps setup (WC, a register-driven output port), -78.2 ps between registers, -0.8 ps hold; no final figures | `make pnr` |
 | Routed netlist against the RTL | proved equal | no routed netlist; the second round's netlist after global routing was not decided within one hour; in the first round the synthesized netlist and the netlist after global routing were proved equal | `make pnr` |
