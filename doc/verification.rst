@@ -456,31 +456,31 @@ We prove the segment allocator, the set invariant, the compaction layout and a w
      - 8
      - bounded, depth 1
      - 5
-     - 2 s
+     - 4 s
    * - seg_alloc_fit_64
      - coo_seg_alloc_fit
      - 64
      - bounded, depth 1
      - 5
-     - 8 s
+     - 11 s
    * - set_invariant
      - coo_set_invariant
      - 8
      - k-induction, depth 2
      - 4
-     - 80 s
+     - 169 s
    * - compact_invariant
      - coo_compact_invariant
      - 8
      - k-induction, depth 6
      - 12
-     - 99 s
+     - 55 s
    * - compact_invariant_groups
      - coo_compact_invariant
      - 8
      - k-induction, depth 6
      - 12
-     - 127 s
+     - 50 s
    * - compact_layout_all
      - coo_compact_invariant
      - 8
@@ -492,9 +492,9 @@ We prove the segment allocator, the set invariant, the compaction layout and a w
      - 8
      - bounded, depth 16
      - 6
-     - 162 s
+     - 133 s
 
-The times of the first five are from one ``make formal`` run on the 8-core build machine while other jobs kept its load average near 25, and those of the last two from their first runs on the same machine. An idle machine is faster.
+The times are from one ``make formal`` run on the 8-core build machine while other jobs kept its load average between 10 and 20, 7 min 7 s in all. An idle machine is faster.
 
 .. list-table:: Proved properties and their simulation checks
    :header-rows: 1
