@@ -513,7 +513,7 @@ The times are from one ``make formal`` run on the 8-core build machine while oth
      - ``coo_compactor_chk``, concurrent, on every layout result read under the lock
    * - ``a_pass_count``, ``a_pass_overlap``, ``a_pass_valid_free``, ``a_pass_wrap``, ``a_pass_data``, ``a_pass_packed``
      - compact_pass (``formal/coo_compact_pass.sv``)
-     - none of the same name. The set after the CCOMMIT is checked by ``a_set_count``, ``a_set_overlap``, ``a_set_valid_free`` and ``a_set_wrap`` of ``coo_tag_pipe_chk`` on its tag write, and the moved data by the data array model of the compactor unit testbench and the read-backs of every compaction test
+     - ``coo_compactor_chk``, concurrent ``a_pass_data`` at the end of every pass, against the segments as they returned from the read pass. The set after the CCOMMIT is checked by ``a_set_count``, ``a_set_overlap``, ``a_set_valid_free`` and ``a_set_wrap`` of ``coo_tag_pipe_chk`` on its tag write, and ``a_pass_packed`` has no checker of its own, because the write pass cannot end before every row is packed
 
 The allocator proof leaves ``free_map`` and all eight codes of ``size`` free. The wrapper computes its reference from shifted run masks and asserts:
 
@@ -565,7 +565,7 @@ The pass proof takes the layout and the set buffer (``coo_compact_buf``, with it
 - ``a_pass_data``: every segment of a kept line's new run holds the segment of its old run at the same offset, and every segment of the held run holds the payload, as the row writes read it from the buffer, for any row of every bank;
 - ``a_pass_packed``: every row is marked packed.
 
-The wrapper runs one pass and then holds still, so the bounded run of depth 16, five cycles past the first check, covers every pass of such a set. A copy of the buffer that takes each source segment one place too high ends in a counterexample on ``a_pass_data`` at depth 12. The proof covers the layout, the buffer and the pointer update. The row requests, the lock and the CCOMMIT's path through the tag pipeline are left to simulation.
+The wrapper runs one pass and then holds still, so the bounded run of depth 16, five cycles past the first check, covers every pass of such a set. A copy of the buffer that takes each source segment one place too high ends in a counterexample on ``a_pass_data`` at depth 12, and fails ``a_pass_data`` of ``coo_compactor_chk`` in compactor::test_compact_quiet. The proof covers the layout, the buffer and the pointer update. The row requests, the lock and the CCOMMIT's path through the tag pipeline are left to simulation.
 
 ``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. ``make ci`` runs it after ``make coverage``. The release run of the first five proofs took 5 min 16 s of wall time (the sum of their times) and 2 min 33 s of processor time.
 

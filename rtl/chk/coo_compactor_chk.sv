@@ -3,7 +3,8 @@ module coo_compactor_chk
   import coo_pkg::*;
 #(
     localparam int unsigned ENTRIES = WAYS * SB_LINES,
-    localparam int unsigned COUNT_W = SEG_IDX_W + 1
+    localparam int unsigned COUNT_W = SEG_IDX_W + 1,
+    localparam int unsigned ROW_W   = $clog2(SEGS / BANKS)
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -40,7 +41,14 @@ module coo_compactor_chk
     input logic      [ENTRIES-1:0][SEG_IDX_W-1:0] layout_new_start,
     input logic      [COUNT_W-1:0]                layout_used,
     input free_map_t                              layout_free,
-    input free_map_t                              layout_moved
+    input free_map_t                              layout_moved,
+    input logic                                   pass_start,
+    input logic                                   writing,
+    input logic      [  BANKS-1:0]                read_valid,
+    input logic      [  BANKS-1:0][    ROW_W-1:0] read_row,
+    input logic      [  BANKS-1:0][ SEG_BITS-1:0] read_data,
+    input logic      [   SEGS-1:0][ SEG_BITS-1:0] buf_segs,
+    input line_t                                  payload
 );
 
   localparam int unsigned SumW = $clog2(ENTRIES * (2 ** SIZE_W) + 2 * SEGS);
@@ -347,6 +355,70 @@ module coo_compactor_chk
   assert property (layout_in_use && lock_valid |-> $stable(layout_set))
   else $error("layout inputs changed before the engine finished with the result");
 
+  // DATA AFTER THE PASS
+  // Every segment read in the pass is kept as it returns, from the LOCK's result until two cycles
+  // into the write pass, when the last read has returned and returns of the writes begin. The
+  // packed buffer is compared with those segments when the pass is done. Segments that were never
+  // written read as unknown, so they are compared with case inequality.
+  logic [         1:0] writing_q;
+  logic                snapshot_valid;
+  logic [SEG_BITS-1:0] old_segs       [SEGS];
+  logic                data_lost;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snapshot_valid <= 1'b0;
+    end else if (pass_start) begin
+      snapshot_valid <= 1'b1;
+    end else if (done) begin
+      snapshot_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    writing_q <= {writing_q[0], writing};
+  end
+
+  for (genvar seg = 0; seg < SEGS; seg++) begin : g_old_seg
+    localparam int unsigned Bank = seg % BANKS;
+    localparam int unsigned Row = seg / BANKS;
+
+    always_ff @(posedge clk) begin
+      if (read_valid[Bank] && read_row[Bank] == ROW_W'(Row) && !writing_q[1]) begin
+        old_segs[seg] <= read_data[Bank];
+      end
+    end
+  end
+
+  always_comb begin
+    logic [SEG_IDX_W-1:0] from;
+    logic [SEG_IDX_W-1:0] to;
+    data_lost = 1'b0;
+    from = '0;
+    to = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (layout_valid[entry] && !layout_held[entry]) begin
+        for (int k = 0; k < RAW_SEGS; k++) begin
+          from = layout_start[entry] + SEG_IDX_W'(k);
+          to   = layout_new_start[entry] + SEG_IDX_W'(k);
+          if (k < int'(layout_size[entry])) begin
+            data_lost |= buf_segs[to] !== old_segs[from];
+          end
+        end
+      end
+    end
+    for (int k = 0; k < RAW_SEGS; k++) begin
+      to = SEG_IDX_W'(layout_used) + SEG_IDX_W'(k);
+      if (k < int'(layout_held_size)) begin
+        data_lost |= buf_segs[to] !== payload[k*SEG_BITS+:SEG_BITS];
+      end
+    end
+  end
+
+  a_pass_data :
+  assert property (done && snapshot_valid |-> !data_lost)
+  else $error("a packed segment does not hold the segment of its line's old run or the payload");
+
 endmodule
 
 bind coo_compactor coo_compactor_chk u_compactor_chk (
@@ -385,5 +457,12 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .layout_new_start(u_layout.new_start),
     .layout_used     (u_layout.used),
     .layout_free     (u_layout.free_map),
-    .layout_moved    (u_layout.moved)
+    .layout_moved    (u_layout.moved),
+    .pass_start      (lock_result),
+    .writing         (writing_q),
+    .read_valid      (u_buf.rvalid),
+    .read_row        (u_buf.read_row_2),
+    .read_data       (u_buf.rdata),
+    .buf_segs        (u_buf.segs),
+    .payload         (held_op.data)
 );
