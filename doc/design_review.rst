@@ -261,7 +261,7 @@ The limits that release 1.0 missed, the eviction pool's wait in cycles and the l
    * - W2
      - The lock wakes as many requests as the channels bring in its time: reads, full-line writes, growing partial writes and one that finds the commit queue full
      - target missed
-     - Measured at the limit: 48 cycles beyond the same stream on a packed set, for 51 requests. The sum of parts with the lock stretched by the worst traffic is 50 (Cooma-LLC microarchitecture, section Own set), so the limit is not met in every case
+     - Measured at the limit: 48 cycles beyond the same stream on a packed set, for 52 requests. The sum of parts with the lock stretched by the worst traffic is 50 (Cooma-LLC microarchitecture, section Own set), so the limit is not met in every case
      - top_review::test_review_lock_wait_woken_requests
    * - W3
      - Hits at one per cycle to the sets that share row 15's sub-array take 3 cycles more than without the compaction. The trace shows no replay of hits to the locked set. The stream loses the LOCK's and the CCOMMIT's slots and a forced row in each pass

@@ -449,7 +449,7 @@ The front end holds every request to a set from the cycle after the engine takes
    * - Total for a commit with one allocating commit ahead
      - 50
 
-The unlock itself adds no cycle, because a held request reaches T0 two cycles after the unlock as an unheld one does after its handshake. The sum exceeds 48 when the lock meets the worst traffic and a commit waits behind reads and another allocating commit. ``test_review_lock_wait_woken_requests`` wakes 51 requests of every kind without traffic on other sets, where the lock lasted 38 cycles from its grant, and its worst request waited 48 cycles more than in the same stream on a packed set (``make test-top_review``). ``test_lock_stream_with_own_set_in_flight`` measured 50 cycles for a full-line write held from the engine's hand-off with the worst traffic, a known issue.
+The unlock itself adds no cycle, because a held request reaches T0 two cycles after the unlock as an unheld one does after its handshake. The sum exceeds 48 when the lock meets the worst traffic and a commit waits behind reads and another allocating commit. ``test_review_lock_wait_woken_requests`` wakes 52 requests of every kind without traffic on other sets, where the lock lasted 38 cycles from its grant, and its worst request waited 48 cycles more than in the same stream on a packed set (``make test-top_review``). ``test_lock_stream_with_own_set_in_flight`` measured 50 cycles for a full-line write held from the engine's hand-off with the worst traffic, a known issue.
 
 Register block
 --------------

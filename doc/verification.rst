@@ -179,7 +179,7 @@ We allow 2% below one request per cycle and one line per two cycles for filling 
    * - test_review_lock_wait_with_commits_behind
      - A partial write grows a line from 1 segment to 4 in a set with 21 free segments in runs of 3, so the set compacts. Four partial writes that grow other lines of the set to 4 segments follow it 1 to 8 cycles later, and their second passes wait for the lock. A read of another line of the set follows 8 to 32 cycles after the first write. Its first R beat less its AR handshake and less its unloaded latency must be at most 48 cycles, and the set must compact exactly once. Four more trials leave out the four writes, so the two waits can be compared
    * - test_review_lock_wait_woken_requests
-     - The set and writes of test_review_lock_wait_with_commits_behind, with one of the four growing partial writes finding the commit queue full. Single-beat reads of the other lines of the set follow every cycle from 10 to 49 cycles after the first write, and eight full-line writes every 4 cycles from 12 on, one of them growing a line into a new run, so the lock wakes 51 requests of every kind. The same stream runs first on a set with the same lines packed, where every write finds a run. Each request's latency from its first offered cycle, less its latency in that stream, must be at most 48 cycles, and the set must compact once
+     - The set and writes of test_review_lock_wait_with_commits_behind, with one of the four growing partial writes finding the commit queue full. Single-beat reads of the other lines of the set follow every cycle from 10 to 49 cycles after the first write, and eight full-line writes every 4 cycles from 12 on, one of them growing a line into a new run, so the lock wakes 52 requests of every kind. The same stream runs first on a set with the same lines packed, where every write finds a run. Each request's latency from its first offered cycle, less its latency in that stream, must be at most 48 cycles, and the set must compact once
 
 .. list-table:: top_compaction
    :header-rows: 1

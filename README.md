@@ -105,7 +105,7 @@ make formal
 | Read hit latency, compressed line | at most 12 cycles, identical | 11 cycles on every compressed hit | `make test-top_perf` |
 | Request acceptance with hits | one per cycle | 1.000 per cycle, one ID and many | `make test-top_perf` |
 | Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
-| Compaction, wait in its own set | at most 48 cycles | 44 cycles, 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays, 46 with four growing partial writes of the same set waiting behind the lock, 48 for the 51 requests of every kind that one lock wakes (beyond the same stream without compaction), and 50 for a write held with requests of the set in flight at the LOCK and hits at full rate on its sub-arrays (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
+| Compaction, wait in its own set | at most 48 cycles | 44 cycles, 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays, 46 with four growing partial writes of the same set waiting behind the lock, 48 for the 52 requests of every kind that one lock wakes (beyond the same stream without compaction), and 50 for a write held with requests of the set in flight at the LOCK and hits at full rate on its sub-arrays (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
 | Compaction, added to hits in other sets | at most 2 cycles | 1 cycle with hits every cycle sweeping the set's sub-arrays, 2 cycles with hits every cycle holding one shared sub-array, and 7 cycles when requests to the compacting set are in flight at its LOCK as well (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
