@@ -58,7 +58,7 @@ absolute_list = sed -E -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
 help:
 	@echo "Targets:"
 	@echo "  make lint             Verilator -Wall and slang on the shipped build, and the register header check"
-	@echo "  make elab             synthesis reads the design and refuses latches, loops, undriven and multiply driven nets"
+	@echo "  make elab             synthesis reads the design and refuses latches, loops, undriven and multiply driven nets and unlisted warnings"
 	@echo "  make synth            synthesis at the slow corner and 533 MHz, failing on negative setup slack"
 	@echo "  make pnr              layout at 512 sets, routed-netlist equivalence and the netlist suites (not in ci)"
 	@echo "  make test             every suite in parallel (JOBS=$(JOBS)), with a summary"
