@@ -63,6 +63,9 @@ INFRA := $(BUILD)/infra
 MACRO_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MACRO_LIBS = $(addprefix $(MACRO_LIB_DIR)/,fakeram_256x128.lib fakeregfile_128x64.lib fakeregfile_32x46.lib)
 ELAB_BLACKBOXES ?=
+# Elaboration warnings that are accepted, each as CODE:FILE with its reason in a comment above it.
+# Any other warning fails make elab. None is accepted today.
+ELAB_WAIVED :=
 
 # SUITES
 SUITE_ROOTS ?= dv
@@ -94,7 +97,7 @@ absolute_list = sed -E -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
 help:
 	@echo "Targets:"
 	@echo "  make lint             Verilator -Wall and slang on the shipped build of every block, and the register header checks"
-	@echo "  make elab             synthesis reads every block and refuses latches, loops, undriven and multiply driven nets"
+	@echo "  make elab             synthesis reads every block and refuses latches, loops, undriven and multiply driven nets and unlisted warnings"
 	@echo "  make synth            synthesis of the slice at the slow corner and 533 MHz, failing on negative setup slack"
 	@echo "  BLOCK=llc|mcc         lint, elab or synthesize one block: the slice (llc) or the compression controller (mcc)"
 	@echo "  make lint-units       with BLOCK=mcc, lint each controller unit found on its own, also before the top builds"
@@ -183,6 +186,10 @@ else
 		echo "elab: $(TOP) cannot be read whole, these units are missing: $$missing"; exit 1; fi
 	$(call elab_check,$(TOP),$(PRODUCT_LIST),$(INFRA)/macros.v,$(ELAB_BLACKBOXES)) > $(ELAB_LOG) 2>&1 \
 		|| { cat $(ELAB_LOG); echo "elab: refused, see $(ELAB_LOG)"; exit 1; }
+	@awk -v waived="$(ELAB_WAIVED)" 'BEGIN { n = split(waived, list, " "); for (i = 1; i <= n; i++) ok[list[i]] = 1 } \
+		/^[Ww]arning/ { code = $$2; gsub(/[][]/, "", code); file = $$3; sub(/:[0-9]*:?$$/, "", file); \
+		if (!((code ":" file) in ok)) { print; bad = 1 } } END { exit bad }' $(ELAB_LOG) \
+		|| { echo "elab: warnings above are not listed in ELAB_WAIVED, see $(ELAB_LOG)"; exit 1; }
 	@echo "elab: $(BLOCK) clean"
 endif
 
