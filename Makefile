@@ -57,7 +57,8 @@ help:
 	@echo "  make lint             Verilator -Wall and slang on the shipped build, and the register header check"
 	@echo "  make elab             synthesis reads the design and refuses latches, loops, undriven and multiply driven nets"
 	@echo "  make synth            synthesis at the slow corner and 533 MHz, failing on negative setup slack"
-	@echo "  make pnr              layout at 512 sets, routed-netlist equivalence and the netlist suites (not in ci)"
+	@echo "  make pnr              layout of every unit, routed-netlist equivalence and the netlist suites (not in ci)"
+	@echo "  make pnr-unit-NAME    layout and equivalence of one unit ($(PNR_UNITS))"
 	@echo "  make test             every suite in parallel (JOBS=$(JOBS)), with a summary"
 	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
 	@echo "  make coverage         every suite under Verilator, merged line, branch and cover-point coverage"
@@ -115,67 +116,105 @@ synth:
 	@$(call synth_summary,$(TOP),$(SYNTH_DIR))
 	$(PYTHON) syn/check_timing.py $(SYNTH_DIR)/$(TOP).rpt $(addprefix --macro ,$(basename $(notdir $(SYNTH_MACRO_LIBS))))
 
-# LAYOUT AT REDUCED SIZE
-# The slice is laid out with 512 sets, from the same RTL, syn/config.mk and constraints (doc/synthesis.rst).
-# Synthesis and the equivalence check take the macros of SYNTH_MACRO_LIBS, and the router those of the config.
+# LAYOUT UNIT BY UNIT
+# Every unit of coo_llc is laid out on its own behind a flat-port wrapper in syn/units, from the one
+# syn/config.mk and the same constraints as make synth (doc/synthesis.rst). Units listed in
+# PNR_REDUCED_UNITS are laid out at 512 sets. The netlist suites run on the whole slice at 512 sets.
+PNR_UNITS := coo_data_ctrl coo_tag_pipe coo_frontend coo_mshr coo_compactor coo_wb_buf \
+	coo_compress_unit coo_decompressor coo_axi_master coo_regs
+PNR_REDUCED_UNITS :=
 PNR_SET_W := 9
 PNR_DEFINES := COO_SET_W=$(PNR_SET_W)
+PNR_UNIT_LIST := syn/units/units.f
 PNR_DIR := $(BUILD)/pnr
 PNR_SYNTH_DIR := $(PNR_DIR)/synth
 PNR_NETLIST := $(PNR_SYNTH_DIR)/$(TOP).v
-PNR_WORK = $(abspath $(PNR_DIR)/flow)
-PNR_RESULTS = $(PNR_WORK)/results/asap7/$(TOP)/base
-PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(TOP)/base
-PNR_LOGS = $(PNR_WORK)/logs/asap7/$(TOP)/base
-PNR_EQ_DIR := $(PNR_DIR)/eq
 PNR_CORES ?= 4
-PNR_EQ_SECONDS ?= 3600
+PNR_UNIT_CORES ?= 2
+PNR_EQ_SECONDS ?= 1800
 NETLIST_SUITES := $(filter gl_%,$(SUITES))
 
-.PHONY: pnr pnr-synth pnr-layout pnr-report pnr-eq
+# $(1) unit: its folders and the reduced-size definition where it applies
+pnr_unit_dir = $(PNR_DIR)/$(1)
+pnr_flow = $(abspath $(PNR_DIR)/$(1)/flow)
+pnr_results = $(call pnr_flow,$(1))/results/asap7/$(1)/base
+pnr_reports = $(call pnr_flow,$(1))/reports/asap7/$(1)/base
+pnr_defines = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),$(PNR_DEFINES))
+
+.PHONY: pnr pnr-synth pnr-units pnr-unit-% pnr-synth-% pnr-layout-% pnr-report-% pnr-eq-%
 
 pnr:
-	@$(MAKE) --no-print-directory pnr-synth
 	@rc=0; \
-		$(MAKE) --no-print-directory pnr-layout && $(MAKE) --no-print-directory pnr-report || rc=1; \
-		$(MAKE) --no-print-directory pnr-eq || rc=1; \
+		$(MAKE) --no-print-directory -k -j$$(( $(PNR_CORES) / $(PNR_UNIT_CORES) > 0 ? $(PNR_CORES) / $(PNR_UNIT_CORES) : 1 )) \
+		pnr-units || rc=1; \
+		$(MAKE) --no-print-directory pnr-synth || rc=1; \
 		for suite in $(NETLIST_SUITES); do $(MAKE) --no-print-directory test-$$suite || rc=1; done; \
 		test -n "$(NETLIST_SUITES)" || { echo "pnr: no netlist suite (gl_*) found"; rc=1; }; \
+		echo "== units"; for unit in $(PNR_UNITS); do \
+		echo "$$unit: $$(cat $(PNR_DIR)/$$unit/result 2>/dev/null || echo 'no result')"; \
+		grep -qx passed $(PNR_DIR)/$$unit/result 2>/dev/null || rc=1; done; \
 		if [ $$rc = 0 ]; then echo "pnr: passed"; else echo "pnr: failed"; fi; exit $$rc
 
+pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
+
+# Each unit goes through synthesis, layout, the report check and the equivalence check. A failed step
+# does not stop the later ones that do not need its output, and the unit's result file names the failures.
+pnr-unit-%:
+	@mkdir -p $(call pnr_unit_dir,$*) && rm -f $(call pnr_unit_dir,$*)/result
+	@failed=; \
+		$(MAKE) --no-print-directory pnr-synth-$* || failed="synthesis"; \
+		if [ -z "$$failed" ]; then \
+		$(MAKE) --no-print-directory pnr-layout-$* || failed="layout"; \
+		$(MAKE) --no-print-directory pnr-report-$* > $(call pnr_unit_dir,$*)/report.txt 2>&1 || failed="$$failed report"; \
+		cat $(call pnr_unit_dir,$*)/report.txt; \
+		$(MAKE) --no-print-directory pnr-eq-$* || failed="$$failed equivalence"; fi; \
+		if [ -z "$$failed" ]; then echo passed; else echo "failed:$$failed" | tr -s ' '; fi \
+		> $(call pnr_unit_dir,$*)/result; \
+		echo "pnr $*: $$(cat $(call pnr_unit_dir,$*)/result)"; test -z "$$failed"
+
+pnr-synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
+	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "pnr: missing $$lib"; exit 1; }; done
+	@grep -q "/$*_flat.sv$$" $(PNR_UNIT_LIST) || { echo "pnr: $* has no wrapper in $(PNR_UNIT_LIST)"; exit 1; }
+	@rm -rf $(call pnr_unit_dir,$*)/synth && mkdir -p $(call pnr_unit_dir,$*)/synth
+	$(call synth_run,$*_flat,$(PRODUCT_LIST) $(PNR_UNIT_LIST),$(SYNTH_SDC),$(call pnr_unit_dir,$*)/synth,$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(PNR_UNIT_CORES),rst_n,$(call pnr_defines,$*),$(abspath $(call pnr_unit_dir,$*)/synth/stages))
+	@$(call synth_summary,$*_flat,$(call pnr_unit_dir,$*)/synth)
+
+# The flow starts from the netlist of pnr-synth-UNIT, which stands in for its own synthesis step.
+pnr-layout-%:
+	@test -f $(call pnr_unit_dir,$*)/synth/$*_flat.v || { echo "pnr: the netlist of $* is missing, run make pnr-synth-$*"; exit 1; }
+	@rm -rf $(call pnr_flow,$*) && mkdir -p $(call pnr_results,$*) $(call pnr_reports,$*)
+	cp $(call pnr_unit_dir,$*)/synth/$*_flat.v $(call pnr_results,$*)/1_2_yosys.v
+	cp $(SYNTH_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	nice $(call layout_run,$(abspath syn/config.mk),$(call pnr_flow,$*),$(PNR_UNIT_CORES),\
+		PNR_UNIT=$* -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish) \
+		> $(call pnr_unit_dir,$*)/flow.log 2>&1 \
+		|| { tail -n 30 $(call pnr_unit_dir,$*)/flow.log; echo "pnr: the layout flow of $* failed, see $(call pnr_unit_dir,$*)/flow.log"; exit 1; }
+
+pnr-report-%:
+	$(PYTHON) syn/layout_report.py --reports $(call pnr_reports,$*) --corners WC BC
+
+pnr-eq-%:
+	@test -f $(call pnr_results,$*)/6_final.v || { echo "pnr: the routed netlist of $* is missing"; exit 1; }
+	@test -d $(call pnr_unit_dir,$*)/synth/stages || { echo "pnr: the synthesis stages of $* are missing, run make pnr-synth-$*"; exit 1; }
+	@rm -rf $(call pnr_unit_dir,$*)/eq && mkdir -p $(call pnr_unit_dir,$*)/eq/in
+	cp $(call pnr_results,$*)/6_final.v $(call pnr_unit_dir,$*)/eq/in/routed.v
+	cp -r $(call pnr_unit_dir,$*)/synth/stages $(call pnr_unit_dir,$*)/eq/in/stages
+	$(call eq_reference,$*_flat,$(PRODUCT_LIST) $(PNR_UNIT_LIST),$(call pnr_defines,$*),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(call pnr_unit_dir,$*)/eq/in/reference.v) \
+		> $(call pnr_unit_dir,$*)/eq/reference.log 2>&1 || { tail -n 20 $(call pnr_unit_dir,$*)/eq/reference.log; echo "pnr: no reference for $*"; exit 1; }
+	@$(call eq_job,$(call pnr_unit_dir,$*)/eq/job.yaml,$*_flat,in/reference.v,in/routed.v,$(CELL_LIBS) $(SYNTH_MACRO_LIBS),in/stages,clk,$(PNR_EQ_SECONDS),$(PNR_UNIT_CORES),rst_n)
+	@( $(call eq_run,$$(realpath $(call pnr_unit_dir,$*)/eq),job.yaml) ) > $(call pnr_unit_dir,$*)/eq/check.log 2>&1; rc=$$?; \
+		tail -n 5 $(call pnr_unit_dir,$*)/eq/check.log; \
+		if [ $$rc = 0 ]; then echo "equivalence: the routed netlist of $* equals the RTL"; \
+		else echo "equivalence: $* failed with exit $$rc (only 0 is a proof), see $(call pnr_unit_dir,$*)/eq/check.log"; exit 1; fi
+
+# The netlist suites run on the whole slice, synthesized at 512 sets.
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
 	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "pnr: missing $$lib"; exit 1; }; done
 	@rm -rf $(PNR_SYNTH_DIR) && mkdir -p $(PNR_SYNTH_DIR)
-	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(PNR_SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(PNR_CORES),rst_n,$(PNR_DEFINES),$(abspath $(PNR_SYNTH_DIR)/stages))
+	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(PNR_SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(PNR_CORES),rst_n,$(PNR_DEFINES))
 	@$(call synth_summary,$(TOP),$(PNR_SYNTH_DIR))
-
-# The flow starts from the netlist of pnr-synth, which stands in for its own synthesis step.
-pnr-layout:
-	@test -f $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run make pnr-synth"; exit 1; }
-	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS) $(PNR_LOGS) $(PNR_REPORTS)
-	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
-	cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
-	nice $(call layout_run,$(abspath syn/config.mk),$(PNR_WORK),$(PNR_CORES),\
-		-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish) > $(PNR_DIR)/flow.log 2>&1 \
-		|| { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the layout flow failed, see $(PNR_DIR)/flow.log"; exit 1; }
-
-pnr-report:
-	$(PYTHON) syn/layout_report.py --reports $(PNR_REPORTS) --corners WC BC
-
-pnr-eq:
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr: the routed netlist $(PNR_RESULTS)/6_final.v is missing"; exit 1; }
-	@test -d $(PNR_SYNTH_DIR)/stages || { echo "pnr: the synthesis stages are missing, run make pnr-synth"; exit 1; }
-	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
-	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/routed.v
-	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
-	$(call eq_reference,$(TOP),$(PRODUCT_LIST),$(PNR_DEFINES),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(PNR_EQ_DIR)/in/reference.v) \
-		> $(PNR_EQ_DIR)/reference.log 2>&1 || { tail -n 20 $(PNR_EQ_DIR)/reference.log; echo "pnr: no reference"; exit 1; }
-	@$(call eq_job,$(PNR_EQ_DIR)/job.yaml,$(TOP),in/reference.v,in/routed.v,$(CELL_LIBS) $(SYNTH_MACRO_LIBS),in/stages,clk,$(PNR_EQ_SECONDS),$(PNR_CORES),rst_n)
-	@( $(call eq_run,$$(realpath $(PNR_EQ_DIR)),job.yaml) ) > $(PNR_EQ_DIR)/check.log 2>&1; rc=$$?; \
-		tail -n 5 $(PNR_EQ_DIR)/check.log; \
-		if [ $$rc = 0 ]; then echo "equivalence: the routed netlist equals the RTL"; \
-		else echo "equivalence: failed with exit $$rc (only 0 is a proof), see $(PNR_EQ_DIR)/check.log"; exit 1; fi
 
 # TESTS
 test:

@@ -1,13 +1,19 @@
 REPO_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
-export DESIGN_NAME = coo_llc
-export DESIGN_NICKNAME = coo_llc
+# UNIT
+# make pnr names the unit, whose flat-port wrapper in syn/units is the layout top.
+ifeq ($(PNR_UNIT),)
+$(error PNR_UNIT is not set, so the config names no unit)
+endif
+export DESIGN_NAME = $(PNR_UNIT)_flat
+export DESIGN_NICKNAME = $(PNR_UNIT)
 export PLATFORM = asap7
 
 # SOURCES
-# Layout starts from the netlist of make synth, so the RTL list is given for reference runs only.
-export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell sed -e 's|//.*||' -e '/^[[:space:]]*$$/d' $(REPO_ROOT)/rtl/coo_llc.f))
-export SYNTH_NETLIST_FILES = $(REPO_ROOT)/build/pnr/synth/coo_llc.v
+# Layout starts from the netlist of make pnr, so the RTL list is given for reference runs only.
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell sed -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
+	$(REPO_ROOT)/rtl/coo_llc.f) syn/units/$(PNR_UNIT)_flat.sv)
+export SYNTH_NETLIST_FILES = $(REPO_ROOT)/build/pnr/$(PNR_UNIT)/synth/$(PNR_UNIT)_flat.v
 export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc
 
 # RAM MACROS
@@ -34,7 +40,20 @@ export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl
 
 # FLOORPLAN
-# At 512 sets the 296 macros take about 82% of the cell area, so the core is sized for them.
-# At 40% the macro channels ran short of tracks, and detailed routing did not close.
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.60
+# Small units have more port bits than their cells have edge, so their core is set by the
+# pins (about 0.1 um of edge per pin on M4 and M5) and not by the cell area.
+export PLACE_DENSITY ?= 0.60
+
+ifeq ($(PNR_UNIT),coo_regs)
+export DIE_AREA = 0 0 50 50
+export CORE_AREA = 2 2 48 48
+else ifeq ($(PNR_UNIT),coo_axi_master)
+export DIE_AREA = 0 0 50 50
+export CORE_AREA = 2 2 48 48
+else ifeq ($(PNR_UNIT),coo_data_ctrl)
+export DIE_AREA = 0 0 848 722
+export CORE_AREA = 2 2 846 720
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/coo_data_ctrl.tcl
+else
+export CORE_UTILIZATION ?= 40
+endif

@@ -12,11 +12,13 @@ set area 0.0
 set microns [$block getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  if {[$master isFiller] || [$master isEndCap] || [string match TAPCELL* [$master getName]]} {
+    incr physical
+    continue
+  }
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($microns * $microns)}]
   if {[$master isBlock]} {
     incr macros
-  } elseif {[$master isFiller] || [$master isEndCap] || [string match TAPCELL* [$master getName]]} {
-    incr physical
   } else {
     incr cells
   }
@@ -26,6 +28,16 @@ puts $checks "standard cells $cells"
 puts $checks "macros $macros"
 puts $checks "fill and tap cells $physical"
 puts $checks "area [format %.1f $area]"
+
+# FLOORPLAN
+# Utilization counts standard cells and macros against the core, without fill and tap cells.
+set core [$block getCoreArea]
+set core_width [expr {double([$core dx]) / $microns}]
+set core_height [expr {double([$core dy]) / $microns}]
+puts $checks "== floorplan"
+puts $checks "core width [format %.1f $core_width]"
+puts $checks "core height [format %.1f $core_height]"
+puts $checks "utilization [format %.1f [expr {100.0 * $area / ($core_width * $core_height)}]]"
 
 # ROUTING
 # A signal net with two or more pins and no wire is left open by the router.

@@ -18,6 +18,7 @@ PATH_SLACK = re.compile(r"\s*(?P<slack>-?\d+(\.\d+)?)\s+slack \((MET|VIOLATED)\)
 SECTION_FIGURES = {
     "cells": ("standard cells", "macros", "fill and tap cells", "area"),
     "routing": ("signal nets", "unrouted nets", "wiring faults"),
+    "floorplan": ("core width", "core height", "utilization"),
 }
 TIMING_FIGURES = ("setup slack", "hold slack")
 
@@ -102,6 +103,7 @@ def main():
         sections = read_sections(checks_path)
         cells = figures(checks_path, sections, "cells", SECTION_FIGURES["cells"])
         routing = figures(checks_path, sections, "routing", SECTION_FIGURES["routing"])
+        floorplan = figures(checks_path, sections, "floorplan", SECTION_FIGURES["floorplan"])
         if "drc report" not in routing:
             raise ReportError(f"{checks_path}: section 'routing' names no DRC report")
         final_drc = count_violations(Path(routing["drc report"]))
@@ -119,6 +121,10 @@ def main():
     print(f"standard cells: {int(cells['standard cells'])}")
     print(f"macros: {int(cells['macros'])}")
     print(f"cell area, macros included: {cells['area']:.1f} um2")
+    print(
+        f"core: {floorplan['core width']:.1f} um x {floorplan['core height']:.1f} um, "
+        f"{floorplan['utilization']:.1f}% utilization"
+    )
     print(f"signal nets: {int(routing['signal nets'])}, unrouted: {int(routing['unrouted nets'])}")
     print(f"wiring faults: {int(routing['wiring faults'])}")
     print(f"DRC violations: {router_drc} after routing, {final_drc} on the final layout")

@@ -1,0 +1,52 @@
+# Sub-array macros of the data controller in columns of eight. Each bank takes eight columns.
+# Macro pins sit on one long edge, so columns are paired pins to pins around a channel that
+# carries the bank buses and the 2:1 port selects, and back to back between channels.
+# A channel of 18 um keeps rows of 14 um between the 2 um row halos, so they still get taps.
+# A middle channel of 24 um splits each column in two for the bank registers.
+set macro_width 16.72
+set macro_height 84.0
+set channel 18.0
+set middle 24.0
+set margin 10.0
+set rows 8
+set columns_per_bank 8
+
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set microns [$block getDbUnitsPerMicron]
+set core_x [expr {double([$core xMin]) / $microns + $margin}]
+set core_y [expr {double([$core yMin]) / $microns + $margin}]
+set pair_pitch [expr {2 * $macro_width + $channel}]
+
+set placed 0
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set name [$inst getName]
+  if {![regexp {g_bank\[(\d+)\]\.u_bank\.g_sub\[(\d+)\]} $name -> bank sub]} {
+    puts "data controller placement: $name is no sub-array macro"
+    exit 1
+  }
+
+  # POSITION
+  set column [expr {$bank * $columns_per_bank + $sub / $rows}]
+  set row [expr {$sub % $rows}]
+  set pair [expr {$column / 2}]
+  if {$column % 2 == 0} {
+    set x [expr {$core_x + $pair * $pair_pitch}]
+    set orientation MY
+  } else {
+    set x [expr {$core_x + $pair * $pair_pitch + $macro_width + $channel}]
+    set orientation R0
+  }
+  set y [expr {$core_y + $row * $macro_height}]
+  if {$row >= $rows / 2} {
+    set y [expr {$y + $middle}]
+  }
+
+  place_macro -macro_name $name -location [list $x $y] -orientation $orientation
+  $inst setPlacementStatus FIRM
+  incr placed
+}
+puts "data controller placement: $placed macros placed"
