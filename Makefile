@@ -122,7 +122,7 @@ synth:
 # PNR_REDUCED_UNITS are laid out at 512 sets. The netlist suites run on the whole slice at 512 sets.
 PNR_UNITS := coo_data_ctrl coo_tag_pipe coo_frontend coo_mshr coo_compactor coo_wb_buf \
 	coo_compress_unit coo_decompressor coo_axi_master coo_regs
-PNR_REDUCED_UNITS :=
+PNR_REDUCED_UNITS := coo_tag_pipe
 PNR_SET_W := 9
 PNR_DEFINES := COO_SET_W=$(PNR_SET_W)
 PNR_UNIT_LIST := syn/units/units.f

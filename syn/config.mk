@@ -36,6 +36,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export POST_SYNTH_TCL = $(REPO_ROOT)/syn/reset_untimed.tcl
 export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 
+# HOLD
+export POST_CTS_TCL = $(REPO_ROOT)/syn/hold_repair.tcl
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl
 
@@ -54,6 +57,15 @@ else ifeq ($(PNR_UNIT),coo_data_ctrl)
 export DIE_AREA = 0 0 848 722
 export CORE_AREA = 2 2 846 720
 export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/coo_data_ctrl.tcl
+else ifeq ($(PNR_UNIT),coo_tag_pipe)
+# The macros take the left of the core, so no port is placed on that edge.
+export DIE_AREA = 0 0 270 260
+export CORE_AREA = 2 2 268 258
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/coo_tag_pipe.tcl
+export PLACE_PINS_ARGS = -exclude left:*
+export PLACE_DENSITY = 0.45
+else ifeq ($(PNR_UNIT),coo_frontend)
+export CORE_UTILIZATION = 35
 else
 export CORE_UTILIZATION ?= 40
 endif

@@ -76,18 +76,26 @@ def count_violations(path):
 
 
 def worst_path(path):
-    """Start, end and slack of the first path of a timing report."""
+    """Start, end and slack of the path with the least slack in a timing report."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
+    worst = None
     start = end = None
     for line in path.read_text(encoding="utf-8").splitlines():
-        if start is None and PATH_START.fullmatch(line):
-            start = PATH_START.fullmatch(line)["name"]
-        elif end is None and PATH_END.fullmatch(line):
+        if PATH_START.fullmatch(line):
+            start, end = PATH_START.fullmatch(line)["name"], None
+        elif PATH_END.fullmatch(line):
             end = PATH_END.fullmatch(line)["name"]
-        elif start is not None and PATH_SLACK.fullmatch(line):
-            return start, end, float(PATH_SLACK.fullmatch(line)["slack"])
-    raise ReportError(f"{path} holds no complete path")
+        elif PATH_SLACK.fullmatch(line):
+            if start is None or end is None:
+                raise ReportError(f"{path}: a slack without its start and end")
+            slack = float(PATH_SLACK.fullmatch(line)["slack"])
+            if worst is None or slack < worst[2]:
+                worst = (start, end, slack)
+            start = end = None
+    if worst is None:
+        raise ReportError(f"{path} holds no complete path")
+    return worst
 
 
 def main():

@@ -24,7 +24,7 @@ foreach inst [$block getInsts] {
     continue
   }
   set name [$inst getName]
-  if {![regexp {g_bank\[(\d+)\]\.u_bank\.g_sub\[(\d+)\]} $name -> bank sub]} {
+  if {![regexp {g_bank\\?\[(\d+)\\?\]\.u_bank\.g_sub\\?\[(\d+)\\?\]} $name -> bank sub]} {
     puts "data controller placement: $name is no sub-array macro"
     exit 1
   }
