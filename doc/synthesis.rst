@@ -20,15 +20,21 @@ The constraints are in ``syn/constraints.sdc``. Times are in picoseconds, the un
    * - Clock ``clk``
      - 1,876 ps (533 MHz)
    * - Input delay, every input but ``clk``
-     - 563 ps maximum (30%), 94 ps minimum (5%)
+     - 563 ps maximum (30%), 94 ps minimum (5%), on ``clk_port``
    * - Output delay, every output
-     - 563 ps maximum (30%), 94 ps minimum (5%)
+     - 563 ps maximum (30%), 94 ps minimum (5%), on ``clk_port``
+   * - Virtual clock ``clk_port``
+     - 1,876 ps, source latency 370 ps
+   * - Ideal latency of ``clk``
+     - 370 ps, replaced by the real tree in layout
    * - Maximum fan-out, whole design
      - 16
    * - Timing exceptions
      - none
 
 The reset ``rst_n`` is synchronous and is timed like any other input. Hold is not checked in synthesis, so the minimum delays matter only for layout.
+
+The port budgets are timed against ``clk_port``, a virtual clock that stands for the registers of the neighbouring unit. In the slice those registers sit behind a tree of their own, as late as ours, but a unit laid out alone has only its own tree, which the port budgets would otherwise not see. Its source latency of 370 ps is the middle of the latency range of the tag pipeline's first unit layout (234 ps to 507 ps), and it was fixed before the second layout round. While ``clk`` is ideal it carries the same 370 ps, so synthesis and placement time the ports exactly as without the virtual clock. Once the tree is built, the registers see their real tree and the ports keep the 370 ps. The value is written once, in ``syn/constraints.sdc``.
 
 Results
 -------
@@ -357,20 +363,262 @@ The report slack of the front end moved by up to 80 ps between our runs of nearl
 Layout
 ------
 
-``make pnr`` lays out the slice with 512 sets. It synthesizes the same RTL with ``COO_SET_W`` defined as 9, which halves the set count and the depth of every data sub-array, and keeps the units, the pipeline, the four banks of 64 sub-arrays and all queue depths. The router then runs the stock OpenROAD flow for ASAP7 on that netlist, from ``syn/config.mk`` and the same constraints as ``make synth``, at the slow (WC) and fast (BC) corners.
+``make pnr`` lays the slice out unit by unit. The whole slice has about 490,000 cells and 420 macros at full size, far past the 40,000 cells above which a block is laid out at a reduced size or unit by unit, and its set count moves few cells (see Whole-slice layout below). Every unit that ``coo_llc`` instantiates is therefore synthesized, placed and routed on its own and proved equal to its RTL.
 
-The set count is the only size the RTL offers, and 512 is the smallest the register block takes, because it writes the set field of MAINT_CMD in two byte lanes split at bit 8. Below 256 sets the sub-arrays would also fall under the macro threshold and turn into flip-flops. The reduction removes 40 of the 80 register-file macros, but it hardly changes the cell count, because the cells are in the request table, the W buffer, the MSHR and write-back data, the compaction buffer and the sub-array selects, none of which scale with the set count. The layout is therefore far past the 40,000 cells above which a block is laid out at a reduced size, and no smaller size exists without changing the RTL.
+.. list-table::
+   :header-rows: 1
 
-Before placement, only data pins are timed, because the reset is still one unbuffered net to every register. A hook after synthesis sets a false path from ``rst_n``, and a hook before the repair that follows global placement takes it back, so the reset is timed from then on with the budget of every other input. A hook at the end of the flow (``syn/final_checks.tcl``) writes the figures below after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints per corner. ``syn/layout_report.py`` reads these reports and the router's own DRC report, prints the figures, and fails on a missing report or section, on a line it cannot read, on an unrouted net, on a DRC violation or on negative setup or hold slack at either corner.
+   * - Unit
+     - Layout top
+     - Size
+     - Macros
+   * - ``coo_data_ctrl``
+     - ``coo_data_ctrl_flat``
+     - 1,024 sets
+     - 256 ``fakeram_256x128``
+   * - ``coo_tag_pipe``
+     - ``coo_tag_pipe_flat``
+     - 512 sets
+     - 40 ``fakeregfile_128x64``
+   * - ``coo_frontend``
+     - ``coo_frontend_flat``
+     - full
+     - 36 ``fakeregfile_32x46``
+   * - ``coo_mshr``
+     - ``coo_mshr_flat``
+     - full
+     - 36 ``fakeregfile_32x46``
+   * - ``coo_compactor``
+     - ``coo_compactor_flat``
+     - full
+     - none
+   * - ``coo_wb_buf``
+     - ``coo_wb_buf_flat``
+     - full
+     - 12 ``fakeregfile_32x46``
+   * - ``coo_compress_unit``
+     - ``coo_compress_unit_flat``
+     - full
+     - none
+   * - ``coo_decompressor``
+     - ``coo_decompressor_flat``
+     - full
+     - none
+   * - ``coo_axi_master``
+     - ``coo_axi_master_flat``
+     - full
+     - none
+   * - ``coo_regs``
+     - ``coo_regs_flat``
+     - full
+     - none
 
-The routed netlist is then proved equal to the RTL at the same size by the equivalence checker, from the end of one reset cycle and with the inner stages of the synthesis run as hints. A difference, an undecided proof and a time-out (``PNR_EQ_SECONDS``, one hour by default) all fail. Last, ``make pnr`` runs the netlist suites (``gl_*``, described in ``doc/verification.rst``) on the synthesized netlist. A step that fails does not stop the later ones that do not need its output, and ``make pnr`` fails if any step failed.
+The tag pipeline is laid out at 512 sets (``COO_SET_W`` defined as 9), which halves its tag and free-map arrays from 80 macros to 40, because its first run at full size did not route (see Unit results). Every other unit is laid out at full size. The data controller keeps its 256 sub-array macros at any set count, so a smaller size would not help it.
 
-Synthesis and the equivalence check take the macros of ``SYNTH_MACRO_LIBS`` in the Makefile, and the router those of ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` in ``syn/config.mk``, so new macros are added in those two places only. Every step runs with ``PNR_CORES`` threads (4 by default). The steps can also be run one by one as ``make pnr-synth``, ``pnr-layout``, ``pnr-report`` and ``pnr-eq``.
+Flat-port wrappers
+~~~~~~~~~~~~~~~~~~
 
-Layout results
-~~~~~~~~~~~~~~
+The units connect through SystemVerilog interfaces, and synthesis does not take an interface port on its top module. Each unit is therefore laid out behind a wrapper in ``syn/units`` (listed in ``syn/units/units.f``), which holds only the unit's interface instances and the unit itself. Every interface signal that the unit reads or drives becomes a port named after the interface and the signal (``fg_next_req``, ``status_lock_set``). The status interface has several drivers in the slice, so each wrapper drives the status fields of its own unit and takes the others as inputs. The wrappers are not part of the product and are never simulated.
 
-We ran two layout rounds. Both stopped in detailed routing, so neither wrote the final reports, the extracted timing or a routed netlist, and ``make pnr`` fails. The second round ran on the RTL with every output port driven by a register and the sub-array decode a cycle ahead (see Timing changes), before the request limit of the front end and the retry fix of the eviction pool turn were added. Its figures come from the flow's reports after global routing and its repairs, which are the latest timing figures of the run, and from the router's DRC report.
+Flow
+~~~~
+
+One config, ``syn/config.mk``, takes the unit from the make variable ``PNR_UNIT`` and lays out ``<unit>_flat`` with the stock OpenROAD flow for ASAP7, at the slow (WC) and fast (BC) corners. Every unit takes the same ``syn/constraints.sdc`` as ``make synth``, so every port of every unit has the same 30% and 5% budgets against ``clk_port`` (see Constraints). A path that crosses units is only checked whole by ``make synth`` at full size.
+
+The floorplan depends on the unit:
+
+* ``coo_regs`` and ``coo_axi_master`` have more port bits than their cells have edge, so their core is fixed at 46 um x 46 um, set by the pins (about 0.1 um of edge per pin on M4 and M5).
+* ``coo_data_ctrl`` has a fixed core of 844 um x 718 um and its macros are placed by ``syn/place/coo_data_ctrl.tcl``. The macros stand in 32 columns of eight, eight columns to a bank. Macro pins sit on one long edge, so the columns are paired pins to pins around a channel of 18 um and stand back to back between channels. A channel carries the bank buses and the 2:1 port selects in front of the macro pins, and a row of 14 um is left between the 2 um row halos so that the channel still gets tap cells. A middle channel of 24 um splits every column in two for the bank registers and the read return.
+* ``coo_tag_pipe`` has a fixed core of 266 um x 256 um, its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in six columns of seven at the left of the core, and no port is placed on that edge.
+* The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
+
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. Before placement only data pins are timed, because the reset is still one unbuffered net to every register, so a hook after synthesis sets a false path from ``rst_n`` and a hook before the repair that follows global placement takes it back. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner.
+
+Checks
+~~~~~~
+
+``syn/layout_report.py`` reads these reports and the router's own DRC report, prints the figures of the unit, and fails on a missing report or section, on a line it cannot read, on an unrouted net, on a DRC violation and on negative setup or hold slack at either corner. The routed netlist of the unit is then proved equal to the unit's RTL (the wrapper and the unit at the same size) by the equivalence checker, from the end of one reset cycle, with the inner stages of the unit's synthesis as hints. A difference, an undecided proof and a time-out (``PNR_EQ_SECONDS``, 30 minutes by default) all fail.
+
+``make pnr`` runs ``make pnr-unit-<unit>`` for every unit, several at once: each flow takes ``PNR_UNIT_CORES`` threads (2 by default) and as many run together as fit into ``PNR_CORES`` (4 by default). A unit's run writes its result to ``build/pnr/<unit>/result``, and a step that fails does not stop the later steps that do not need its output. ``make pnr`` then synthesizes the whole slice at 512 sets (``make pnr-synth``) and runs the netlist suites (``gl_*``, described in ``doc/verification.rst``) on that netlist. It prints the result of every unit and fails if any unit or suite failed. The steps of one unit also run alone as ``make pnr-synth-<unit>``, ``pnr-layout-<unit>``, ``pnr-report-<unit>`` and ``pnr-eq-<unit>``.
+
+Synthesis and the equivalence check take the macros of ``SYNTH_MACRO_LIBS`` in the Makefile, and the router those of ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` in ``syn/config.mk``, so new macros are added in those two places only. A unit is added to the layout with a wrapper in ``syn/units``, its line in ``syn/units/units.f`` and its name in ``PNR_UNITS`` of the Makefile.
+
+Unit results
+~~~~~~~~~~~~
+
+Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Standard cells
+     - Macros
+     - Area (um²)
+     - Core (um)
+     - Utilization
+   * - ``coo_data_ctrl``
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+   * - ``coo_tag_pipe``
+     - 89,596 with taps, after global routing (first run)
+     - 80 (first run)
+     - 31,100
+     - 263 x 263
+     - 45%
+   * - ``coo_frontend``
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+   * - ``coo_mshr``
+     - 45,866
+     - 36
+     - 9,357
+     - 146 x 146
+     - 44%
+   * - ``coo_compactor``
+     - 114,349
+     - 0
+     - 14,966
+     - 184 x 184
+     - 44%
+   * - ``coo_wb_buf``
+     - 8,320
+     - 12
+     - 2,194
+     - 72 x 72
+     - 43%
+   * - ``coo_compress_unit``
+     - 18,249
+     - 0
+     - 2,290
+     - 71 x 71
+     - 45%
+   * - ``coo_decompressor``
+     - 20,976
+     - 0
+     - 2,539
+     - 76 x 76
+     - 44%
+   * - ``coo_axi_master``
+     - 6,658
+     - 0
+     - 716
+     - 46 x 46
+     - 34%
+   * - ``coo_regs``
+     - 2,417
+     - 0
+     - 230
+     - 46 x 46
+     - 11%
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC violations
+     - Equivalence
+   * - ``coo_data_ctrl``
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+   * - ``coo_tag_pipe``
+     - −20.8 after global routing
+     - +2.1 after global routing
+     - not reached
+     - not reached
+     - 11,904 after detailed routing (first run)
+     - no routed netlist
+   * - ``coo_frontend``
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+   * - ``coo_mshr``
+     - +289.9
+     - +72.8
+     - +522.8
+     - +3.5
+     - 0
+     - equal
+   * - ``coo_compactor``
+     - −81.0
+     - +50.2
+     - +314.2
+     - −4.2
+     - 0
+     - equal
+   * - ``coo_wb_buf``
+     - +370.3
+     - +77.6
+     - +561.5
+     - +1.3
+     - 0
+     - equal
+   * - ``coo_compress_unit``
+     - +570.3
+     - +63.1
+     - +663.4
+     - +6.4
+     - 0
+     - equal
+   * - ``coo_decompressor``
+     - +617.8
+     - +54.6
+     - +683.9
+     - +4.8
+     - 0
+     - equal
+   * - ``coo_axi_master``
+     - +658.0
+     - +74.0
+     - +705.5
+     - −40.4
+     - 0
+     - equal
+   * - ``coo_regs``
+     - +981.4
+     - +82.4
+     - +973.0
+     - +13.6
+     - 0
+     - equal
+
+Notes on the units:
+
+* ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_wb_buf`` and ``coo_mshr`` meet every check. Their first runs, under the constraints without ``clk_port``, passed too, and the figures above come from their second runs under the final constraints. The tightest hold slacks (+1.3 ps to +13.6 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``.
+* ``coo_axi_master`` misses hold at BC by 40.4 ps on the output ports ``m_axi_wdata``. Its run under the final constraints came before the hold repair hook: the tree reaches its registers after about 175 ps at BC against the 370 ps of ``clk_port``, and the flow's own repair stopped at its buffer cap with these outputs still short. Both runs of the unit were used, so the hook was not run on it. Its first run, without ``clk_port``, met every check (+666.2 ps setup and +17.9 ps hold at WC, +710.2 ps and +33.0 ps at BC, no DRC violation, proved equal).
+* ``coo_tag_pipe`` did not route in either run. The first run, at full size with 80 macros placed by the flow's macro placer, stopped in detailed routing with 11,904 violations, of which 10,091 lie inside the macros within 0.3 um of their left and right edges on M4, where the supply pins of ``fakeregfile_128x64`` reach past its M4 obstruction. After global routing it had −20.8 ps setup at WC on ``fg_next_req`` outputs (285 ends) and +2.1 ps hold, with a tree of 234 ps to 507 ps. The second run, at 512 sets with the 40 macros in six columns at the left of the core, had +138.9 ps setup and +3.8 ps hold after the clock tree, with a tree of 363 ps to 372 ps, but global routing failed: 4,099 nets must cross the macro columns at x = 73.5 um, over which only M6 runs across (3,101 tracks). Most of them are port nets, because the ports along the top and bottom edges above the columns were not excluded. A third run would keep the ports off those edges too and place the columns on both sides of the logic. No routed netlist exists, so no equivalence check ran.
+* ``coo_compactor`` routes clean and is proved equal, but misses setup at WC by 81.0 ps and hold at BC by 4.2 ps. The setup miss is the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passes through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selects the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and synthesis already put it 63 ps past its estimate of the layout. The fix belongs in the RTL, and each form of it moves the background port by a cycle: the tag pipeline would announce the access a cycle earlier, or the engine would register its next-cycle request and the data controller decode it a cycle later. The hold miss is one output port of the engine's operation (``engine_op_op[253]``), short of the 370 ps of ``clk_port`` by 4.2 ps after the hold repair. This was the unit's first run, and its second was not made before these figures were written.
+* ``coo_frontend`` routes clean and meets setup at both corners, but misses hold at BC by 11.5 ps on the register-driven output ``merge_req_req[517]``. This was the unit's first run, and its second was not made before these figures were written.
+* ``coo_data_ctrl`` has no final figures yet. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. The run had not finished routing when these figures were written.
+
+The same pattern sets the tightest hold slack of every unit. ``clk_port`` has one latency at both corners, while a tree at BC reaches its registers in about half the time it takes at WC (177 ps against 370 ps in ``coo_axi_master``). A register-driven output therefore needs about 40 ps of added delay at BC to meet the 5% minimum budget (276 ps after the edge), which is pessimistic, because the neighbouring unit's tree would be faster at BC too. A latency per corner would remove that pessimism, and the one SDC gives none.
+
+Timing at the unit boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_hit``) meets with +289.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +370.3 ps, and the compaction engine's steering does not (see above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. ``make pnr-synth`` synthesized the whole slice at 512 sets with the final constraints (489,593 cells, +16.1 ps worst report slack), and ``make synth`` at full size was not run again after the port clock was added.
+
+Whole-slice layout
+~~~~~~~~~~~~~~~~~~
+
+Before the unit layouts, ``make pnr`` laid out the whole slice at 512 sets, the smallest set count the RTL takes, because the register block writes the set field of MAINT_CMD in two byte lanes split at bit 8. The reduction halves the tag and free-map arrays and the depth of the sub-arrays, but the cells sit in the request table, the W buffer, the MSHR and write-back data, the compaction buffer and the sub-array selects, none of which scale with the set count. The netlist kept about 490,000 cells and 380 macros, so the layout was far past the 40,000-cell limit. It left the flow after two rounds that did not close:
 
 .. list-table::
    :header-rows: 1
@@ -378,100 +626,26 @@ We ran two layout rounds. Both stopped in detailed routing, so neither wrote the
    * - Figure
      - First round
      - Second round
-   * - Cells after synthesis at 512 sets, macros included
+   * - Cells after synthesis, macros included
      - 615,475
      - 489,835
-   * - Registers after synthesis
-     - not recorded
-     - 66,907
-   * - Worst setup slack in the synthesis report
-     - not recorded
-     - +12.9 ps
-   * - Macros
-     - 256 ``fakeram_256x128``, 40 ``fakeregfile_128x64``
-     - 256 ``fakeram_256x128``, 40 ``fakeregfile_128x64``, 84 ``fakeregfile_32x46``
-   * - ``CORE_UTILIZATION``, core
-     - 40, 1,067 um x 1,067 um
-     - 30, 1,218 um x 1,218 um
-   * - Hold buffers inserted
-     - 37,669
-     - 129,409 (110,432 after the clock tree, 18,977 after global routing)
-   * - Cell area after global routing
-     - 484,235 um²
-     - 469,976 um² (32% of the core)
-   * - Global routing overflow
-     - 9 gcell edges
-     - 3,366 tracks
+   * - Core
+     - 1,067 um x 1,067 um (``CORE_UTILIZATION`` 40)
+     - 1,218 um x 1,218 um (``CORE_UTILIZATION`` 30)
    * - Worst setup slack after global routing (WC)
      - −846.9 ps
-     - −317.1 ps, 1,173 endpoints failing, total −68.6 ns
-   * - Worst register-to-register setup slack after global routing (WC)
-     - not recorded
-     - −78.2 ps
+     - −317.1 ps, on a register-driven output port
    * - Worst hold slack after global routing
      - +16.5 ps (BC)
-     - −0.8 ps, one endpoint
-   * - Least clock period after global routing
-     - 2,722.9 ps (367 MHz)
-     - 2,193.1 ps (456 MHz)
+     - −0.8 ps
    * - Clock tree latency at the worst path
      - 966 ps
-     - 1,156 ps, and 787 ps at the nearest macro clock pin
+     - 1,156 ps
    * - DRC violations after detailed routing
-     - 4,481, of which 3,630 on M4
-     - 6,033, of which 4,924 on M4 and 586 on M5
+     - 4,481
+     - 6,033, nearly all in one region of 200 um x 200 um between macro columns
    * - Opens after detailed routing
-     - 10 on M1
+     - 10
      - 25
-   * - Wall time of the flow, synthesis excluded
-     - about 100 minutes on 4 threads
-     - 33 minutes on 6 threads
 
-In the second round the macro placement, global placement, clock tree and global routing all finished, and global placement took 4 minutes where the first round took 29. Detailed routing stopped after four rounds because the violation count no longer fell. Nearly all violations lie in one region of about 200 um x 200 um near the middle of the core (x from 600 to 900 um, y from 400 to 700 um), and half of them involve a supply strap. By type they are 2,605 metal spacing, 1,107 end-of-line keep-out, 952 shorts, 688 end-of-line spacing, 215 corner spacing, 198 dead ends, 183 cut spacing, 30 minimum area, 30 cut shorts and 25 opens. The router names these places as pins or wires hemmed in by supply wires and as more nets than tracks. The standard cells there are packed at the placement density of 0.60 between the macro columns, with the hold buffers of the second round (more than three times those of the first) on top, so the next round would lower ``PLACE_DENSITY`` or spread the logic of that region before it looks at timing again.
-
-Failing paths
-~~~~~~~~~~~~~
-
-Slacks are after global routing, at the slow corner, with the propagated clock tree.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Startpoint
-     - Endpoint
-     - Slack (ps)
-     - Round
-     - Cause
-   * - ``u_frontend.u_rret.head``
-     - ``s_axi_rdata``
-     - −846.9
-     - first
-     - R data left through the slot select of ``head``. Fixed in the RTL by the R output register, and the path is gone in the second round.
-   * - ``u_compactor.u_port.row``
-     - ``fakeram_256x128`` ``wd_in`` in ``u_data_ctrl.g_bank[1]``
-     - −549.4
-     - first
-     - Sub-array sum, conflict compare and grant in the access cycle. Fixed in the RTL by the decode a cycle ahead, and the path is gone in the second round.
-   * - ``u_regs.prdata_q[23]``
-     - ``s_apb_prdata[23]``
-     - −317.1
-     - second
-     - A register drives the port through buffers only. Its clock arrives 1,156 ps after the port's, and the wire and buffers to the port take 388 ps, against the 1,313 ps that the output budget leaves. Every output port of the slice is a register now, so the remaining miss is the clock tree latency of a 1.2 mm core, which the RTL cannot shorten. The flow's report gives only the worst path of each kind, so the other failing endpoints were not listed one by one.
-   * - ``u_tag_pipe.u_pool.turn_q[1]``
-     - ``u_data_ctrl.g_bank[0].u_bank.bg_sel_q[15]``
-     - −78.2
-     - second
-     - The eviction pool turn decides the compaction engine's next background access, which the data controller now decodes a cycle ahead into per sub-array select registers placed beside their macros. This is the worst register-to-register path, and also the worst report path of ``make synth`` at full size (+18.5 ps).
-   * - ``u_wb_buf.u_line_ram`` macro
-     - ``u_axi_master.m_axi_wdata[63]``
-     - −0.8 (hold)
-     - second
-     - The write-back line RAM feeds the new W data register directly. The macro clock pin sees a shorter tree than the register, and the repair left this one endpoint.
-
-What was run
-~~~~~~~~~~~~
-
-* First round: ``make pnr-synth`` and ``make pnr-layout`` on the RTL before the line buffers moved into RAMs, at ``CORE_UTILIZATION`` 40, with 4 threads on a machine shared with other jobs. The equivalence checker proved the synthesized netlist equal to the RTL at 512 sets in 820 s (2 threads, 10.5 GB), and the layout's netlist after global routing, written from the flow's database without tap cells, in 454 s (4 threads, 11.3 GB). That netlist holds every logic change of the layout (sizing, buffers, the clock tree, hold buffers and the cones that the repair rebuilt), because detailed routing changes no logic.
-* Second round: ``make pnr PNR_CORES=6`` from a clean checkout of the RTL described above, at ``CORE_UTILIZATION`` 30. The flow stopped in detailed routing, ``make pnr-report`` then failed on the missing final reports, and ``make pnr-eq`` failed on the missing routed netlist. ``make test-gl_smoke``, which ``make pnr`` runs last, passed on the synthesized netlist of this round (1 test, with 9 and 11 cycle hits and every control output known after reset).
-* The equivalence check of the second round's netlist after global routing, written from the flow's database without tap cells as in the first round, did not decide. Run with ``make pnr-eq`` on that netlist (6 threads, one-hour budget), it first ended with exit 2 and 601 registers without a partner, because the job did not name the reset. With the reset named (``rst_n`` low for one cycle, now in the job of ``make pnr-eq``) it ran out of its one-hour budget with no relation found between the registers, again exit 2. The checker suggests letting registers that the reset leaves unset be chosen after the reset, which we did not try. No netlist of the second round is proved equal to the RTL.
-* Not run: a third layout round, the flow's KLayout DRC and LVS, IR drop and power. The request limit of the front end, added after the second round, was synthesized at full size (``make synth``) but not laid out, and the retry fix of the eviction pool turn, one compare in ``coo_fe_retry``, was neither synthesized nor laid out.
+Neither round wrote a routed netlist. The first round's synthesized netlist and its netlist after global routing were proved equal to the RTL at 512 sets, and the second round's netlist after global routing ended undecided after a one-hour budget. The failing paths of both rounds were fixed in the RTL (the R output register of the front end and the sub-array decode a cycle ahead), and what remained was the clock tree latency of a 1.2 mm core against the port budgets and a routing region that did not close, which the unit layouts avoid.

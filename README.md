@@ -76,7 +76,7 @@ The files an integrator needs are listed below.
 - `include/coo_llc_regs.h` gives the register offsets and field masks for software. `make lint` checks it against the register map of `doc/interface.rst`.
 - `syn/constraints.sdc` holds the clock and the port budgets that synthesis and layout use.
 
-The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the set index (9 gives 512 sets) and is used only for the layout at reduced size.
+The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the set index (9 gives 512 sets) and is used only for the layout of the tag pipeline and the netlist test at reduced size.
 
 ## Getting started
 
@@ -95,7 +95,7 @@ make formal
 
 `make test` runs every suite but the netlist suite. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
 
-`make pnr` lays the slice out at 512 sets, the smallest set count the RTL takes, because a block past 40,000 cells is laid out at a reduced size. The set count moves few cells, so the layout still has about 490,000 cells and 380 macros. `make pnr` then runs the equivalence check of the routed netlist against the RTL and the netlist test on the synthesized netlist. It fails today, because detailed routing does not close (see Known issues). `doc/synthesis.rst` gives the reasons for the size, what it leaves unchanged, and the figures of both layout rounds.
+`make pnr` lays the slice out unit by unit, because the whole slice has about 490,000 cells and 420 macros, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. `make pnr` then runs the netlist test on the whole slice synthesized at 512 sets. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout) gives the floorplans, the figures of every unit and those of the whole-slice rounds.
 
 ## Measured results
 
@@ -110,10 +110,9 @@ make formal
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner, full size | at least 0 | +18.5 ps in the report, at high effort | `make synth` |
 | Cells, full size | none | 491,502 with 256 + 80 + 84 macros, 66,886 registers | `make synth` |
-| Layout at 512 sets: unrouted nets and DRC violations | none | the router stopped with 25 opens and 6,033 DRC violations, in one region near the middle of the core | `make pnr` |
-| Layout at 512 sets: setup and hold slack at 533 MHz, WC and BC | at least 0 | after global routing -317.1 ps setup (WC, a register-driven output port), -78.2 ps between registers, -0.8 ps hold; no final figures | `make pnr` |
-| Routed netlist against the RTL | proved equal | no routed netlist; the second round's netlist after global routing was not decided within one hour; in the first round the synthesized netlist and the netlist after global routing were proved equal | `make pnr` |
-| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits | `make pnr` (`make test-gl_smoke`) |
+| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 5 of the 10 units meet every check: the register block, decompressor, compressor, write-back buffer and MSHR file. The front end (−11.5 ps hold at BC), the compaction engine (−81.0 ps setup at WC, −4.2 ps hold at BC) and the AXI master (−40.4 ps hold at BC) route clean and miss timing. The tag pipeline did not route in two runs. The data controller's second run had not finished. | `make pnr` |
+| Routed netlist of each unit against its RTL | proved equal | proved equal for the register block, decompressor, compressor, write-back buffer, MSHR file, AXI master and compaction engine; not yet decided for the front end; the tag pipeline has no routed netlist | `make pnr` |
+| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 489,593 cells synthesized with the port clock | `make pnr` (`make test-gl_smoke`) |
 | Line and branch coverage | at least 90% | 98.4% lines, 96.6% branches, every cover point hit | `make coverage` |
 | Planted faults (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
@@ -145,8 +144,10 @@ The testbenches are written in cocotb from the interface specification, and expe
 
 | Item | Reason |
 |---|---|
-| Layout not met | `make pnr` fails after two layout rounds, and no third was run. In the second round detailed routing stopped with 6,033 DRC violations and 25 opens, nearly all on M4 and M5 in a region of about 200 um x 200 um near the middle of the core, where the placed cells and hold buffers crowd the supply straps between the macro columns. After global routing the worst setup slack is -317.1 ps at the slow corner, on register-driven output ports whose clock arrives 1,156 ps after the port's (1,173 endpoints fail, total -68.6 ns). The worst path between registers is -78.2 ps, from the eviction pool turn into a sub-array select register of the data controller, and one hold path is at -0.8 ps. doc/synthesis.rst (Layout) gives the causes and both rounds' figures |
-| Routed netlist not proved | The flow stopped before it wrote a routed netlist, so the equivalence check of `make pnr` has nothing to prove. The second round's netlist after global routing, written from the flow's database, was checked with the same job and ended undecided after its one-hour budget (exit 2), so no netlist of that round is proved. In the first round the synthesized netlist and the netlist after global routing were proved equal to the RTL at 512 sets |
+| Tag pipeline layout not routed | Both runs of `make pnr-unit-coo_tag_pipe` failed to route. At full size, with 80 macros placed by the flow's macro placer, detailed routing stopped with 11,904 violations, nearly all on M4 at the edges of the `fakeregfile_128x64` macros, whose supply pins reach past their M4 obstruction. At 512 sets, with the 40 macros in columns at the left of the core, global routing failed, because 4,099 nets, most of them port nets from the top and bottom edges above the columns, had to cross the columns on 3,101 M6 tracks. There is no routed netlist to prove. doc/synthesis.rst (Unit results) gives the figures of both runs |
+| Compaction steering misses its port budgets | In the unit layout of the compaction engine, the path from the foreground access that the tag pipeline announces (`engine_next_sub_base`, `engine_next_start`) through the row steering of `coo_compact_port` to `bg_next_wdata` runs from input to output and has 750 ps for its logic. It misses by 81.0 ps at WC. The fix is an RTL change that moves the background port by a cycle, and it was not made |
+| Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay, and three units stay short: the front end by 11.5 ps (`merge_req_req`), the compaction engine by 4.2 ps (`engine_op_op`) and the AXI master by 40.4 ps (`m_axi_wdata`, whose run came before the hold repair with the higher buffer cap) |
+| Data controller layout not finished | The second run of `make pnr-unit-coo_data_ctrl` had not finished routing when these results were written. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. doc/synthesis.rst (Unit results) gives the figures reached |
 | Compaction wait behind woken partial writes | The lock lasts at most 40 cycles from the LOCK's T2 under any traffic, but a read replayed on the lock is re-issued after the unlock behind the second passes of partial writes to the same set woken with it, which take the pipeline first. With four of them the read waits 54 cycles over its unloaded latency against the limit of 48, and 40 without them (`top_review::test_review_lock_wait_with_commits_behind`) |
 | Compaction delay of hits in other sets | Hits to other sets offered at one per cycle while one of them holds a sub-array the compacting set shares take up to 3 cycles more than the same stream without compaction, once the hits replayed on the lock retry at the unlock, against the limit of 2 (`top_bounds::test_lock_shared_subarray_other_sets`) |
 | Eviction pool turn held through locks | The pool is granted in rotation with a bound of 97 other grants (`doc/interface.rst`). The holder of the pool turn keeps it while it is replayed by a compaction lock of its own set. If that set is compacted again and again, the other waiters get no pool entries meanwhile. The bound in grants holds, but no bound in cycles is stated, and no test runs this case at the top level |
