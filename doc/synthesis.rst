@@ -63,7 +63,7 @@ We measured the figures below with ``make synth`` on the released RTL, with the 
    * - Period by the layout estimate
      - 1,498 ps
 
-The clock is met in the report, and ``make synth`` passes. The worst report path runs from the eviction pool's turn register (``u_tag_pipe.u_pool.turn_q``) through the compaction engine into the background write data register of a bank (``u_data_ctrl.g_bank[2].u_bank.bg_wdata_q``), which the data controller now loads a cycle ahead of the sub-array access. The layout estimate puts its latest path from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) through the announced foreground access into a sub-array enable register of a bank (``sub_en_q``). The run before the changes that register the ports and the sub-array decode (the figures of the first layout round) had +92.2 ps in the report, 489,605 cells and 64,918 registers.
+The clock is met in the report, and ``make synth`` passes. After the port clock of the unit layouts was added to the constraints (see Constraints), ``make synth`` gave +97.9 ps worst report slack, 490,054 cells and 66,887 registers on the RTL of the unit layouts. The worst report path runs from the eviction pool's turn register (``u_tag_pipe.u_pool.turn_q``) through the compaction engine into the background write data register of a bank (``u_data_ctrl.g_bank[2].u_bank.bg_wdata_q``), which the data controller now loads a cycle ahead of the sub-array access. The layout estimate puts its latest path from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) through the announced foreground access into a sub-array enable register of a bank (``sub_en_q``). The run before the changes that register the ports and the sub-array decode (the figures of the first layout round) had +92.2 ps in the report, 489,605 cells and 64,918 registers.
 
 Synthesis runs at high effort with the speed goal, which also builds at the default effort and keeps the better netlist. At the default effort the RTL before its last change (which only narrows the pool claims of the tag pipeline) gave −208.1 ps in the report, on the T2 decision of the tag pipeline into ``t3_plan``, and results of unchanged logic moved by up to 100 ps from build to build. The rows of the next section were timed at the default effort, each on the RTL of its own change, so they show where each unit stood before the effort change. The tool notes in ``tools/README.rst`` give the run time.
 
@@ -613,7 +613,7 @@ The same pattern sets the tightest hold slack of every unit. ``clk_port`` has on
 Timing at the unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_hit``) meets with +289.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +370.3 ps, and the compaction engine's steering does not (see above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. ``make pnr-synth`` synthesized the whole slice at 512 sets with the final constraints (489,593 cells, +16.1 ps worst report slack), and ``make synth`` at full size was not run again after the port clock was added.
+A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_hit``) meets with +289.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +370.3 ps, and the compaction engine's steering does not (see above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
 
 Whole-slice layout
 ~~~~~~~~~~~~~~~~~~

@@ -108,8 +108,8 @@ make formal
 | Compaction, wait in its own set | at most 48 cycles | 44 cycles, 46 while hits to other sets hold a sub-array it shares or sweep its sub-arrays, and 54 with four growing partial writes of the same set waiting behind the lock (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
 | Compaction, added to hits in other sets | at most 2 cycles | 1 cycle with hits every cycle sweeping the set's sub-arrays, 3 cycles with hits every cycle holding one shared sub-array (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +18.5 ps in the report, at high effort | `make synth` |
-| Cells, full size | none | 491,502 with 256 + 80 + 84 macros, 66,886 registers | `make synth` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +97.9 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
+| Cells, full size | none | 490,054 with 256 + 80 + 84 macros, 66,887 registers | `make synth` |
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 5 of the 10 units meet every check: the register block, decompressor, compressor, write-back buffer and MSHR file. The front end (−11.5 ps hold at BC), the compaction engine (−81.0 ps setup at WC, −4.2 ps hold at BC) and the AXI master (−40.4 ps hold at BC) route clean and miss timing. The tag pipeline did not route in two runs. The data controller's second run had not finished. | `make pnr` |
 | Routed netlist of each unit against its RTL | proved equal | proved equal for the register block, decompressor, compressor, write-back buffer, MSHR file, AXI master, compaction engine and front end; the tag pipeline has no routed netlist, and the data controller's had not been written | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 489,593 cells synthesized with the port clock | `make pnr` (`make test-gl_smoke`) |
