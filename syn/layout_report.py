@@ -18,6 +18,7 @@ PATH_SLACK = re.compile(r"\s*(?P<slack>-?\d+(\.\d+)?)\s+slack \((MET|VIOLATED)\)
 SECTION_FIGURES = {
     "cells": ("standard cells", "macros", "fill and tap cells", "area"),
     "routing": ("signal nets", "unrouted nets", "wiring faults"),
+    "floorplan": ("core width", "core height", "utilization"),
 }
 TIMING_FIGURES = ("setup slack", "hold slack")
 
@@ -75,18 +76,26 @@ def count_violations(path):
 
 
 def worst_path(path):
-    """Start, end and slack of the first path of a timing report."""
+    """Start, end and slack of the path with the least slack in a timing report."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
+    worst = None
     start = end = None
     for line in path.read_text(encoding="utf-8").splitlines():
-        if start is None and PATH_START.fullmatch(line):
-            start = PATH_START.fullmatch(line)["name"]
-        elif end is None and PATH_END.fullmatch(line):
+        if PATH_START.fullmatch(line):
+            start, end = PATH_START.fullmatch(line)["name"], None
+        elif PATH_END.fullmatch(line):
             end = PATH_END.fullmatch(line)["name"]
-        elif start is not None and PATH_SLACK.fullmatch(line):
-            return start, end, float(PATH_SLACK.fullmatch(line)["slack"])
-    raise ReportError(f"{path} holds no complete path")
+        elif PATH_SLACK.fullmatch(line):
+            if start is None or end is None:
+                raise ReportError(f"{path}: a slack without its start and end")
+            slack = float(PATH_SLACK.fullmatch(line)["slack"])
+            if worst is None or slack < worst[2]:
+                worst = (start, end, slack)
+            start = end = None
+    if worst is None:
+        raise ReportError(f"{path} holds no complete path")
+    return worst
 
 
 def main():
@@ -102,6 +111,7 @@ def main():
         sections = read_sections(checks_path)
         cells = figures(checks_path, sections, "cells", SECTION_FIGURES["cells"])
         routing = figures(checks_path, sections, "routing", SECTION_FIGURES["routing"])
+        floorplan = figures(checks_path, sections, "floorplan", SECTION_FIGURES["floorplan"])
         if "drc report" not in routing:
             raise ReportError(f"{checks_path}: section 'routing' names no DRC report")
         final_drc = count_violations(Path(routing["drc report"]))
@@ -119,6 +129,10 @@ def main():
     print(f"standard cells: {int(cells['standard cells'])}")
     print(f"macros: {int(cells['macros'])}")
     print(f"cell area, macros included: {cells['area']:.1f} um2")
+    print(
+        f"core: {floorplan['core width']:.1f} um x {floorplan['core height']:.1f} um, "
+        f"{floorplan['utilization']:.1f}% utilization"
+    )
     print(f"signal nets: {int(routing['signal nets'])}, unrouted: {int(routing['unrouted nets'])}")
     print(f"wiring faults: {int(routing['wiring faults'])}")
     print(f"DRC violations: {router_drc} after routing, {final_drc} on the final layout")
