@@ -1,12 +1,15 @@
 # Cooma-LLC and Cooma-MCC
 
-This repository holds two blocks for the cache hierarchy of a many-core research chip, each usable without the other: Cooma-LLC, a compressed last-level cache slice, and Cooma-MCC, an inline main-memory compression controller (described after the slice, in [Cooma-MCC](#cooma-mcc)). Both share the line compressor and decompressor, the RAM wrappers and the build.
+This repository holds two blocks for the cache hierarchy of a many-core research chip, each usable without the other: Cooma-LLC, a compressed last-level cache slice, and Cooma-MCC, an inline main-memory compression controller. Both are written in SystemVerilog for one clock of 533 MHz on ASAP7, and they share the line compressor and decompressor, the RAM wrappers, the constraints and the build. The tools behind each make target are named in `tools/README.rst`.
+
+## Cooma-LLC
 
 Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a many-core research chip. It has 1,024 sets of 64-byte lines. Each set has 8 super-block tags covering 4 lines each and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16. Lines are stored in runs of 0 to 4 segments, and a set is compacted in place when its free segments suffice but no run fits. The slice faces the L2 crossbar with an AXI4 slave port and the memory controller with an AXI4 master port, both 256 bits wide, and has an APB register port.
 
-Release 1.0. The VERSION register reads major 1, minor 0 (0x00010000).
+Release 1.0. The VERSION register reads major 1, minor 0 (0x00010000). Since the release the compaction engine, the front end's unlock order and the eviction pool turn have changed to meet the compaction limits and bound the pool wait, and the layout is made unit by unit. The VERSION register is unchanged.
 
-## Block diagram
+### Block diagram
+
 
 ```text
                     AXI4 slave, 256 bits (L2 crossbar)
@@ -47,7 +50,8 @@ Release 1.0. The VERSION register reads major 1, minor 0 (0x00010000).
 
 Every operation that reads or changes a set passes through the tag pipeline in order, one per cycle. Write data are compressed before their commit enters the pipeline, and a filled line is compressed from its MSHR fill buffer before its INSTALL does. One compressor serves both. The pipeline drives the foreground port of the data controller and the compaction engine drives the background port. Read data and victim lines leave the data array through the decompressor. The register block sends clean and flush commands into the tag pipeline and receives the error and counter events of the units.
 
-## Features
+### Features
+
 
 - Super-block tags with per-line valid, dirty, start and size, RRIP replacement over super-blocks, and line fills into a resident super-block.
 - Compression with ZERO, REP8 and six base-delta-immediate encodings in two fixed stages, a two-stage decompressor with a bypass for raw lines, and a fixed hit latency per class.
@@ -58,7 +62,8 @@ Every operation that reads or changes a set passes through the tag pipeline in o
 - One clock and one synchronous active-low reset, after which the slice empties every set before it accepts requests.
 - Checker modules with concurrent assertions on the handshakes, queues and set invariants of every unit, bound in simulation.
 
-## Using the block
+### Using the block
+
 
 The top level is `coo_llc` in `rtl/top/coo_llc.sv`, with flat ports. `doc/interface.rst` is the specification of everything visible at the ports and registers, and the table below only summarizes the ports.
 
@@ -80,26 +85,8 @@ The files an integrator needs are listed below.
 
 The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the set index (9 gives 512 sets) and is used only for the layout of the tag pipeline and the netlist test at reduced size.
 
-## Getting started
+### Measured results
 
-The flow needs the simulator, synthesis and equivalence tools named in `tools/README.rst`, together with Verilator, slang, Yosys, SymbiYosys with its solvers, and Python 3 with `venv`. `FLOW_HOME` must point to OpenROAD-flow-scripts, because `make elab`, `make synth` and `make pnr` read the ASAP7 cell and macro libraries from its platform folder. On a fresh clone, run these steps in order:
-
-```sh
-make venv                # Python packages for the testbenches, in build/venv
-make help                # targets and suites
-make lint
-make elab
-make test-top_basic      # one short suite
-make formal
-```
-
-`make venv` installs the packages of `dv/scripts/requirements.txt` from the Python package index, and every simulation target needs them. Each of these steps took under two minutes on a fresh clone on the 8-core build machine.
-
-`make test` runs every suite but the netlist suite. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
-
-`make pnr` lays the slice out unit by unit, because the whole slice has about 490,000 cells and 420 macros, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. `make pnr` then runs the netlist test on the whole slice synthesized at 512 sets. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout) gives the floorplans, the figures of every unit and those of the whole-slice rounds.
-
-## Measured results
 
 | Quantity | Limit | Measured | Target that measured it |
 |---|---|---|---|
@@ -120,32 +107,8 @@ make formal
 | Planted faults in the slice (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived, on the release RTL (not rerun after the compaction and pool changes; every row still applies) | `make mutants` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
 
-## Verification
+### Known issues
 
-The testbenches are written in cocotb from the interface specification, and expected values come from the reference model in `dv/model`. Details are in `doc/verification.rst`.
-
-- 15 top-level suites (`dv/tests/top_*`) run the whole slice under the simulator with the checker modules bound, from a random initial state with a fixed seed. Seeds 4 to 35 of the random suite with 12,000 requests each, outside CI, passed on the current RTL (`make test-top_random`, doc/verification.rst).
-- 7 unit suites (`dv/unit`) test the tag pipeline, the data controller, the compaction engine, the segment allocator, the compressor, the decompressor and the register block on their own.
-- The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`.
-- `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, the compaction layout over all 4 line entries of an 8-segment set and on four of the shipped 32 at a time, and one whole compaction pass (layout, set buffer and pointer update) at 8 segments in a bounded proof of depth 16.
-- `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`), and two of the controller's page, repack and free-list protocol (`doc/mcc/models.rst`).
-- `make coverage` runs every suite under Verilator for line, branch and cover-point coverage.
-- `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
-- Tests that fail on a known issue are listed in `dv/known_issues.txt` and are reported, not counted as failures.
-
-## Documents
-
-- `doc/interface.rst`: the specification of everything visible at the ports and registers.
-- `doc/microarchitecture.rst`: units, pipeline, timing and compaction.
-- `doc/design_review.rst`: the review findings and the tests that cover them.
-- `doc/verification.rst`: the test plan, coverage and formal proofs, and how to run them.
-- `doc/models.rst`: the protocol models.
-- `doc/synthesis.rst`: constraints, synthesis and layout results.
-- `doc/mutants.rst`: the planted-fault table and how it is run.
-- `tools/README.rst`: the tools behind each make target, with their versions.
-- `doc/mcc/`: the controller's specification (`interface.rst`), microarchitecture, design review, verification and protocol models.
-
-## Known issues
 
 | Item | Reason |
 |---|---|
@@ -231,11 +194,63 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 | Read latency, zero line or unmapped page | at most 10 cycles | 7 cycles | `make test-mcc_perf` |
 | Read latency added over the memory's, stored line | fixed per size, at most 14 cycles | 12 cycles for sizes 1 to 3, 10 for a raw line | `make test-mcc_perf` |
 | Lookups with cached metadata | one per cycle | 1.000 per cycle | `make test-mcc_perf` |
+| One-beat line reads sent downstream with cached metadata | one per cycle | 0.993 per cycle over a stream of 1,024 reads, counted from the first request to the last beat | `make test-mcc_perf` |
 | Memory in use on the generated page mix | at most 1/1.7 of uncompressed | 1/2.87 (42,880 bytes for 30 pages, 20 blocks of 2 KiB) | `make test-mcc_perf` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | SYNTH_MCC | `make synth BLOCK=mcc` |
+| Protocol models | no error, deadlock or failed property | pass, 4.76 million states and 251 states | `make model` |
+| Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
+| Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
 
 ### Known issues
 
 | Item | Reason |
 |---|---|
-| Reference model layout order | The reference model places writes to different lines of one page in request order and compares layouts and counters exactly, while the specification leaves that order to the controller. Eleven top-level tests fail on it and are listed in `dv/known_issues.txt` |
-| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only), formal proofs of its locate, placement and free-list logic, synthesis at full size, layout, and the planted-fault rows of its units |
+| Review tests to be settled | Two directed tests of the design review stay in the known issues (`dv/known_issues.txt`). One expects the free count after a failed refill from the reference model's own list order, which is not the order the controller refills in, and the other gives a class more blocks than FL_CAP, which the specification now forbids. Both are test and model work, with no RTL fault shown |
+| Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
+| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only), the layout of the controller, the netlist test, and the release as 1.0 |
+
+## Getting started
+
+The flow needs the simulator, synthesis and equivalence tools named in `tools/README.rst`, together with Verilator, slang, Yosys, SymbiYosys with its solvers, and Python 3 with `venv`. `FLOW_HOME` must point to OpenROAD-flow-scripts, because `make elab`, `make synth` and `make pnr` read the ASAP7 cell and macro libraries from its platform folder. On a fresh clone, run these steps in order:
+
+```sh
+make venv                # Python packages for the testbenches, in build/venv
+make help                # targets and suites
+make lint
+make elab
+make test-top_basic      # one short suite of the slice
+make test-mcc_basic      # one short suite of the controller
+make formal
+```
+
+`make venv` installs the packages of `dv/scripts/requirements.txt` from the Python package index, and every simulation target needs them. Each of these steps took under two minutes on a fresh clone on the 8-core build machine.
+
+`make lint`, `make elab` and `make test` cover both blocks, and `BLOCK=llc` or `BLOCK=mcc` takes one of them for lint, elab and synth. `make test` runs every suite but the netlist suite. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
+
+`make pnr` lays the slice out unit by unit, because the whole slice has about 490,000 cells and 420 macros, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. `make pnr` then runs the netlist test on the whole slice synthesized at 512 sets. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout) gives the floorplans, the figures of every unit and those of the whole-slice rounds.
+
+## Verification
+
+The testbenches are written in cocotb from the interface specification, and expected values come from the reference model in `dv/model`. Details are in `doc/verification.rst`.
+
+- 15 top-level suites (`dv/tests/top_*`) run the whole slice under the simulator with the checker modules bound, from a random initial state with a fixed seed. Seeds 4 to 35 of the random suite with 12,000 requests each, outside CI, passed on the current RTL (`make test-top_random`, doc/verification.rst).
+- 7 unit suites (`dv/unit`) test the tag pipeline, the data controller, the compaction engine, the segment allocator, the compressor, the decompressor and the register block on their own.
+- The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`.
+- `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, the compaction layout over all 4 line entries of an 8-segment set and on four of the shipped 32 at a time, and one whole compaction pass (layout, set buffer and pointer update) at 8 segments in a bounded proof of depth 16. For the controller it proves the locate and placement logic at 8 lines per page and one free list at a small size.
+- `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`), and two of the controller's page, repack and free-list protocol (`doc/mcc/models.rst`).
+- `make coverage` runs the slice's suites under Verilator for line, branch and cover-point coverage. The controller's coverage is not measured yet.
+- `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
+- 10 top-level suites (`dv/tests/mcc_*`) run the whole controller against its own reference model (`dv/model/coo_model/mcc.py`), which also walks the memory image after FLUSH and checks block ownership, slot placement and every line (`doc/mcc/verification.rst`). 6 unit suites (`dv/unit/mcc_*`) test the front end, the metadata pipeline, the data path with the AXI master, the repack engine, the allocator and the register block on their own.
+- Tests that fail on a known issue are listed in `dv/known_issues.txt` and are reported, not counted as failures.
+
+## Documents
+
+- `doc/interface.rst`: the specification of everything visible at the ports and registers.
+- `doc/microarchitecture.rst`: units, pipeline, timing and compaction.
+- `doc/design_review.rst`: the review findings and the tests that cover them.
+- `doc/verification.rst`: the test plan, coverage and formal proofs, and how to run them.
+- `doc/models.rst`: the protocol models.
+- `doc/synthesis.rst`: constraints, synthesis and layout results.
+- `doc/mutants.rst`: the planted-fault table and how it is run.
+- `tools/README.rst`: the tools behind each make target, with their versions.
+- `doc/mcc/`: the controller's specification (`interface.rst`), microarchitecture, design review, verification and protocol models.
