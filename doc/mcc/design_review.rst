@@ -57,3 +57,38 @@ The controller's plan was reviewed before design work by a reviewer who had no p
      - specification gap
      - The specification leaves that order to the controller, and every outcome follows the placement rules for the order taken
      - ``mcc_random::test_random_seeds``, ``mcc_basic::test_backpressure_mix``
+   * - I1
+     - Class 0 has blocks only in memory while its refill is held, and a write that needs class 0 overflows. The pipeline saw a cached class 1 block and took it, although the needed list was not empty
+     - specification not met
+     - A larger class is taken only when every list from the needed class up to it has no block at all, cached, in memory or in a refill. Otherwise the write waits for the refill
+     - ``mcc_review::test_needed_class_taken_while_its_cache_refills``
+   * - I2
+     - A write waits for a refill, software clears ENABLE, and the refill fails. Refills ran only while ENABLE was set, so the write was replayed without end and a later FLUSH never started
+     - hang
+     - A request that waits for a refill keeps refills running whatever ENABLE holds (``pool_waiting`` from the front end to the allocator)
+     - ``mcc_review::test_write_waiting_for_refill_answered_with_enable_cleared`` (listed: its model counts one block more after the failed refill)
+   * - I3
+     - Software writes FL_COUNT while ENABLE is 0 and a refill is still in flight. The landing refill lowered the count that software had written, which wrapped below zero
+     - register corruption
+     - A count written during a transfer stands, and the transfer leaves it alone
+     - ``mcc_review::test_fl_count_written_while_refill_in_flight``
+   * - I4
+     - Software gives a class more blocks than FL_CAP, and repacks push old blocks onto a list already at its cap
+     - specification gap
+     - The specification forbids more blocks than FL_CAP in a class, and an old block pushed onto a full list is dropped and logged as PUSH_REFUSED
+     - ``mcc_review::test_old_blocks_pushed_past_the_cap_stay_free`` (listed: the test still expects every block kept)
+   * - I5
+     - A narrow write refused for want of a block logged the address of its line where the specification named the write's address, and CNT_MD_MISSES counted a take-back from the write-back buffer that the specification did not count
+     - specification gap
+     - The specification names the line address for POOL_EMPTY and counts every lookup that takes a metadata MSHR
+     - ``mcc_review::test_pool_empty_logs_the_write_address``, ``mcc_review::test_md_misses_count_fills_issued``
+   * - I6
+     - A line read whose burst covers a neighbouring segment that is being written in place has a read and a write of the same bytes in flight, against the rule of the specification
+     - specification gap
+     - The rule is stated by segment, and the read discards the neighbouring bytes
+     - end-to-end data checks of every top-level suite
+   * - I7
+     - Page P is repacked from block B1 to B2 and B1 goes back to its free list. P's entry is then evicted and its write-back fails, so memory keeps the entry that names B1, which another page may take
+     - data corruption after a memory error
+     - Not fixed. The specification tells software to treat the page as lost after MD_WRITEBACK. A retried write-back would remove the hazard
+     - none (a known issue)
