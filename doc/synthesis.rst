@@ -606,7 +606,7 @@ Notes on the units:
 * ``coo_tag_pipe`` did not route in either run. The first run, at full size with 80 macros placed by the flow's macro placer, stopped in detailed routing with 11,904 violations, of which 10,091 lie inside the macros within 0.3 um of their left and right edges on M4, where the supply pins of ``fakeregfile_128x64`` reach past its M4 obstruction. After global routing it had −20.8 ps setup at WC on ``fg_next_req`` outputs (285 ends) and +2.1 ps hold, with a tree of 234 ps to 507 ps. The second run, at 512 sets with the 40 macros in six columns at the left of the core, had +138.9 ps setup and +3.8 ps hold after the clock tree, with a tree of 363 ps to 372 ps, but global routing failed: 4,099 nets must cross the macro columns at x = 73.5 um, over which only M6 runs across (3,101 tracks). Most of them are port nets, because the ports along the top and bottom edges above the columns were not excluded. A third run would keep the ports off those edges too and place the columns on both sides of the logic. No routed netlist exists, so no equivalence check ran.
 * ``coo_compactor`` routes clean and is proved equal, but misses setup at WC by 81.0 ps and hold at BC by 4.2 ps. The setup miss is the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passes through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selects the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and synthesis already put it 63 ps past its estimate of the layout. The fix belongs in the RTL, and each form of it moves the background port by a cycle: the tag pipeline would announce the access a cycle earlier, or the engine would register its next-cycle request and the data controller decode it a cycle later. The hold miss is one output port of the engine's operation (``engine_op_op[253]``), short of the 370 ps of ``clk_port`` by 4.2 ps after the hold repair. This was the unit's first run, and its second was not made before these figures were written.
 * ``coo_frontend`` routes clean, meets setup at both corners and is proved equal (220,023 cells), but misses hold at BC by 11.5 ps on the register-driven output ``merge_req_req[517]``. This was the unit's first run, and its second was not made before these figures were written.
-* ``coo_data_ctrl`` has no final figures yet. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. The run had not finished routing when these figures were written.
+* ``coo_data_ctrl`` has no final figures yet. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. Global routing then started from an overflow of 3,017,346 tracks and was down to 44,752 tracks on 35,224 gcell edges after 32 rounds, with setup at −13.7 ps on one end after the repairs. The run was still in global routing when these figures were written, and no routed netlist exists yet.
 
 The same pattern sets the tightest hold slack of every unit. ``clk_port`` has one latency at both corners, while a tree at BC reaches its registers in about half the time it takes at WC (177 ps against 370 ps in ``coo_axi_master``). A register-driven output therefore needs about 40 ps of added delay at BC to meet the 5% minimum budget (276 ps after the edge), which is pessimistic, because the neighbouring unit's tree would be faster at BC too. A latency per corner would remove that pessimism, and the one SDC gives none.
 
