@@ -63,7 +63,7 @@ We measured the figures below with ``make synth`` on the released RTL, with the 
    * - Period by the layout estimate
      - 1,498 ps
 
-The clock is met in the report, and ``make synth`` passes. After the port clock of the unit layouts was added to the constraints (see Constraints), ``make synth`` gave +97.9 ps worst report slack, 490,054 cells and 66,887 registers on the RTL of the unit layouts. The worst report path runs from the eviction pool's turn register (``u_tag_pipe.u_pool.turn_q``) through the compaction engine into the background write data register of a bank (``u_data_ctrl.g_bank[2].u_bank.bg_wdata_q``), which the data controller now loads a cycle ahead of the sub-array access. The layout estimate puts its latest path from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) through the announced foreground access into a sub-array enable register of a bank (``sub_en_q``). The run before the changes that register the ports and the sub-array decode (the figures of the first layout round) had +92.2 ps in the report, 489,605 cells and 64,918 registers.
+The clock is met in the report, and ``make synth`` passes. After the port clock of the unit layouts was added to the constraints (see Constraints), ``make synth`` gave +97.9 ps worst report slack, 490,054 cells and 66,887 registers on the RTL of the unit layouts. On the final RTL of this round, with the compaction and pool changes, ``make synth SYNTH_THREADS=3`` gave +103.2 ps, 491,179 cells, 67,093 registers and a period of 1,512 ps by the layout estimate. The worst report path runs from the eviction pool's turn register (``u_tag_pipe.u_pool.turn_q``) through the compaction engine into the background write data register of a bank (``u_data_ctrl.g_bank[2].u_bank.bg_wdata_q``), which the data controller now loads a cycle ahead of the sub-array access. The layout estimate puts its latest path from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) through the announced foreground access into a sub-array enable register of a bank (``sub_en_q``). The run before the changes that register the ports and the sub-array decode (the figures of the first layout round) had +92.2 ps in the report, 489,605 cells and 64,918 registers.
 
 Synthesis runs at high effort with the speed goal, which also builds at the default effort and keeps the better netlist. At the default effort the RTL before its last change (which only narrows the pool claims of the tag pipeline) gave −208.1 ps in the report, on the T2 decision of the tag pipeline into ``t3_plan``, and results of unchanged logic moved by up to 100 ps from build to build. The rows of the next section were timed at the default effort, each on the RTL of its own change, so they show where each unit stood before the effort change. The tool notes in ``tools/README.rst`` give the run time.
 
@@ -660,7 +660,7 @@ The constraints of ``syn/constraints.sdc`` name only the clock port ``clk`` and 
 Controller results
 ~~~~~~~~~~~~~~~~~~
 
-We ran ``make synth BLOCK=mcc SYNTH_THREADS=4`` once, on the controller as it was integrated, and it passed. No path failed, so no RTL was changed for timing.
+We ran ``make synth BLOCK=mcc SYNTH_THREADS=4`` on the controller as it was integrated, and it passed. No path failed, so no RTL was changed for timing. The table and the paths below are from that run. A second run, ``make synth BLOCK=mcc SYNTH_THREADS=3`` on the final RTL of this round (after the fixes of the pool class choice and the refill hold, and with the port clock of the unit layouts in the constraints), passed with +400.9 ps in the report, 374,792 cells, 69,533 registers and a period of 1,104 ps by the layout estimate, whose latest path runs inside the metadata pipeline from ``m3`` into ``m4_plan``.
 
 .. list-table::
    :header-rows: 1

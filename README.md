@@ -98,8 +98,8 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Compaction, added to hits in other sets | at most 2 cycles | 1 cycle with hits every cycle sweeping the set's sub-arrays, 2 cycles with hits every cycle holding one shared sub-array, and 7 cycles when requests to the compacting set are in flight at its LOCK as well (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +97.9 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
-| Cells, full size | none | 490,054 with 256 + 80 + 84 macros, 66,887 registers | `make synth` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +103.2 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
+| Cells, full size | none | 491,179 with 256 + 80 + 84 macros, 67,093 registers | `make synth` |
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 5 of the 10 units meet every check: the register block, decompressor, compressor, write-back buffer and MSHR file. The front end (−11.5 ps hold at BC), the compaction engine (−81.0 ps setup at WC, −4.2 ps hold at BC) and the AXI master (−40.4 ps hold at BC) route clean and miss timing. The tag pipeline did not route in two runs. The data controller's second run had not finished. | `make pnr` |
 | Routed netlist of each unit against its RTL | proved equal | proved equal for the register block, decompressor, compressor, write-back buffer, MSHR file, AXI master, compaction engine and front end; the tag pipeline has no routed netlist, and the data controller's had not been written | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 489,593 cells synthesized with the port clock | `make pnr` (`make test-gl_smoke`) |
@@ -196,7 +196,7 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 | Lookups with cached metadata | one per cycle | 1.000 per cycle | `make test-mcc_perf` |
 | One-beat line reads sent downstream with cached metadata | one per cycle | 0.993 per cycle over a stream of 1,024 reads, counted from the first request to the last beat | `make test-mcc_perf` |
 | Memory in use on the generated page mix | at most 1/1.7 of uncompressed | 1/2.87 (42,880 bytes for 30 pages, 20 blocks of 2 KiB) | `make test-mcc_perf` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | SYNTH_MCC | `make synth BLOCK=mcc` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +400.9 ps in the report, 1,104 ps period by the layout estimate; 374,792 cells with 4 + 34 + 12 macros, 69,533 registers | `make synth BLOCK=mcc` |
 | Protocol models | no error, deadlock or failed property | pass, 4.76 million states and 251 states | `make model` |
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
