@@ -412,7 +412,66 @@ class DownstreamMonitor:
 
 
 # ENVIRONMENT
-class LlcEnv:
+class EnvBase:
+    @classmethod
+    async def create(cls, dut, **options):
+        # Reset is driven before the simulator first evaluates the design, because a clock that starts
+        # high from a random state can count as a rising edge at time 0.
+        dut.rst_n.value = Immediate(0)
+        env = cls(dut, **options)
+        try:
+            clock = Clock(dut.clk, CLOCK_PS, unit="ps")
+        except ValueError:
+            clock = Clock(dut.clk, 2, unit="ns")  # the simulator resolves no finer than 1 ns
+        clock.start()
+        cocotb.start_soon(env._run())
+        await env.reset()
+        return env
+
+    def trace(self, cycle, line, message):
+        if line in self.traced:
+            self.log.info("cycle %d line %#x: %s", cycle, line, message)
+
+    def error(self, message):
+        self.errors.append(message)
+        if len(self.errors) <= 20:
+            self.log.error(message)
+
+    def result(self, name, value, unit):
+        print(f"RESULT {name} {value} {unit}", flush=True)
+
+    def check(self):
+        if self.errors:
+            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
+
+    async def wait_ready(self):
+        await self.ready_event.wait()
+        self.check()
+
+    def set_upstream_pauses(self, probability=0.0, longest=1, channels=UPSTREAM_CHANNELS):
+        for channel in channels:
+            self.upstream.pause[channel] = pauses(self.rng, probability, longest)
+
+    def _transaction(self, kind, addr, identifier, length, size, burst, lock, delay):
+        return Transaction(kind, identifier, Burst(addr, length, size, burst), lock=lock,
+                           cache=self.rng.randrange(16), prot=self.rng.randrange(8),
+                           not_before=self.cycle + delay, submit_cycle=self.cycle, on_done=Event())
+
+    def read(self, addr, identifier=0, length=1, size=5, burst=INCR, lock=0, delay=0):
+        transaction = self._transaction("read", addr, identifier, length, size, burst, lock, delay)
+        self.upstream.submit(transaction)
+        return transaction
+
+    async def drain(self, limit=None):
+        await self.wait(list(self.upstream.pending), limit)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+            self._stop_on_watchdog()
+
+
+class LlcEnv(EnvBase):
     def __init__(self, dut, seed=None, watchdog=4000, error_base=ERROR_BASE,
                  writeback_error_base=WRITEBACK_ERROR_BASE):
         self.dut = dut
@@ -466,38 +525,6 @@ class LlcEnv:
         self._apb_master = None
         self.apb_idle()
         self.ready_event = Event()
-
-    @classmethod
-    async def create(cls, dut, **options):
-        # Reset is driven before the simulator first evaluates the design, because a clock that starts
-        # high from a random state can count as a rising edge at time 0.
-        dut.rst_n.value = Immediate(0)
-        env = cls(dut, **options)
-        try:
-            clock = Clock(dut.clk, CLOCK_PS, unit="ps")
-        except ValueError:
-            clock = Clock(dut.clk, 2, unit="ns")  # the simulator resolves no finer than 1 ns
-        clock.start()
-        cocotb.start_soon(env._run())
-        await env.reset()
-        return env
-
-    # REPORTING
-    def trace(self, cycle, line, message):
-        if line in self.traced:
-            self.log.info("cycle %d line %#x: %s", cycle, line, message)
-
-    def error(self, message):
-        self.errors.append(message)
-        if len(self.errors) <= 20:
-            self.log.error(message)
-
-    def result(self, name, value, unit):
-        print(f"RESULT {name} {value} {unit}", flush=True)
-
-    def check(self):
-        if self.errors:
-            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
 
     # CLOCK LOOP
     async def _run(self):
@@ -584,10 +611,6 @@ class LlcEnv:
         if wait_ready:
             await self.wait_ready()
 
-    async def wait_ready(self):
-        await self.ready_event.wait()
-        self.check()
-
     def resync_model(self):
         """After a reset the truth is what the downstream memory holds."""
         self.model.reset()
@@ -598,10 +621,6 @@ class LlcEnv:
                     self.model.preload(block + offset, line)
 
     # BACK-PRESSURE
-    def set_upstream_pauses(self, probability=0.0, longest=1, channels=UPSTREAM_CHANNELS):
-        for channel in channels:
-            self.upstream.pause[channel] = pauses(self.rng, probability, longest)
-
     def set_downstream_pauses(self, probability=0.0, longest=1, channels=DOWNSTREAM_CHANNELS):
         sources = {
             "aw": self.ram.write_if.aw_channel, "w": self.ram.write_if.w_channel,
@@ -631,16 +650,6 @@ class LlcEnv:
     def preload(self, addr, data):
         self.model.preload(addr, data)
         self.ram.write(addr & ~(LINE_BYTES - 1), data)
-
-    def _transaction(self, kind, addr, identifier, length, size, burst, lock, delay):
-        return Transaction(kind, identifier, Burst(addr, length, size, burst), lock=lock,
-                           cache=self.rng.randrange(16), prot=self.rng.randrange(8),
-                           not_before=self.cycle + delay, submit_cycle=self.cycle, on_done=Event())
-
-    def read(self, addr, identifier=0, length=1, size=5, burst=INCR, lock=0, delay=0):
-        transaction = self._transaction("read", addr, identifier, length, size, burst, lock, delay)
-        self.upstream.submit(transaction)
-        return transaction
 
     def write(self, addr, beats, identifier=0, length=None, size=5, burst=INCR, lock=0, delay=0):
         """Write given as (data, strobes) per beat."""
@@ -675,14 +684,6 @@ class LlcEnv:
                     self.error(f"{transaction.describe()} not done after {limit} cycles")
                     self.check()
         self.check()
-
-    async def drain(self, limit=None):
-        await self.wait(list(self.upstream.pending), limit)
-
-    async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
-            self._stop_on_watchdog()
 
     def _stop_on_watchdog(self):
         # A request past the watchdog fails the test at once, instead of after the wait limit or the

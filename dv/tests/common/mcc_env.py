@@ -7,13 +7,11 @@ from collections import defaultdict, deque
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import Event, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
 
-from coo_model import Scoreboard, Transaction
+from coo_model import Scoreboard
 from coo_model import mcc
 from coo_model.axi import BEAT_BYTES, INCR, LINE_BYTES, Burst, lane_strobes
 from coo_model.llc import full_line_write
@@ -21,12 +19,10 @@ from coo_model.mcc import (CLASSES, CMD_FLUSH, CMD_FORMAT, COMP_EN, ENABLE, ENTR
                            OFFSET, STATUS_BUSY, MccModel, class_register)
 
 import mcc_cover
-from llc_env import UpstreamAgent, pauses, sample
+from llc_env import EnvBase, TestFailure, UpstreamAgent, pauses, sample
 
-CLOCK_PS = 1876
 READY_LIMIT = 256  # cycles after reset with AXI READY low
 FULL_STROBES = (1 << BEAT_BYTES) - 1
-UPSTREAM_CHANNELS = ("aw", "w", "ar", "r", "b")
 DOWNSTREAM_CHANNELS = ("aw", "w", "b", "ar", "r")
 
 # DOWNSTREAM MEMORY MAP
@@ -40,9 +36,6 @@ def class_blocks(cls, count, first=0):
     """Block numbers of count blocks of the class, aligned to its size."""
     return [(BLOCK_BASE[cls] >> 9) + ((first + index) << cls) for index in range(count)]
 
-
-class TestFailure(AssertionError):
-    pass
 
 
 # ERROR INJECTION
@@ -277,7 +270,7 @@ class DownstreamMonitor:
 
 
 # ENVIRONMENT
-class MccEnv:
+class MccEnv(EnvBase):
     def __init__(self, dut, seed=None, watchdog=6000):
         self.dut = dut
         self.log = logging.getLogger("cocotb.tb")
@@ -322,38 +315,7 @@ class MccEnv:
         self.apb_idle()
         self.ready_event = Event()
 
-    @classmethod
-    async def create(cls, dut, **options):
-        # Reset is driven before the first evaluation, because a clock that starts high from a random
-        # state can count as a rising edge at time 0.
-        dut.rst_n.value = Immediate(0)
-        env = cls(dut, **options)
-        try:
-            clock = Clock(dut.clk, CLOCK_PS, unit="ps")
-        except ValueError:
-            clock = Clock(dut.clk, 2, unit="ns")  # the simulator resolves no finer than 1 ns
-        clock.start()
-        cocotb.start_soon(env._run())
-        await env.reset()
-        return env
-
     # REPORTING
-    def trace(self, cycle, line, message):
-        if line in self.traced:
-            self.log.info("cycle %d line %#x: %s", cycle, line, message)
-
-    def error(self, message):
-        self.errors.append(message)
-        if len(self.errors) <= 20:
-            self.log.error(message)
-
-    def result(self, name, value, unit):
-        print(f"RESULT {name} {value} {unit}", flush=True)
-
-    def check(self):
-        if self.errors:
-            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
-
     def reproduce(self, test_name, seed=None):
         """Command line that runs the test again with the same stimulus."""
         suite = os.path.basename(os.getcwd())
@@ -475,10 +437,6 @@ class MccEnv:
         if wait_ready:
             await self.wait_ready()
 
-    async def wait_ready(self):
-        await self.ready_event.wait()
-        self.check()
-
     # BACK-PRESSURE
     def _sources(self):
         return {
@@ -486,10 +444,6 @@ class MccEnv:
             "b": self.ram.write_if.b_channel, "ar": self.ram.read_if.ar_channel,
             "r": self.ram.read_if.r_channel,
         }
-
-    def set_upstream_pauses(self, probability=0.0, longest=1, channels=UPSTREAM_CHANNELS):
-        for channel in channels:
-            self.upstream.pause[channel] = pauses(self.rng, probability, longest)
 
     def set_downstream_pauses(self, probability=0.0, longest=1, channels=DOWNSTREAM_CHANNELS):
         sources = self._sources()
@@ -524,16 +478,6 @@ class MccEnv:
                            f" so the case it stands for did not run")
 
     # UPSTREAM REQUESTS
-    def _transaction(self, kind, addr, identifier, length, size, burst, lock, delay):
-        return Transaction(kind, identifier, Burst(addr, length, size, burst), lock=lock,
-                           cache=self.rng.randrange(16), prot=self.rng.randrange(8),
-                           not_before=self.cycle + delay, submit_cycle=self.cycle, on_done=Event())
-
-    def read(self, addr, identifier=0, length=1, size=5, burst=INCR, lock=0, delay=0):
-        transaction = self._transaction("read", addr, identifier, length, size, burst, lock, delay)
-        self.upstream.submit(transaction)
-        return transaction
-
     def write(self, addr, beats, identifier=0, length=None, size=5, burst=INCR, lock=0, delay=0):
         length = len(beats) - 1 if length is None else length
         transaction = self._transaction("write", addr, identifier, length, size, burst, lock, delay)
@@ -565,9 +509,6 @@ class MccEnv:
                     self.check()
         self.check()
 
-    async def drain(self, limit=None):
-        await self.wait(list(self.upstream.pending), limit)
-
     async def settle(self, limit=20000):
         """Wait until every upstream request is answered and the downstream port is quiet."""
         await self.drain()
@@ -579,11 +520,6 @@ class MccEnv:
                            f" the last upstream response")
                 self.check()
         await self.cycles(16)
-
-    async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
-            self._stop_on_watchdog()
 
     def _stop_on_watchdog(self):
         if self.watchdog_fired:
