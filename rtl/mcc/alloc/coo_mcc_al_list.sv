@@ -83,6 +83,8 @@ module coo_mcc_al_list
   logic [OFFSET_W-1:0] spill_offset;
   logic spill_go;
   logic refill_go;
+  logic spill_start;
+  logic refill_start;
   logic [31:0] refill_last;
   logic [WORDS_W-1:0] refill_words;
   logic installing;
@@ -114,6 +116,11 @@ module coo_mcc_al_list
   assign installing = xfer_q == XFER_INSTALL;
   assign spill_go = xfer_q == XFER_IDLE && spill_words != '0 && (count_q == FULL || (flushing && count_q != '0));
   assign refill_go = xfer_q == XFER_IDLE && enable && !flushing && count_q < REFILL_BELOW && mem_count_q != '0;
+
+  // A count write holds back a transfer that is due in its cycle, so the transfer starts one cycle
+  // later from the written count instead of being addressed from the old one.
+  assign spill_start = spill_go && !count_wr;
+  assign refill_start = refill_go && !count_wr;
 
   // The refill takes the beat holding the top word, from its first word up to the top.
   assign refill_last = mem_count_q - 32'd1;
@@ -153,10 +160,10 @@ module coo_mcc_al_list
     end else begin
       case (xfer_q)
         XFER_IDLE: begin
-          if (spill_go) begin
+          if (spill_start) begin
             xfer_q  <= XFER_WRITE;
             words_q <= spill_words;
-          end else if (refill_go) begin
+          end else if (refill_start) begin
             xfer_q  <= XFER_READ;
             words_q <= refill_words;
           end
@@ -194,11 +201,11 @@ module coo_mcc_al_list
 
   // TRANSFER ADDRESS AND DATA
   always_ff @(posedge clk) begin
-    if (xfer_q == XFER_IDLE && spill_go) begin
+    if (spill_start) begin
       beat_addr_q <= base + MEM_ADDR_W'({mem_count_q[31:OFFSET_W], {OFFSET_W{1'b0}}, 2'b00});
       beat_data_q <= spill_data;
       beat_strb_q <= spill_strb;
-    end else if (xfer_q == XFER_IDLE && refill_go) begin
+    end else if (refill_start) begin
       beat_addr_q <= base + MEM_ADDR_W'({refill_last[31:OFFSET_W], {OFFSET_W{1'b0}}, 2'b00});
     end else if (xfer_q == XFER_READ_WAIT && r_valid) begin
       beat_data_q <= r_data;
@@ -215,7 +222,7 @@ module coo_mcc_al_list
         if (beat_ok_q) begin
           count_q <= count_q + COUNT_W'(words_q);
         end
-      end else if (xfer_q == XFER_IDLE && spill_go) begin
+      end else if (spill_start) begin
         count_q <= count_q - COUNT_W'(spill_words);
       end else if (take) begin
         count_q <= count_q - COUNT_W'(1);
@@ -230,7 +237,7 @@ module coo_mcc_al_list
         mem_count_q <= count_wr_value;
       end else if (installing && !count_set_q) begin
         mem_count_q <= mem_count_q - 32'(words_q);
-      end else if (xfer_q == XFER_IDLE && spill_go) begin
+      end else if (spill_start) begin
         mem_count_q <= mem_count_q + 32'(spill_words);
       end else if (xfer_q == XFER_WRITE_WAIT && b_valid && b_resp != 2'b00 && !count_set_q) begin
         mem_count_q <= mem_count_q - 32'(words_q);

@@ -186,6 +186,9 @@ module coo_mcc_al_list_chk
   // brings it in, and a spill that meets a count write leaves its words out of the stack.
   localparam int unsigned OFFSET_W = $clog2(BEAT_WORDS);
   localparam logic [2:0] XFER_IDLE = 3'd0;
+  localparam logic [2:0] XFER_READ = 3'd1;
+  localparam logic [2:0] XFER_READ_WAIT = 3'd2;
+  localparam logic [2:0] XFER_INSTALL = 3'd3;
   localparam logic [2:0] XFER_WRITE = 3'd4;
   localparam logic [2:0] XFER_WRITE_WAIT = 3'd5;
 
@@ -205,6 +208,10 @@ module coo_mcc_al_list_chk
   logic                refill_found;
   logic                refill_lost;
   logic                spill_lost;
+  mem_addr_t           start_base_q;  // base the transfer in flight was addressed from
+  logic [        31:0] start_first;
+  logic                refill_state;
+  logic [AXI_STRB_W-1:0] top_strobes;
 
   assign beat_first = 32'((beat_addr_q - base) >> 2);
   assign spill_state = xfer_q inside {XFER_WRITE, XFER_WRITE_WAIT};
@@ -276,6 +283,35 @@ module coo_mcc_al_list_chk
     end
   end
 
+  // TRANSFER AT THE STACK TOP
+  // Until software writes the count, a transfer in flight covers the top words of the count: a refill
+  // the words up to it, and a spill the words it added. A transfer that started from a count replaced
+  // in the same cycle fails here.
+  always_ff @(posedge clk) begin
+    if (xfer_q == XFER_IDLE) start_base_q <= base;
+  end
+
+  assign start_first = 32'((beat_addr_q - start_base_q) >> 2);
+  assign refill_state = xfer_q inside {XFER_READ, XFER_READ_WAIT, XFER_INSTALL};
+
+  always_comb begin
+    top_strobes = '0;
+    for (int word = 0; word < BEAT_WORDS; word++) begin
+      if (33'(start_first) + 33'(word) >= 33'(mem_count_q) - 33'(words_q)
+          && 33'(start_first) + 33'(word) < 33'(mem_count_q)) begin
+        top_strobes[word*4+:4] = '1;
+      end
+    end
+  end
+
+  a_refill_at_top :
+  assert property (refill_state && !count_set_q |-> 33'(start_first) + 33'(words_q) == 33'(mem_count_q))
+  else $error("refill of %0d words from word %0d with %0d in the stack", words_q, start_first, mem_count_q);
+
+  a_spill_at_top :
+  assert property (spill_state && !count_set_q |-> mem_count_q >= 32'(words_q) && beat_strb_q == top_strobes)
+  else $error("spill of %0d words from word %0d with %0d in the stack", words_q, start_first, mem_count_q);
+
   a_kept_once :
   assert property (watch_held + in_flight + in_stack == WATCH_W'(owned_q))
   else $error("block %0d found %0d times in cache, transfer and stack", watch,
@@ -308,7 +344,7 @@ bind coo_mcc_al_list coo_mcc_al_list_chk #(
     .beat_ok_q         (beat_ok_q),
     .words_q           (words_q),
     .beat_data_q       (beat_data_q),
-    .spill_start       (xfer_q == XFER_IDLE && spill_go),
+    .spill_start       (spill_start),
     .spill_data        (spill_data),
     .spill_strb        (spill_strb),
     .rd_valid          (rd_valid),
