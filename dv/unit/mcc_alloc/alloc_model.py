@@ -25,6 +25,9 @@ class FreeList:
         self.cached = Counter()
         self.in_flight = Counter()
         self.lost = 0
+        self.dropped = 0
+        self.refill_values = []
+        self.count_set = False
 
     def free_total(self):
         return len(self.stack) + sum(self.cached.values()) + sum(self.in_flight.values())
@@ -36,12 +39,20 @@ class FreeList:
             return False
         return self.free_total() < self.cap
 
-    def expected_refill(self):
+    def start_refill(self):
         """Beat address and word count of the refill the list must make next."""
         count = len(self.stack)
         assert count > 0, f"class {self.cls}: refill of an empty stack"
         first = (count - 1) // BEAT_WORDS * BEAT_WORDS
+        self.refill_values = self.stack[first:]
         return self.base + WORD_BYTES * first, count - first
+
+    def set_count(self, values, in_flight):
+        """Software wrote values into the stack and then FL_COUNT. The written count stands against a
+        transfer already in flight, whose numbers neither join nor leave the stack, and a transfer that
+        has not started yet starts from it."""
+        self.stack = list(values)
+        self.count_set = in_flight
 
     def check_spill(self, addr, words, flushing):
         """words: {index in beat: value}. Checks the beat against the stack top and the cap."""
@@ -69,15 +80,20 @@ class FreeList:
     def spill_done(self, values, ok):
         for value in values:
             self.in_flight[value] -= 1
-        if ok:
+        if self.count_set:
+            self.dropped += len(values)
+        elif ok:
             self.stack.extend(values)
         else:
             self.lost += len(values)
+        self.count_set = False
 
     def refill_done(self, count, ok):
-        first = len(self.stack) - count
-        values = self.stack[first:]
-        del self.stack[first:]
+        values = self.refill_values
+        assert len(values) == count
+        if not self.count_set:
+            del self.stack[len(self.stack) - count :]
+        self.count_set = False
         if ok:
             for value in values:
                 self.cached[value] += 1
@@ -138,6 +154,7 @@ class Bench:
         self.sw_result = None
         self.low_water = [0] * CLASSES
         self.enable = 0
+        self.pool_waiting = 0
         self.flush_pulse = 0
         self.count_wr = None
         self.read_in_flight = {}
@@ -150,6 +167,7 @@ class Bench:
     def drive(self):
         dut = self.dut
         dut.enable.value = self.enable
+        dut.pool_waiting.value = self.pool_waiting
         dut.fl_base.value = sum(base << (40 * c) for c, base in enumerate(self.bases))
         dut.fl_cap.value = sum(cap << (32 * c) for c, cap in enumerate(self.caps))
         dut.low_water.value = sum(level << (32 * c) for c, level in enumerate(self.low_water))
@@ -260,7 +278,7 @@ class Bench:
             assert int(dut.ar_len.value) == 0, "refill of more than one beat"
             assert ident not in self.write_in_flight, f"class {ident}: refill before the B of its spill"
             assert ident not in self.read_in_flight, f"class {ident}: second refill in flight"
-            expected_addr, count = self.lists[ident].expected_refill()
+            expected_addr, count = self.lists[ident].start_refill()
             assert addr == expected_addr, f"class {ident}: refill at {addr:#x}, expected {expected_addr:#x}"
             data = 0
             for word in range(BEAT_WORDS):
@@ -302,6 +320,13 @@ class Bench:
             memory.writes.sort(key=lambda write: write[0])
             self.write_in_flight[ident] = addr
             self.transfers["spill"] += 1
+
+    def write_count(self, cls, values):
+        """Software writes the stack words and then FL_COUNT, driven in the next cycle."""
+        self.memory.set_words(self.bases[cls], values)
+        in_flight = cls in self.read_in_flight or cls in self.write_in_flight
+        self.lists[cls].set_count(values, in_flight)
+        self.count_wr = (cls, len(values))
 
     def levels(self):
         dut = self.dut

@@ -7,6 +7,7 @@ module tb_mcc_alloc
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               enable,
+    input  logic                               pool_waiting,
     // Registers
     input  logic      [CLASSES*MEM_ADDR_W-1:0] fl_base,
     input  logic      [        CLASSES*32-1:0] fl_cap,
@@ -103,7 +104,7 @@ module tb_mcc_alloc
   assign fl_busy = ctl.fl_busy;
   assign ctl.hold = 1'b0;
   assign ctl.fe_idle = 1'b1;
-  assign ctl.pool_waiting = 1'b0;
+  assign ctl.pool_waiting = pool_waiting;
   assign ctl.rp_idle = 1'b1;
   assign ctl.md_format = 1'b0;
   assign ctl.md_flush = 1'b0;

@@ -407,16 +407,116 @@ async def test_count_written_during_refill(dut):
     memory = Memory(random.Random(17), ready=1.0, r_delay=(30, 30), b_delay=(4, 4))
     bench = await start(dut, 17, memory=memory)
     blocks = Blocks()
-    await load_stacks(bench, [[blocks.take(0) for _ in range(20)], [], [], []])
+    stack = [blocks.take(0) for _ in range(20)]
+    await load_stacks(bench, [stack, [], [], []])
     for _ in range(200):
         await step(bench)
         if bench.read_in_flight:
             break
     assert bench.read_in_flight, "no refill started"
     bench.enable = 0
-    bench.count_wr = (0, 5)
+    bench.write_count(0, stack[:5])
     await step(bench)
     for _ in range(60):
         await step(bench)
-    mem_count, cached = bench.levels()
-    assert (mem_count[0], cached[0]) == (5, 4), f"class 0 holds {mem_count[0]} + {cached[0]}, expected 5 + 4"
+    check_lists(bench)
+
+
+@cocotb.test()
+async def test_count_written_as_spill_is_due(dut):
+    """A count written in the cycle a spill falls due holds it back, and the spill starts from the new count."""
+    memory = Memory(random.Random(19), ready=1.0, r_delay=(6, 6), b_delay=(6, 6))
+    bench = await start(dut, 19, memory=memory)
+    blocks = Blocks()
+    stack = [blocks.take(0) for _ in range(5)]
+    await load_stacks(bench, [stack, [], [], []])
+    bench.enable = 0
+    initial = [Counter(stack), Counter(), Counter(), Counter()]
+
+    # Old blocks fill the cache with ENABLE 0, and software adds to the stack as the spill falls due.
+    for _ in range(CACHE_ENTRIES):
+        block = blocks.take(0)
+        await engine_push(bench, 0, block)
+        initial[0][block] += 1
+    added = [blocks.take(0) for _ in range(7)]
+    bench.write_count(0, stack + added)
+    await step(bench)
+    _, cached = bench.levels()
+    assert cached[0] == CACHE_ENTRIES, f"class 0: count written with {cached[0]} cached, the spill was not due"
+    initial[0].update(added)
+    await wait_quiet(bench)
+    assert bench.transfers["spill"] == 1, f"class 0: {bench.transfers['spill']} spills of a full cache"
+    check_lists(bench, initial)
+    assert not bench.errors, f"unexpected errors {bench.errors}"
+
+
+@cocotb.test()
+async def test_count_written_as_refill_is_due(dut):
+    """A count written in the cycle a refill falls due holds it back, and the refill reads the new stack."""
+    memory = Memory(random.Random(31), ready=1.0, r_delay=(6, 6), b_delay=(6, 6))
+    bench = await start(dut, 31, memory=memory)
+    blocks = Blocks()
+    await load_stacks(bench, [[], [blocks.take(1) for _ in range(20)], [], []])
+    bench.enable = 0
+    for _ in range(4):
+        await step(bench)
+    assert bench.transfers["refill"] == 0, "refill with ENABLE 0 and no waiting write"
+
+    # A waiting write keeps refills running with ENABLE 0, and the list gets a new stack as its refill falls due.
+    replaced = [blocks.take(1) for _ in range(2)]
+    bench.pool_waiting = 1
+    bench.write_count(1, replaced)
+    await step(bench)
+    await wait_quiet(bench)
+    bench.pool_waiting = 0
+    assert bench.transfers["refill"] == 1, f"class 1: {bench.transfers['refill']} refills of the new stack"
+    check_lists(bench, [Counter(), Counter(replaced), Counter(), Counter()])
+    assert not bench.errors, f"unexpected errors {bench.errors}"
+
+
+@cocotb.test()
+async def test_count_written_as_failed_spill_is_due(dut):
+    """A spill held back by a count write and then failed gives back only its own words."""
+    memory = Memory(random.Random(23), ready=1.0, r_delay=(6, 6), b_delay=(6, 6))
+    bench = await start(dut, 23, memory=memory)
+    blocks = Blocks()
+    stack = [blocks.take(2) for _ in range(5)]
+    await load_stacks(bench, [[], [], stack, []])
+    bench.enable = 0
+    for _ in range(CACHE_ENTRIES):
+        await engine_push(bench, 2, blocks.take(2))
+    memory.write_errors.add(2)
+    written = stack + [blocks.take(2) for _ in range(7)]
+    bench.write_count(2, written)
+    await step(bench)
+    _, cached = bench.levels()
+    assert cached[2] == CACHE_ENTRIES, f"class 2: count written with {cached[2]} cached, the spill was not due"
+    await wait_quiet(bench)
+    beat = len(written) // BEAT_WORDS * BEAT_WORDS
+    assert bench.lists[2].lost == beat + BEAT_WORDS - len(written), f"spill error lost {bench.lists[2].lost} numbers"
+    assert bench.errors == [(ERR_FREE_LIST, bench.bases[2] + WORD_BYTES * beat)], f"spill error logged {bench.errors}"
+    check_lists(bench)
+
+
+@cocotb.test()
+async def test_count_written_during_spill(dut):
+    """A count written while a spill is in flight stands, and the spilled numbers leave the list."""
+    memory = Memory(random.Random(29), ready=1.0, r_delay=(6, 6), b_delay=(30, 30))
+    bench = await start(dut, 29, memory=memory)
+    blocks = Blocks()
+    stack = [blocks.take(3) for _ in range(5)]
+    await load_stacks(bench, [[], [], [], stack])
+    bench.enable = 0
+    for _ in range(CACHE_ENTRIES):
+        await engine_push(bench, 3, blocks.take(3))
+    for _ in range(20):
+        await step(bench)
+        if bench.write_in_flight:
+            break
+    assert bench.write_in_flight, "class 3: the full cache did not spill"
+    bench.write_count(3, stack)
+    await step(bench)
+    await wait_quiet(bench)
+    assert bench.lists[3].dropped == BEAT_WORDS - len(stack), f"{bench.lists[3].dropped} numbers left the list"
+    check_lists(bench)
+    assert not bench.errors, f"unexpected errors {bench.errors}"
