@@ -231,7 +231,7 @@ module coo_mcc_list_stack
     port_put : assume (!put || can_put);
     port_one : assume (!(take && put));
     push_once : assume (!put || put_block != watch_q || !owned_q);
-    setup_idle : assume (!count_wr || (xfer_idle && !u_list.spill_go && !u_list.refill_go && !owned_q));
+    setup_idle : assume (!count_wr || (xfer_idle && !owned_q));
     read_sent : assume (!rd_sent || rd_valid);
     read_answer : assume (!r_valid || (read_out_q && !rd_sent));
     write_sent : assume (!wr_sent || wr_valid);

@@ -422,7 +422,7 @@ The wrapper holds one ``coo_mcc_al_list`` with a cache of 4 entries and beats of
 - reset in the first cycle;
 - a pop only with ``can_take`` and a push only with ``can_put``, never both in one cycle, as the allocator drives the port;
 - the followed number is pushed only while the list does not hold it;
-- a count write only while no transfer is in flight or starting, and while the list does not hold the followed number;
+- a count write only while no transfer is in flight, and while the list does not hold the followed number. A transfer may fall due in the cycle of the write;
 - memory answers only a transfer it was sent, with one beat or one B.
 
 The assertions are:
@@ -430,7 +430,7 @@ The assertions are:
 - ``a_kept_once``: from its push to its pop, the followed number is found exactly once in the cache (entries below the count), the refill beat being installed, the spill beat not yet answered, or the stack in memory below its count. It is found nowhere before its push and after its pop. The only other way out is a transfer that ends in error, which loses its numbers as the specification says.
 - ``a_one_in_flight``: at most one transfer is in flight, and no new one is requested while one is.
 - ``a_pop_owned``: a pop never gives the followed number while the list does not hold it.
-- ``a_state``, ``a_refill_state`` and ``a_spill_state``: the transfer state, the words and address of the transfer, the count flag and the strobes of the spill agree with the counts. These hold the induction.
+- ``a_state``, ``a_refill_state`` and ``a_spill_state``: the transfer state, the words and address of the transfer, the count flag and the strobes of the spill agree with the counts. These hold the induction, and they fail on a list that starts a transfer from the count that a write in the same cycle replaces.
 
 k-induction closes at depth 4, so the proof covers every length of run. A copy of the list whose spill ignores the word offset in its beat fails ``a_kept_once`` in the base case, and a copy that installs the refill beat one word off ends undecided, which ``make formal`` counts as a failure.
 
@@ -450,11 +450,11 @@ Simulation checks
      - ``a_kept_once``, ``a_one_in_flight``, ``a_pop_owned``
      - ``coo_mcc_al_list_chk``, on every list, following block 8
 
-The checkers run at 64 lines, a 16-entry cache and 8-word beats. The placement checks apply to the entry each op decided with, which includes every older update of its page. ``coo_mcc_al_list_chk`` follows the stack in memory as the proof does. A number that the stack held when software set its count is taken on when a refill brings it in, a count write drops a number held in the stack, and a spill that meets a count write leaves its words out of the stack. A copy of ``coo_mcc_md_decide`` that records an inflation write in the next slot fails ``a_write_location`` and ``a_write_apart`` in the metadata pipeline's unit testbench.
+The checkers run at 64 lines, a 16-entry cache and 8-word beats. The placement checks apply to the entry each op decided with, which includes every older update of its page. ``coo_mcc_al_list_chk`` follows the stack in memory as the proof does. A number that the stack held when software set its count is taken on when a refill brings it in, a count write drops a number held in the stack, and a spill that meets a count write leaves its words out of the stack. ``a_refill_at_top`` and ``a_spill_at_top`` check in simulation what ``a_refill_state`` and ``a_spill_state`` prove, on every transfer until software writes the count. A copy of ``coo_mcc_md_decide`` that records an inflation write in the next slot fails ``a_write_location`` and ``a_write_apart`` in the metadata pipeline's unit testbench.
 
 The proofs leave out the following:
 
 - The placement proof is at 8 lines per page. At 64 lines the rules are checked only in simulation.
 - Forwarding between ops of one page and the page lock are outside the placement proof. They are checked by ``coo_mcc_meta_chk`` in simulation.
 - The free-list proof covers one list at reduced size with its base at 0. The choice of list for a pop, the push refusals and the downstream port are not proved.
-- A count write while a transfer of the list is in flight or starting is left out. The registers allow count writes only while the controller is disabled, which rules out a refill, but a spill can still start then when pushes fill the cache.
+- A count write while a transfer of the list is in flight is left out. The registers allow count writes only while the controller is disabled, but a spill can still run then when pushes fill the cache, and a refill while a write waits for a block. The unit testbench covers such writes.
