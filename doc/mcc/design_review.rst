@@ -92,3 +92,8 @@ The controller's plan was reviewed before design work by a reviewer who had no p
      - data corruption after a memory error
      - Not fixed. The specification tells software to treat the page as lost after MD_WRITEBACK. A retried write-back would remove the hazard
      - none (a known issue)
+   * - I8
+     - With ENABLE 0, old blocks of a late repack fill a cache and the spill falls due in the cycle of an FL_COUNT write, or a write waiting for a block starts a refill in that cycle. The transfer was addressed from the old count and applied to the new one. The spill's numbers went above the old count and a failed spill took its words off the written count. A refill of 4 words landed on a written count of 2, which read 0xFFFFFFFE, and the list then refilled from beyond its stack
+     - data corruption
+     - No transfer of a list starts in the cycle of a count write to it, so the transfer starts a cycle later from the written count. The specification now tells software to clear ENABLE and run FLUSH before it rewrites a list, and states what a count write does to a transfer already in flight
+     - ``mcc_alloc::test_count_written_as_spill_is_due``, ``mcc_alloc::test_count_written_as_refill_is_due``, ``mcc_alloc::test_count_written_as_failed_spill_is_due``, ``mcc_alloc::test_count_written_during_spill``, proof mcc_list_stack

@@ -317,6 +317,13 @@ Each class has a ``coo_mcc_al_list`` with a 16-number stack in flip-flops, the m
      - beat or B not OKAY
      - the numbers are lost, the count is lowered by them for a spill, FREE_LIST is logged with the beat address
 
+Software writes FL_COUNT with ENABLE 0, when a list can still be moving numbers. We keep the count and the stack in step as follows:
+
+- No transfer of a list starts in the cycle of a count write to it. A spill or refill that falls due then starts one cycle later, addressed from the written count. When it started in the same cycle, it was addressed from the old count but applied to the new one. A refill lowered the written count by its words when it landed, which wrapped below zero for a count smaller than the refill, and a failed spill took its words off the written count.
+- A count written while a transfer is in flight stands (``count_set_q``). The landing refill does not lower it, and a failed spill does not give its words back.
+
+Only the start is held back. ``can_take`` and ``can_put`` still see the spill as due, so the APB write adds no path into the pop and push handshakes. ``coo_mcc_al_list_chk`` asserts that a transfer in flight covers the top words of the count until software writes the count (``a_refill_at_top``, ``a_spill_at_top``).
+
 A pop takes the top of the smallest list at or above the requested class that has a cached number, and is acknowledged in the next cycle with the number and its class. A push from the engine goes into the cache of its class, waiting while the cache has no room. When the cache is full and the memory stack has no room under FL_CAP, the number is dropped and logged as PUSH_REFUSED. A software push is refused for a value of 2^31 or more, a value not aligned to its class, or a list whose cached and memory counts together reach FL_CAP, and otherwise waits for room like an engine push. Its answer is registered, so an FL_PUSH write holds PREADY low for at least two cycles.
 
 The levels toward the pipeline are ``avail`` (a number is cached), ``empty`` (nothing cached, nothing in memory and no refill in flight or due) and ``refilling`` (some list has a refill in flight or due). ``coo_mcc_al_port`` shares the allocator's client among the lists in round-robin order, one AR and one AW with its W beat at a time, with the class as ID. ``below_low`` is registered.
