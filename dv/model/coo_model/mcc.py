@@ -277,6 +277,7 @@ class MccModel:
         self.errors = []  # every error logged since the log was last cleared
         self.outcomes = []  # (request, case) of every write, for cover points and tests
         self.last_repack = None  # (old class or None, new class) of the latest repack
+        self.dropped = []  # (class, block) of old blocks dropped on a full list
 
     @property
     def enabled(self):
@@ -502,7 +503,7 @@ class MccModel:
         self._watch_low_water()
         new = Entry(True, cls, block, stored, list(stored) if cls < TOP_CLASS else [RAW_SIZE] * LINES)
         if entry.mapped:
-            self.free[entry.cls].append(entry.block)
+            self._free_old_block(entry)
             self.cnt_mapped[entry.cls] = (self.cnt_mapped[entry.cls] - 1) & COUNTER_MASK
         self.cnt_mapped[cls] = (self.cnt_mapped[cls] + 1) & COUNTER_MASK
         self.cnt_repacks = (self.cnt_repacks + 1) & COUNTER_MASK
@@ -512,6 +513,15 @@ class MccModel:
         self._watch_low_water()
         return ("repack_class_change" if entry.mapped and cls != entry.cls else
                 "repack_first" if not entry.mapped else "repack"), OKAY
+
+    def _free_old_block(self, entry):
+        # Software must not give a class more blocks than FL_CAP, but a list already holding FL_CAP numbers
+        # drops the old block and logs it with the block number as the address.
+        if len(self.free[entry.cls]) >= self.fl_cap[entry.cls]:
+            self.dropped.append((entry.cls, entry.block))
+            self.log_error("PUSH_REFUSED", entry.block)
+            return
+        self.free[entry.cls].append(entry.block)
 
     def write_line(self, addr, data):
         """A full-line write as a 2-beat INCR burst. Returns the BRESP."""
@@ -529,9 +539,22 @@ class MccModel:
         return False
 
     def lose_numbers(self, cls, blocks):
-        """Numbers of a failed free-list transfer, lost to the list."""
-        for block in blocks:
-            self.free[cls].remove(block)
+        """Numbers of a failed free-list transfer, lost to the list.
+
+        The model hands out the top of its list, which need not be what the controller had cached. A page
+        that the model gave a lost number has taken another one in the controller, so it is given the top
+        number that was not lost, and the block numbers are bound again at the next image check."""
+        lost = set(blocks)
+        owners = [entry for entry in self.pages.values()
+                  if entry.mapped and entry.cls == cls and entry.block in lost]
+        unknown = lost - set(self.free[cls]) - {entry.block for entry in owners}
+        if unknown:
+            raise ValueError(f"class {cls} numbers {sorted(unknown)} are neither free nor owned in the model")
+        self.free[cls] = [block for block in self.free[cls] if block not in lost]
+        for entry in owners:
+            if not self.free[cls]:
+                raise ValueError(f"no class {cls} number is left for a page that the model gave a lost one")
+            entry.block = self.free[cls].pop()
         self.log_error("FREE_LIST", None)
         self._watch_low_water()
 

@@ -333,6 +333,33 @@ def test_push_refused():
     assert model.register_read(OFFSET["ERR_INFO"]).matches(0)
 
 
+def test_old_block_dropped_on_full_list():
+    model = model_with(counts=(2, 2, 0, 0))
+    model.fl_cap[0] = 2
+    for page in (0, 1):
+        model.write_line(line_addr(page, 0), rep8(page + 1))
+    model.push(0, blocks(0, 4)[2])
+    model.push(0, blocks(0, 4)[3])
+    old = model.entry(0).block
+    for line in range(1, 10):
+        model.write_line(line_addr(0, line), bytes(range(64)))
+    assert model.entry(0).cls == 1
+    assert model.free_count(0) == 2 and old not in model.free[0]
+    assert model.dropped == [(0, old)]
+    assert model.errors[0].kind == "PUSH_REFUSED" and model.errors[0].addresses == (old, old + 1)
+
+
+def test_lost_numbers_taken_back_from_a_page():
+    model = model_with(counts=(6, 0, 0, 0))
+    model.write_line(line_addr(0, 0), rep8(1))
+    given = model.entry(0).block
+    lost = [given] + model.free[0][-2:]
+    model.lose_numbers(0, lost)
+    assert model.free_count(0) == 2
+    assert model.entry(0).block not in lost and model.entry(0).block not in model.free[0]
+    assert model.errors[0].kind == "FREE_LIST"
+
+
 def test_low_water_is_set_below_mark():
     model = model_with(counts=(20, 0, 0, 0))
     model.register_write(class_register("FL_LOW_WATER", 0), 20)
