@@ -66,7 +66,7 @@ The controller's plan was reviewed before design work by a reviewer who had no p
      - A write waits for a refill, software clears ENABLE, and the refill fails. Refills ran only while ENABLE was set, so the write was replayed without end and a later FLUSH never started
      - hang
      - A request that waits for a refill keeps refills running whatever ENABLE holds (``pool_waiting`` from the front end to the allocator)
-     - ``mcc_review::test_write_waiting_for_refill_answered_with_enable_cleared`` (listed: its model counts one block more after the failed refill)
+     - ``mcc_review::test_write_waiting_for_refill_answered_with_enable_cleared``
    * - I3
      - Software writes FL_COUNT while ENABLE is 0 and a refill is still in flight. The landing refill lowered the count that software had written, which wrapped below zero
      - register corruption
@@ -76,7 +76,7 @@ The controller's plan was reviewed before design work by a reviewer who had no p
      - Software gives a class more blocks than FL_CAP, and repacks push old blocks onto a list already at its cap
      - specification gap
      - The specification forbids more blocks than FL_CAP in a class, and an old block pushed onto a full list is dropped and logged as PUSH_REFUSED
-     - ``mcc_review::test_old_blocks_pushed_past_the_cap_stay_free`` (listed: the test still expects every block kept)
+     - ``mcc_review::test_old_blocks_pushed_past_the_cap_stay_free``
    * - I5
      - A narrow write refused for want of a block logged the address of its line where the specification named the write's address, and CNT_MD_MISSES counted a take-back from the write-back buffer that the specification did not count
      - specification gap

@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from coo_model.axi import BEAT_BYTES
-from coo_model.mcc import COMP_EN, ENABLE, class_register
+from coo_model.mcc import COMP_EN, ENABLE, TRANSFER_WORDS, class_register, free_list_words
 from mcc_env import FL_BASE, MccEnv
 from mcc_traffic import line_addr, line_of_size
 
@@ -54,9 +54,11 @@ async def test_write_waiting_for_refill_answered_with_enable_cleared(dut):
     waiting = env.write_line(line_addr(CACHED_AFTER_SETUP, 0), line_of_size(rng, 4))
     await env.cycles(64)
 
-    # The held refill reads stack words 8 to 15 and fails, so 8 numbers are lost and 8 stay in memory.
+    # The held refill reads stack words 8 to 15 and fails, so those 8 numbers are lost and 8 stay in memory.
+    # The lost numbers are taken from memory, because the model gave the waiting write the top of its own
+    # list, which is one of them.
     fault = env.inject("read", FL_BASE[0] + BEAT_BYTES, count=1)
-    env.model.lose_numbers(0, env.model.free[0][8:16])
+    env.model.lose_numbers(0, free_list_words(env._ram_read, FL_BASE[0] + BEAT_BYTES, TRANSFER_WORDS))
     await env.reg_write("CTRL", COMP_EN)
     env.hold_downstream(["ar"], held=False)
 
@@ -70,7 +72,7 @@ async def test_write_waiting_for_refill_answered_with_enable_cleared(dut):
     await env.reg_write("CTRL", ENABLE | COMP_EN)
     await env.wait([waiting])
     env.require_hits(fault)
-    await env.finish(image=False)
+    await env.finish()
 
 
 @cocotb.test()
@@ -113,27 +115,35 @@ async def test_pool_empty_logs_the_write_address(dut):
 async def test_old_blocks_pushed_past_the_cap_stay_free(dut):
     env = await MccEnv.create(dut)
     rng = random.Random(env.rng.random())
-    await env.setup(pages=32, blocks=(8, 32, 0, 0), spare=0)
+    await env.setup(pages=32, blocks=(8, 32, 0, 0), spare=16)
     env.watchdog = 20000
+    cap = env.model.fl_cap[0]
 
-    # Software gives class 0 eight blocks at a time, within FL_CAP0 = 8, and pages take them all.
-    pages = list(range(25))
-    for round_index in range(4):
+    # Software gives class 0 its 24 blocks eight at a time, and pages take them all. FL_CAP0 counts the
+    # blocks that pages own as well, as the specification requires.
+    pages = list(range(24))
+    for round_index in range(3):
         batch = pages[8 * round_index:8 * round_index + 8]
         if round_index:
             await env.give_blocks(0, len(batch), first=8 * round_index)
         await env.wait([env.write_line(line_addr(page, 0), line_of_size(rng, 4), identifier=page % 8)
-                        for page in batch if page < 24])
+                        for page in batch])
     await env.settle()
+    if sum(cls == 0 for _, cls in env.universe) > cap:
+        env.error(f"the test gave class 0 more blocks than FL_CAP0 {cap}")
 
-    # Nine raw lines overflow class 0, so every page moves to class 1 and frees its class 0 block.
+    # Nine raw lines overflow class 0, so every page moves to class 1 and frees its class 0 block. The list
+    # fills to exactly its cap, and every old block stays free.
     for line in range(1, 9):
         await env.wait([env.write_line(line_addr(page, line), line_of_size(rng, 4), identifier=page % 8)
-                        for page in pages[:24]])
+                        for page in pages])
     await env.settle()
     counts, cached = await env.free_counts()
     env.result("class0_free_after_moves", counts[0] + cached[0], "blocks")
-    await env.finish(image=False)
+    if env.model.free_count(0) != cap or env.model.dropped:
+        env.error(f"the model holds {env.model.free_count(0)} class 0 blocks and dropped {env.model.dropped},"
+                  f" expected the list full at {cap}")
+    await env.finish()
 
 
 @cocotb.test()
