@@ -1,9 +1,11 @@
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from coo_model.axi import BEAT_BYTES
 from coo_model.mcc import COMP_EN, ENABLE, TRANSFER_WORDS, class_register, free_list_words
+from llc_env import sample
 from mcc_env import FL_BASE, MccEnv
 from mcc_traffic import line_addr, line_of_size
 
@@ -168,3 +170,112 @@ async def test_md_misses_count_fills_issued(dut):
     env.result("md_fills_for_queued_entry", env.downstream.md_fills - fills, "fills")
     env.hold_downstream(["w"], held=False)
     await env.finish(image=False)
+
+
+class SpillWatch:
+    """Cycles of the count write's completion and of each class 0 spill's first AWVALID, on one clock."""
+
+    def __init__(self, env, count_offset):
+        self.env = env
+        self.count_offset = count_offset
+        self.cycle = 0
+        self.spills = []
+        self.responses = []
+        self.count_writes = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        offered = False
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            valid = sample(dut.m_axi_awvalid) and FL_BASE[0] <= (sample(dut.m_axi_awaddr) or 0) < FL_BASE[1]
+            if valid and not offered:
+                self.spills.append(self.cycle)
+            offered = bool(valid and not sample(dut.m_axi_awready))
+            if sample(dut.m_axi_bvalid) and sample(dut.m_axi_bready):
+                self.responses.append(self.cycle)
+            if sample(dut.s_apb_psel) and sample(dut.s_apb_penable) and sample(dut.s_apb_pready) \
+                    and sample(dut.s_apb_pwrite) and sample(dut.s_apb_paddr) == self.count_offset:
+                self.count_writes.append(self.cycle)
+
+    def stop(self):
+        self.task.cancel()
+
+
+async def until(env, cycle):
+    while env.cycle < cycle:
+        await env.cycles(1)
+
+
+@cocotb.test()
+async def test_fl_count_written_as_spill_starts(dut):
+    env = await MccEnv.create(dut)
+    stacked = 8
+    count_offset = class_register("FL_COUNT", 0)
+    outcomes = {}
+    problems = []  # reported at the end, so that every timing of the sweep runs
+
+    for delay in range(12):
+        if delay:
+            await env.reset()
+        await env.setup(pages=8, blocks=(stacked, 0, 0, 0), spare=64, enable=False)
+
+        # Sixteen pushes fill the cache and start a spill, whose B is held. Eight more fill the cache
+        # again, so the next spill starts once that B is released, and the watch sees only that one.
+        env.hold_downstream(["b"])
+        first = await env.give_blocks(0, 16, first=stacked)
+        await env.cycles(40)
+        second = await env.give_blocks(0, 8, first=stacked + 16)
+        await env.cycles(40)
+        watch = SpillWatch(env, count_offset)
+
+        # The count is written with the stack that memory holds after the first spill, timed across
+        # the start of the second one.
+        release = env.cycle + 10
+        written = stacked + TRANSFER_WORDS
+
+        async def count_write():
+            await until(env, release + delay - 2)
+            await env.reg_write(count_offset, written, apply=False)
+
+        writer = cocotb.start_soon(count_write())
+        await until(env, release)
+        env.hold_downstream(["b"], held=False)
+        await writer
+        await env.settle()
+        watch.stop()
+        if len(watch.spills) != 1 or len(watch.count_writes) != 1:
+            env.error(f"delay {delay}: spills seen at {watch.spills}, count writes at {watch.count_writes}")
+            env.check()
+        relative = watch.count_writes[0] - watch.spills[0]
+        answered = watch.responses[0] - watch.spills[0] if watch.responses else None
+
+        # Every pushed number stays free unless the count write landed after the second spill was offered,
+        # when the write may also drop that spill's numbers.
+        counts, cached = await env.free_counts()
+        total = counts[0] + cached[0]
+        spilled = free_list_words(env._ram_read, FL_BASE[0] + 4 * written, TRANSFER_WORDS)
+        kept = stacked + len(first) + len(second)
+        outcomes[relative] = (counts[0], cached[0])
+        env.log.info("count write %d cycles from the second spill's AWVALID (first spill's B at %s): FL_COUNT %d,"
+                     " FL_CACHED %d", relative, answered, counts[0], cached[0])
+        if total != kept and relative < 0:
+            problems.append(f"count write {relative} cycles before the second spill's AWVALID: FL_COUNT {counts[0]} +"
+                      f" FL_CACHED {cached[0]}, expected {kept}")
+        elif total not in (kept, kept - TRANSFER_WORDS):
+            problems.append(f"count write {relative} cycles from the second spill's AWVALID: FL_COUNT {counts[0]} +"
+                      f" FL_CACHED {cached[0]}, expected {kept} or, once the spill was offered,"
+                      f" {kept - TRANSFER_WORDS}")
+
+        # The model follows what was seen, so that the image check of the next steps still applies
+        if total == kept - TRANSFER_WORDS and set(spilled) <= set(env.model.free[0]):
+            env.model.free[0] = [block for block in env.model.free[0] if block not in spilled]
+        await env.flush_and_check()
+
+    for relative, (count, cached) in sorted(outcomes.items()):
+        env.result(f"fl_count_write_at_{relative}", count, "entries")
+    for problem in problems:
+        env.error(problem)
+    env.final()
