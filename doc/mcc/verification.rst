@@ -24,6 +24,8 @@ The model (``dv/model/coo_model/mcc.py``) has no simulator dependency. It keeps 
 
 - A write is merged into the old line and placed by the cases of the section Write placement, in their order. The model keeps every page's entry (MAPPED, CLASS, BLOCK, STORED, SLOT and the inflation slots) and applies the class rule of a repack, the fall-back to a larger class, and POOL_EMPTY when no list of the needed class or above has a block.
 - The free lists are stacks of block numbers, and a repack takes the top one. The controller may take any other, so the model compares layouts and counts, never numbers, and adopts the numbers that memory holds after each image check.
+- An old block that a repack pushes onto a list already holding FL_CAP numbers, cached ones included, is dropped and logged as PUSH_REFUSED with its block number.
+- The numbers of a failed free-list transfer are named by the test, from the stack in memory. When the model had given one of them to a page, that page takes the top number that was not lost, because the controller can only have given it a number it held.
 - Writes to different lines of one page may be placed in another order than their requests (the Cooma-MCC design review, row P3). When the environment sees a write accepted while a write to another line of the same page is still open, it marks the page. Contents and stored sizes stay exact, while the page's class, slots and inflation slots, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and the free blocks of each class are left open until the next image check. That check accepts any layout that keeps the invariants and the blocks of each class (free plus owned) as the model counts them, and the model then carries on from the layout in memory and from the counters read at that point.
 - Unsupported requests, ENABLE at 0 and pages at or above PAGE_COUNT give their SLVERR or DECERR beats and change nothing.
 - A test tells the model which downstream error it injected (data read, data write, metadata fill, repack gather or write-out). The model then predicts the response, what changes and what is logged. A line whose write failed is undefined until it is written again, and its reads are not compared.
@@ -206,6 +208,86 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_random_seeds
      - Per seed, a footprint of pages, IDs, write and full-line shares, unsupported and out-of-range requests, compression and back-pressure, and 1,500 random requests in three parts, each followed by a register check and an image check. A failing seed prints the make command that repeats it
 
+.. list-table:: mcc_plan
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_zero_line_and_unmapped_page
+     - An unmapped page reads zeros and zero writes to it change nothing. A line of a mapped page written as zero stays in place. Neither takes block traffic
+   * - test_in_place_same_and_smaller_size
+     - Writes of the slot's size and of every smaller size, zero included, stay in place and keep the slot, and each write and read covers exactly the line's STORED segments
+   * - test_inflation_slot_taken_reused_and_exhausted
+     - A line that outgrows its slot takes inflation slot 0 and keeps it through writes of every size. Six more lines use up the room of a class 0 block and the next growth repacks
+   * - test_raw_lines
+     - With COMP_EN at 0 a zero line is stored RAW and maps its page. Once COMP_EN is set, the old lines keep RAW and an incompressible line is stored RAW
+   * - test_partial_writes_in_every_case
+     - Partial writes (narrow, strobed beat, strobed burst) chosen with the model take every case: zero write to an unmapped page, first write, in place in a RAW slot and in an inflation slot, inflation, repack, and in place in class 3
+   * - test_repack_class_changes
+     - One page grows through the repacks 0 to 0, 0 to 1, 1 to 1, 1 to 2, 2 to 2 (after eight slots taken by count) and 2 to 3. Pages whose lines turn zero repack 1 to 0, 2 to 1 and 2 to 0
+   * - test_repack_to_larger_class_when_lists_are_empty
+     - The lists get exactly the blocks each step needs, so first writes take classes 1, 2 and 3 and overflows go 0 to 2, 0 to 3 and 1 to 3
+   * - test_unsupported_disabled_and_out_of_range
+     - Every unsupported shape gets SLVERR, also to pages at or above PAGE_COUNT, supported requests to those pages get DECERR, and with ENABLE at 0 every request gets SLVERR. None reaches a block or is logged
+   * - test_apb_refusals
+     - PSLVERR at unmapped offsets, for the configuration registers while enabled, and for CMD and PAGE_COUNT during a FORMAT
+   * - test_data_read_error
+     - DATA_READ on a read and on the merge read of a partial write, with SLVERR, the line's downstream address and ``irq``
+   * - test_data_write_error
+     - DATA_WRITE in place and into a new inflation slot. Both lines are undefined until they are written again
+   * - test_md_fill_error_answers_every_waiter
+     - A read, a write and a partial write wait on one held fill, which fails. All three get SLVERR and one MD_FILL is logged
+   * - test_md_writeback_error_in_flush_and_format
+     - A failing write-back in FLUSH leaves the older entry in memory, and a failing FORMAT write leaves the page mapped. Both log MD_WRITEBACK with the entry's address
+   * - test_md_writeback_error_on_eviction
+     - A dirty entry evicted by four other pages of its set meets a write-back error. MD_WRITEBACK is logged with the entry's address and memory keeps the older entry
+   * - test_repack_read_and_write_errors
+     - A gather read error and a write-out error each abandon their repack with SLVERR and REPACK_READ or REPACK_WRITE, the page reads as before, and the retry succeeds
+   * - test_pool_empty
+     - A narrow write to an unmapped page and an overflow find no block. Both get SLVERR, the first line address is logged with OVERFLOW, POOL_EMPTY raises ``irq``, CNT_POOL_EMPTY counts both, and pushed blocks let both through
+   * - test_push_refused
+     - FL_PUSH of numbers of 2^31 and above, of misaligned numbers and past FL_CAP ends with PSLVERR and logs PUSH_REFUSED
+   * - test_old_block_dropped_on_full_list
+     - Class 0 is given more blocks than FL_CAP0, against the rule of the specification, so a page moving to class 1 pushes its old block onto a full list. The block is dropped and logged as PUSH_REFUSED with its number
+   * - test_free_list_transfer_errors
+     - A failed refill loses exactly the numbers of its beat, and a failed spill loses one to eight numbers. FREE_LIST is logged with an address in the failing beat
+   * - test_error_log_keeps_first
+     - After DATA_READ, PUSH_REFUSED and POOL_EMPTY the log holds the first code and address with OVERFLOW. Clearing VALID empties it, IRQ_STATUS bits clear one at a time, and the next error is logged afresh
+   * - test_request_table_full
+     - With the downstream AR held, 60 requests to cached pages leave at most 32 accepted and open, and AR and AW stop accepting until the release
+   * - test_every_mshr_busy
+     - After a reset, 24 pages (three times the 8 metadata MSHRs) miss at once with their fills held, each with a read and a partial write
+   * - test_writeback_buffer_full
+     - With the downstream AW held, zero writes make 12 entries of one metadata set dirty, so evictions fill the 4 write-back slots and later writes wait
+   * - test_data_queues_full_with_memory_stalled
+     - 40 line writes with the downstream W held, then 40 line reads with R held. None completes while the channel is held, and all complete after
+   * - test_repack_busy_while_another_page_overflows
+     - Three pages overflow together against a slow memory. STATUS.REPACK reads 1 meanwhile, and all three complete
+   * - test_free_list_empty_and_refilling
+     - With its refill held, the class 0 cache runs dry and a write waits for the refill. The list then runs empty (POOL_EMPTY) and refills from pushes
+
+Every mcc_plan test checks the responses, data read back, the registers at rest and, at its end, the memory image after FLUSH.
+
+.. list-table:: mcc_review
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_needed_class_taken_while_its_cache_refills
+     - A write that needs class 0 waits for the class 0 refill instead of taking a cached class 1 block
+   * - test_write_waiting_for_refill_answered_with_enable_cleared
+     - A write waiting for a refill is answered after ENABLE is cleared and the refill fails. The lost numbers are read from memory and bound in the model, and the image is checked
+   * - test_fl_count_written_while_refill_in_flight
+     - FL_COUNT written while a refill is open stays within FL_CAP
+   * - test_pool_empty_logs_the_write_address
+     - POOL_EMPTY logs the line address of a narrow write
+   * - test_old_blocks_pushed_past_the_cap_stay_free
+     - Class 0 gets its 24 blocks in three batches, within FL_CAP0. Every page moves to class 1 and the old blocks fill the list to exactly its cap, with none dropped
+   * - test_md_misses_count_fills_issued
+     - An entry taken back from the write-back buffer counts as a miss without a fill
+   * - test_fl_count_written_as_spill_starts
+     - With ENABLE at 0, a second spill of class 0 waits for the B of the first. FL_COUNT is written with the stack that memory holds, in each of 12 cycles around the second spill's first AWVALID. A write that completes before that AWVALID must leave every pushed number free, and a later one may also drop the spill's numbers
+
 Cover points
 ------------
 
@@ -242,7 +324,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each suite runs with ``make VENV=<venv> test-mcc_basic`` (likewise ``mcc_place``, ``mcc_meta``, ``mcc_pool``, ``mcc_errors``, ``mcc_cmd``, ``mcc_reset``, ``mcc_perf`` and ``mcc_random``). ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` set the seeds and length of ``mcc_random``, and a failing seed prints its own command line. ``COO_TRACE_LINES`` logs every request and response of the listed upstream line addresses.
+Each suite runs with ``make VENV=<venv> test-mcc_basic`` (likewise ``mcc_place``, ``mcc_meta``, ``mcc_pool``, ``mcc_errors``, ``mcc_cmd``, ``mcc_reset``, ``mcc_perf``, ``mcc_random``, ``mcc_plan`` and ``mcc_review``). ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` set the seeds and length of ``mcc_random``, and a failing seed prints its own command line. ``COO_TRACE_LINES`` logs every request and response of the listed upstream line addresses.
 
 Measured figures are printed as ``RESULT name value unit`` lines in ``build/test/<suite>/sim.log``:
 
@@ -256,8 +338,9 @@ Limits
 
 - The specification leaves the size of the metadata cache open, so the eviction tests touch 1,024 pages. test_many_pages fails if no entry was written back. test_m5_writeback_order cannot see the evictions themselves, and relies on the monitor (one write-back per entry in flight, no fill while the entry's write-back is open), the image check and the read-back. The specification does not say whether a fill may take an entry whose write-back has not sent its AW, so the test releases the held AW after a fixed time instead of requiring the fill to go ahead.
 - The specification forbids a read and a write of the same segment in flight together, and a line read may cover a neighbouring segment that is being written. The monitor cannot tell which segments of its beats a read needs, so overlapping bursts in blocks are counted but not failed. Data integrity there is checked end to end.
-- The specification gives no address for a refused FL_PUSH, and FREE_LIST is checked only for its code, so those addresses are not compared. No test gives a class more blocks than FL_CAP, so an old block dropped by a repack is never seen. A repack error's address is accepted anywhere in the injected range.
-- The response to an unsupported request to a page at or above PAGE_COUNT is not ordered by the specification, so no test sends one.
+- The specification gives no address for a refused FL_PUSH, so that address is not compared. A FREE_LIST address is accepted anywhere in the failing beat, because the memory model sees the first strobed word of a spill. A repack error's address is accepted anywhere in the injected range.
+- An old block dropped on a full list is seen only in test_old_block_dropped_on_full_list, which breaks the rule of the specification on purpose. We read "a list that already holds FL_CAP numbers" as FL_COUNT + FL_CACHED, as for FL_PUSH.
+- The specification does not say how an FL_COUNT write combines with a transfer of the list in flight. test_fl_count_written_as_spill_starts fails only a write that completes before the spill shows at the port.
 - A push is refused past FL_CAP when FL_COUNT + FL_CACHED would exceed FL_CAP. The specification says "the list", which we read as all its free blocks.
 - Whether an entry whose write-back failed stays cached is not specified, so test_md_writeback_error resets the controller before it reads the page again. It changes the page in place only, because after a failed write-back of a repacked page the specification treats the page as lost.
 - A request accepted in the cycle that completes a CMD or CTRL write is taken as accepted before the write.
