@@ -352,7 +352,7 @@ Limits
 Results
 -------
 
-The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite was run on the integrated RTL with its own seed, and all 53 tests pass. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. On the latest build it passed seeds 28 to 35 with 2,000 requests each. The times are the simulation times of one make run on one core.
+The model self-checks pass (86 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite from mcc_basic to mcc_random was run on the integrated RTL with its own seed, and all 53 tests pass. mcc_plan and mcc_review were run with their own seeds and with ``SEED=7`` and ``SEED=23``. Every one of their tests passes but test_old_block_dropped_on_full_list and test_fl_count_written_as_spill_starts, which fail as the known issues describe. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. On the latest build it passed seeds 28 to 35 with 2,000 requests each. The times are the simulation times of one make run on one core.
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +397,14 @@ The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the s
      - 1
      - pass
      - 56
+   * - mcc_plan
+     - 26
+     - 25 pass, 1 listed
+     - 41
+   * - mcc_review
+     - 7
+     - 6 pass, 1 listed
+     - 21
 
 The measured figures against the specification's limits:
 
