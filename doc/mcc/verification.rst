@@ -229,6 +229,8 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
      - The lists get exactly the blocks each step needs, so first writes take classes 1, 2 and 3 and overflows go 0 to 2, 0 to 3 and 1 to 3
    * - test_unsupported_disabled_and_out_of_range
      - Every unsupported shape gets SLVERR, also to pages at or above PAGE_COUNT, supported requests to those pages get DECERR, and with ENABLE at 0 every request gets SLVERR. None reaches a block or is logged
+   * - test_enable_cleared_with_requests_open
+     - Reads and a partial write accepted before ENABLE is cleared wait at the held downstream AR and complete with OKAY, and requests accepted after it get SLVERR
    * - test_apb_refusals
      - PSLVERR at unmapped offsets, for the configuration registers while enabled, and for CMD and PAGE_COUNT during a FORMAT
    * - test_data_read_error
@@ -266,7 +268,7 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_free_list_empty_and_refilling
      - With its refill held, the class 0 cache runs dry and a write waits for the refill. The list then runs empty (POOL_EMPTY) and refills from pushes
 
-Every mcc_plan test checks the responses, data read back, the registers at rest and, at its end, the memory image after FLUSH.
+Every mcc_plan test checks its responses and read data, and ends with the registers at rest and the memory image after FLUSH.
 
 .. list-table:: mcc_review
    :header-rows: 1
@@ -398,9 +400,9 @@ The model self-checks pass (86 tests, ``python -m pytest dv/model/tests``, the s
      - pass
      - 56
    * - mcc_plan
-     - 26
-     - 25 pass, 1 listed
-     - 41
+     - 27
+     - 26 pass, 1 listed
+     - 58
    * - mcc_review
      - 7
      - 6 pass, 1 listed

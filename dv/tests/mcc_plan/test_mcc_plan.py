@@ -5,7 +5,7 @@ import cocotb
 
 from coo_model.axi import BEAT_BYTES, DECERR, INCR, OKAY, SLVERR, WRAP, Burst, lane_strobes
 from coo_model.mcc import (CMD_FLUSH, CMD_FORMAT, COMP_EN, ENABLE, ENTRY_BYTES, ERR_OVERFLOW, ERR_VALID, IRQ_ERROR,
-                           IRQ_POOL_EMPTY, OFFSET, STATUS_REPACK, TRANSFER_WORDS, LoggedError, class_register,
+                           IRQ_POOL_EMPTY, STATUS_REPACK, TRANSFER_WORDS, LoggedError, class_register,
                            free_list_words)
 from mcc_env import FL_BASE, MccEnv, class_blocks
 from mcc_traffic import UNSUPPORTED, line_addr, line_of_size, random_line, rep8_line
@@ -97,7 +97,7 @@ async def partial_write_taking(env, rng, page, line, case, zero=False):
 async def test_zero_line_and_unmapped_page(dut):
     env, rng = await started(dut)
 
-    # An unmapped page reads zeros, and a zero write to it changes nothing, both without block traffic
+    # Unmapped page, no block traffic
     start = env.cycle
     await env.wait([env.read(line_addr(0, line), identifier=line % 4) for line in (0, 17, 40, 63)])
     await write(env, 0, 5, bytes(64), case="zero_unmapped")
@@ -107,7 +107,7 @@ async def test_zero_line_and_unmapped_page(dut):
         env.error(f"an unmapped page took block traffic: {env.block_traffic(start)}")
     await env.check_registers()
 
-    # A zero line of a mapped page is written and read without memory
+    # Zero line of a mapped page
     await write(env, 1, 0, line_of_size(rng, 2), case="repack_first")
     await env.settle()
     start = env.cycle
@@ -127,7 +127,7 @@ async def test_in_place_same_and_smaller_size(dut):
     await write(env, 2, 0, line_of_size(rng, 3), case="repack_first")
     await env.flush_and_check()
 
-    # Sizes up to the slot of 3 stay in place, and every write and read covers exactly STORED
+    # Slot size and smaller
     for size in (3, 2, 1, 0, 3):
         start = env.cycle
         await write(env, 2, 0, line_of_size(rng, size), case="in_place")
@@ -149,7 +149,7 @@ async def test_inflation_slot_taken_reused_and_exhausted(dut):
     env, rng = await started(dut)
     await write(env, 3, 0, line_of_size(rng, 1), case="repack_first")
 
-    # Line 0 grows past its slot into inflation slot 0, and later writes of any size reuse the slot
+    # Growth into slot 0, then reuse
     await write(env, 3, 0, line_of_size(rng, 4), case="inflation")
     for size in (1, 0, 3, 4):
         await write(env, 3, 0, line_of_size(rng, size), case="in_place")
@@ -157,7 +157,7 @@ async def test_inflation_slot_taken_reused_and_exhausted(dut):
     if env.page_entry(3).inflation_slot(0) != 0:
         env.error(f"page 3 is {env.page_entry(3).describe()}, expected line 0 in inflation slot 0")
 
-    # Six more slots fit above 16 bytes packed in 512, and the next growth finds no room
+    # Room runs out after seven slots
     await write_sizes(env, rng, 3, [2, 4, 1, 3, 4, 2], first=1, case="inflation")
     await env.flush_and_check()
     await write(env, 3, 7, line_of_size(rng, 1), case="repack")
@@ -169,14 +169,14 @@ async def test_inflation_slot_taken_reused_and_exhausted(dut):
 async def test_raw_lines(dut):
     env, rng = await started(dut, compression=False)
 
-    # With compression off a zero line is RAW, so it maps the page
+    # Compression off
     await write(env, 4, 0, bytes(64), case="repack_first")
     await write(env, 4, 1, rep8_line(rng), case="inflation")
     await env.flush_and_check()
     if env.page_entry(4).stored[:2] != [4, 4]:
         env.error(f"page 4 with compression off is {env.page_entry(4).describe()}")
 
-    # With compression on, old lines keep RAW and an incompressible line is stored RAW
+    # Compression on again
     await env.reg_write("CTRL", ENABLE | COMP_EN)
     await write(env, 4, 2, rep8_line(rng), case="inflation")
     await write(env, 5, 0, random_line(rng), case="repack_first")
@@ -191,7 +191,7 @@ async def test_partial_writes_in_every_case(dut):
     await partial_write_taking(env, rng, 6, 0, "zero_unmapped", zero=True)
     await partial_write_taking(env, rng, 6, 1, "repack_first")
 
-    # In place in a RAW slot, into an inflation slot, and in place in that slot
+    # In place and inflation
     await write(env, 7, 0, random_line(rng), case="repack_first")
     await write(env, 7, 1, rep8_line(rng), case="inflation")
     await partial_write_taking(env, rng, 7, 0, "in_place")
@@ -199,12 +199,12 @@ async def test_partial_writes_in_every_case(dut):
     await partial_write_taking(env, rng, 8, 0, "inflation")
     await partial_write_taking(env, rng, 8, 0, "in_place")
 
-    # A page whose inflation slots are used up repacks on a partial write
+    # Repack with no slot left
     await write(env, 9, 0, line_of_size(rng, 1), case="repack_first")
     await write_sizes(env, rng, 9, [1] * 7, first=1, case="inflation")
     await partial_write_taking(env, rng, 9, 8, "repack")
 
-    # A class 3 page takes every partial write in place
+    # Class 3 in place
     for line in range(40):
         await write(env, 10, line, random_line(rng))
     if env.model.entry(10).cls != 3:
@@ -229,7 +229,7 @@ async def test_repack_class_changes(dut):
         seen.append((old, new))
         await env.flush_and_check()
 
-    # Page 0 grows from class 0 to class 3, staying in each class once on the way
+    # Page 0 from class 0 to 3
     await write(env, 0, 0, line_of_size(rng, 1), case="repack_first")
     await write_sizes(env, rng, 0, [1] * 7, first=1, case="inflation")
     await overflow(0, 8, 1, 0, 0)
@@ -240,13 +240,13 @@ async def test_repack_class_changes(dut):
     await write_sizes(env, rng, 0, [4] * 5, first=23, case="inflation")
     await overflow(0, 28, 4, 1, 2)
 
-    # Eight slots fill by count in class 2 before the room runs out
+    # Slots run out by count in class 2
     await write_sizes(env, rng, 0, [4] * 8, first=29, case="inflation")
     await overflow(0, 37, 4, 2, 2)
     await write_sizes(env, rng, 0, [4] * 6, first=38, case="inflation")
     await overflow(0, 44, 4, 2, 3)
 
-    # Page 1 reaches class 1 and shrinks back to class 0 once its lines turn zero
+    # Page 1 back to class 0
     await write(env, 1, 0, line_of_size(rng, 1), case="repack_first")
     await write_sizes(env, rng, 1, [4] * 7, first=1, case="inflation")
     await overflow(1, 8, 4, 0, 1)
@@ -254,7 +254,7 @@ async def test_repack_class_changes(dut):
     await write_sizes(env, rng, 1, [1] * 7, first=9, case="inflation")
     await overflow(1, 16, 1, 1, 0)
 
-    # Pages 2 and 3 reach class 2 and shrink to classes 1 and 0
+    # Pages 2 and 3 down to classes 1 and 0
     for page, zeroed, new in ((2, range(9, 17), 1), (3, range(1, 17), 0)):
         await write(env, page, 0, line_of_size(rng, 1), case="repack_first")
         await write_sizes(env, rng, page, [4] * 7, first=1, case="inflation")
@@ -326,7 +326,7 @@ async def test_unsupported_disabled_and_out_of_range(dut):
     await env.settle()
     start = env.cycle
 
-    # Unsupported shapes get SLVERR, also to a page at or above PAGE_COUNT
+    # Unsupported shapes, in range or not
     issued = []
     for page in (1, 8, 200):
         for offset, length, size, burst in UNSUPPORTED:
@@ -338,14 +338,14 @@ async def test_unsupported_disabled_and_out_of_range(dut):
     for transaction in issued:
         expect_resp(env, transaction, SLVERR)
 
-    # A supported request to a page at or above PAGE_COUNT gets DECERR
+    # Pages at or above PAGE_COUNT
     issued = [env.read(line_addr(page, 1)) for page in (8, 9, 1 << 20)]
     issued += [env.write_line(line_addr(page, 1), random_line(rng)) for page in (8, (1 << 28) - 1)]
     await env.wait(issued)
     for transaction in issued:
         expect_resp(env, transaction, DECERR)
 
-    # With ENABLE 0 every request gets SLVERR, in range or not
+    # ENABLE at 0
     await env.reg_write("CTRL", COMP_EN)
     issued = [env.read(line_addr(page, 0)) for page in (1, 8)]
     issued += [env.write_line(line_addr(page, 0), random_line(rng)) for page in (1, 8)]
@@ -362,10 +362,38 @@ async def test_unsupported_disabled_and_out_of_range(dut):
 
 
 @cocotb.test()
+async def test_enable_cleared_with_requests_open(dut):
+    env, rng = await started(dut)
+    await write_sizes(env, rng, 1, [2, 3, 4])
+    await env.flush_and_check()
+
+    # Requests accepted before ENABLE falls are performed, later ones get SLVERR
+    env.hold_downstream(["ar"])
+    before = [env.read(line_addr(1, line), identifier=line) for line in range(3)]
+    before.append(env.write_partial(line_addr(1, 0) + 8, 0x42 << 64, identifier=4, size=3))
+    await env.cycles(50)
+    if any(transaction.handshake_cycle is None for transaction in before):
+        env.error("requests to a cached page were not accepted with only the downstream AR held")
+    await env.reg_write("CTRL", COMP_EN)
+    after = [env.read(line_addr(1, 1), identifier=5), env.write_line(line_addr(1, 5), random_line(rng), 6),
+             env.write_partial(line_addr(1, 2) + 4, 0x17 << 32, identifier=7, size=2)]
+    await env.cycles(50)
+    env.hold_downstream(["ar"], held=False)
+    await env.wait(before + after)
+    for transaction in before:
+        expect_resp(env, transaction, OKAY)
+    for transaction in after:
+        expect_resp(env, transaction, SLVERR)
+    await env.reg_write("CTRL", ENABLE | COMP_EN)
+    await env.read_back([line_addr(1, line) for line in range(6)])
+    await env.finish()
+
+
+@cocotb.test()
 async def test_apb_refusals(dut):
     env, rng = await started(dut, pages=2048)
 
-    # Offsets outside the map, and configuration registers while enabled
+    # Unmapped offsets, registers while enabled
     for offset in (0x034, 0x0B0, 0x0FC, 0x11C, 0x180, 0x224, 0xFFC):
         await env.reg_write(offset, 1)
         await env.reg_read(offset)
@@ -373,7 +401,7 @@ async def test_apb_refusals(dut):
         await env.reg_write(name, 0x40, apply=name != "FL_COUNT0")
     await env.check_registers()
 
-    # CMD and the configuration registers while a FORMAT runs
+    # Writes during FORMAT
     await env.reg_write("CTRL", COMP_EN)
     await env.reg_write("CMD", CMD_FORMAT)
     await env.reg_write("CMD", CMD_FLUSH)
@@ -638,7 +666,7 @@ async def test_pool_empty(dut):
     await write(env, 0, 0, line_of_size(rng, 1), case="repack_first")
     await write_sizes(env, rng, 0, [1] * 7, first=1, case="inflation")
 
-    # A narrow write to an unmapped page and an overflow of a mapped page find no block
+    # No block for either write
     first = env.write_partial(line_addr(1, 5) + 0x24, 0xA5 << 32, size=2)
     await env.wait([first])
     expect_resp(env, first, SLVERR)
@@ -648,7 +676,7 @@ async def test_pool_empty(dut):
     await env.check_registers()
     await env.clear_error_log()
 
-    # A pushed block lets both through
+    # Pushes let both through
     await env.give_blocks(0, 1, first=1)
     await write(env, 0, 8, line_of_size(rng, 1), case="repack")
     await env.give_blocks(0, 1, first=2)
@@ -699,7 +727,7 @@ async def test_old_block_dropped_on_full_list(dut):
 async def test_free_list_transfer_errors(dut):
     env, rng = await started(dut, pages=32, blocks=(40, 0, 0, 0), spare=32, enable=False)
 
-    # The first refill after ENABLE fails, and loses the numbers of its beat
+    # Failed refill
     fault = env.inject("read", FL_BASE[0], FL_BASE[0] + 4 * 40, count=1)
     await env.reg_write("CTRL", ENABLE | COMP_EN)
     await env.settle()
@@ -716,7 +744,7 @@ async def test_free_list_transfer_errors(dut):
     await env.wait([env.write_line(line_addr(page, 0), line_of_size(rng, 1), identifier=page) for page in range(4)])
     await env.flush_and_check()
 
-    # A spill fails while pushes fill the cache
+    # Failed spill
     before = set(env.model.free[0])
     fault = env.inject("write", FL_BASE[0], FL_BASE[0] + 4 * 72, count=1)
     pushed = await env.give_blocks(0, 24, first=64)
@@ -769,7 +797,7 @@ async def test_error_log_keeps_first(dut):
         env.error(f"ERR_INFO reads {info}, expected DATA_READ with VALID and OVERFLOW")
     await env.check_registers()
 
-    # Clearing VALID empties the log, IRQ_STATUS keeps its bits until written
+    # Log and status bits cleared
     await env.reg_write("ERR_INFO", ERR_VALID)
     await env.check_registers()
     await env.reg_write("IRQ_STATUS", IRQ_ERROR)
@@ -777,7 +805,7 @@ async def test_error_log_keeps_first(dut):
     await env.reg_write("IRQ_STATUS", IRQ_POOL_EMPTY)
     await env.check_registers()
 
-    # The next error is logged afresh
+    # Next error logged afresh
     await write(env, 3, 0, random_line(rng), case="pool_empty")
     await env.check_registers()
     await env.clear_error_log()
@@ -877,7 +905,7 @@ async def test_data_queues_full_with_memory_stalled(dut):
         await write_sizes(env, rng, page, [4] * 8)
     await env.flush_and_check()
 
-    # Line writes with W held, then line reads with R held
+    # Writes with W held, reads with R held
     for channel in ("w", "r"):
         env.hold_downstream([channel])
         issued = []
@@ -935,10 +963,11 @@ async def test_free_list_empty_and_refilling(dut):
     await env.wait([env.read(line_addr(page, 0)) for page in range(10)])
     await env.settle()
 
-    # The first pop asks for a refill, which waits at the held AR until the cache runs dry and a write
+    # The refill that the first pop asks for is held at the AR, so the cache runs dry and the next write
     # waits for the refill
     env.hold_downstream(["ar"])
-    first = [await write(env, page, 0, line_of_size(rng, 4), case="repack_first") for page in range(8)]
+    for page in range(8):
+        await write(env, page, 0, line_of_size(rng, 4), case="repack_first")
     waiting = env.write_line(line_addr(8, 0), line_of_size(rng, 4))
     await env.cycles(200)
     if waiting.on_done.is_set():
@@ -954,7 +983,5 @@ async def test_free_list_empty_and_refilling(dut):
     await env.clear_error_log()
     await env.give_blocks(0, 8, first=24)
     await env.wait([env.write_line(line_addr(page, 0), line_of_size(rng, 4)) for page in range(24, 32)])
-    if len(first) != 8:
-        env.error("the first writes did not all complete")
     await env.read_back([line_addr(page, 0) for page in range(32)])
     await env.finish()
