@@ -343,6 +343,7 @@ Limits
 - The specification gives no address for a refused FL_PUSH, so that address is not compared. A FREE_LIST address is accepted anywhere in the failing beat, because the memory model sees the first strobed word of a spill. A repack error's address is accepted anywhere in the injected range.
 - An old block dropped on a full list is seen only in test_old_block_dropped_on_full_list, which breaks the rule of the specification on purpose. We read "a list that already holds FL_CAP numbers" as FL_COUNT + FL_CACHED, as for FL_PUSH.
 - The specification does not say how an FL_COUNT write combines with a transfer of the list in flight. test_fl_count_written_as_spill_starts fails only a write that completes before the spill shows at the port.
+- The full-queue tests of mcc_plan size their traffic from the controller's package (8 metadata MSHRs, 4 write-back slots, 128 metadata sets of 4 ways), which the specification leaves open. From the ports they show that requests wait while a queue is full and complete once it drains, not that a queue holds exactly its size.
 - A push is refused past FL_CAP when FL_COUNT + FL_CACHED would exceed FL_CAP. The specification says "the list", which we read as all its free blocks.
 - Whether an entry whose write-back failed stays cached is not specified, so test_md_writeback_error resets the controller before it reads the page again. It changes the page in place only, because after a failed write-back of a repacked page the specification treats the page as lost.
 - A request accepted in the cycle that completes a CMD or CTRL write is taken as accepted before the write.
