@@ -238,12 +238,23 @@ PNR_SET_W := 9
 PNR_DEFINES := COO_SET_W=$(PNR_SET_W)
 PNR_UNIT_LIST := syn/units/units.f
 PNR_DIR := $(BUILD)/pnr
-PNR_SYNTH_DIR := $(PNR_DIR)/synth
-PNR_NETLIST := $(PNR_SYNTH_DIR)/$(TOP).v
 PNR_CORES ?= 4
 PNR_UNIT_CORES ?= 2
 PNR_EQ_SECONDS ?= 1800
-NETLIST_SUITES := $(filter gl_%,$(SUITES))
+
+# Whole-block netlists for the netlist suites: the slice at 512 sets, the controller at full size.
+# Suites named gl_mcc_ run on the controller's netlist and every other gl_ suite on the slice's.
+llc_PNR_SYNTH_DIR := $(PNR_DIR)/synth
+llc_PNR_SYNTH_DEFINES := $(PNR_DEFINES)
+llc_PNR_NETLIST := $(llc_PNR_SYNTH_DIR)/$(llc_TOP).v
+llc_NETLIST_SUITES := $(filter-out gl_mcc_%,$(filter gl_%,$(SUITES)))
+mcc_PNR_SYNTH_DIR := $(PNR_DIR)/mcc_synth
+mcc_PNR_SYNTH_DEFINES :=
+mcc_PNR_NETLIST := $(mcc_PNR_SYNTH_DIR)/$(mcc_TOP).v
+mcc_NETLIST_SUITES := $(filter gl_mcc_%,$(SUITES))
+PNR_SYNTH_DIR := $($(BUILD_BLOCK)_PNR_SYNTH_DIR)
+PNR_NETLIST := $($(BUILD_BLOCK)_PNR_NETLIST)
+NETLIST_SUITES := $($(BUILD_BLOCK)_NETLIST_SUITES)
 
 # $(1) unit: its folders and the reduced-size definition where it applies
 pnr_unit_dir = $(PNR_DIR)/$(1)
@@ -319,13 +330,13 @@ pnr-eq-%:
 		if [ $$rc = 0 ]; then echo "equivalence: the routed netlist of $* equals the RTL"; \
 		else echo "equivalence: $* failed with exit $$rc (only 0 is a proof), see $(call pnr_unit_dir,$*)/eq/check.log"; exit 1; fi
 
-# The netlist suites run on the whole slice, synthesized at 512 sets.
+# The netlist suites of a block run on the whole block, synthesized as make synth does it, with the
+# slice at 512 sets.
 pnr-synth:
-	@test "$(BUILD_BLOCK)" = llc || { echo "pnr: only the slice has a layout flow (syn/config.mk)"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
 	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "pnr: missing $$lib"; exit 1; }; done
 	@rm -rf $(PNR_SYNTH_DIR) && mkdir -p $(PNR_SYNTH_DIR)
-	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(PNR_SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(PNR_CORES),rst_n,$(PNR_DEFINES))
+	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(PNR_SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(PNR_CORES),rst_n,$($(BUILD_BLOCK)_PNR_SYNTH_DEFINES))
 	@$(call synth_summary,$(TOP),$(PNR_SYNTH_DIR))
 
 # TESTS
@@ -388,7 +399,7 @@ suite-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@for list in $(SUITE_FILELISTS); do test -f $$list || { echo "$(SUITE): missing $$list" >&2; exit 1; }; \
 		$(call absolute_list,$$list); done > $(RUN_DIR)/sources.f
-	@for source in $(SUITE_SOURCES); do test -f $$source || { echo "$(SUITE): missing $$source$(if $(filter gl_%,$(SUITE)), (run make pnr-synth first))" >&2; exit 1; }; \
+	@for source in $(SUITE_SOURCES); do test -f $$source || { echo "$(SUITE): missing $$source$(if $(filter gl_%,$(SUITE)), (run make pnr-synth$(if $(filter gl_mcc_%,$(SUITE)), BLOCK=mcc) first))" >&2; exit 1; }; \
 		echo $(CURDIR)/$$source; done >> $(RUN_DIR)/sources.f
 	@for model in $(SUITE_CELL_MODELS); do test -f $$model || { echo "$(SUITE): missing $$model" >&2; exit 1; }; \
 		echo $$model; done >> $(RUN_DIR)/sources.f

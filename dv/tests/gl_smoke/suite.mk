@@ -1,7 +1,7 @@
 # The synthesized netlist of make pnr, at its reduced set count, with the kit's cell models.
 SUITE_TOPLEVEL := coo_llc
 SUITE_FILELISTS := rtl/ram/models.f
-SUITE_SOURCES := $(PNR_NETLIST)
+SUITE_SOURCES := $(llc_PNR_NETLIST)
 SUITE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 SUITE_TEST_MODULES := test_gl_smoke
