@@ -677,7 +677,7 @@ The longest single jobs are the simulation of top_capacity (5.3 min under the si
 Netlist simulation
 ------------------
 
-The suite ``gl_smoke`` runs one top-level test on the netlist that ``make pnr`` synthesizes at 512 sets, with the platform's ASAP7 cell models and our own models of the RAM macros. Suites named ``gl_`` stay out of ``make test`` and ``make coverage``, and ``make pnr`` runs them after the layout. Once ``make pnr-synth`` has written the netlist, ``make test-gl_smoke`` runs the suite alone.
+The suite ``gl_smoke`` runs one top-level test on the netlist that ``make pnr`` synthesizes at 512 sets, with the platform's ASAP7 cell models and our own models of the RAM macros. Suites named ``gl_`` stay out of ``make test`` and ``make coverage``, and ``make pnr`` runs them after the layout. Once ``make pnr-synth`` has written the netlist, ``make test-gl_smoke`` runs the suite alone. Suites named ``gl_mcc_`` run on the controller's netlist of ``make pnr-synth BLOCK=mcc`` instead, as Cooma-MCC verification describes under Netlist simulation.
 
 - The netlist starts from unknown values in four-state simulation, with the specify blocks of the cell models off, so it runs at zero delay. The clock starts low, so that its first edge already samples the reset.
 - From the second edge of reset on, every control output must be known at every edge: VALID and READY of the ten AXI channels, PREADY, PSLVERR and irq. The environment's own checks of the READY outputs during reset and initialization also hold.

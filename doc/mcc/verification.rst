@@ -355,6 +355,102 @@ Other seeds run as, for example, ``make test-mcc_random RANDOM_SEEDS="4 5 6 7 8 
 
 Not run: the suites under Verilator (``SIM=verilator``) for line, branch and cover-point coverage, and mutants against these suites.
 
+Netlist simulation
+------------------
+
+The suite ``gl_mcc_smoke`` runs the controller's synthesized netlist with the platform's ASAP7 cell models and our own models of the RAM macros. ``make pnr-synth BLOCK=mcc`` writes the netlist into ``build/pnr/mcc_synth/``, at full size and with the same libraries, macros, script and constraints as ``make synth BLOCK=mcc``, and ``make test-gl_mcc_smoke`` then runs the suite. Like the slice's ``gl_smoke`` it stays out of ``make test`` and ``make coverage``. Suites named ``gl_mcc_`` run on the controller's netlist and every other ``gl_`` suite on the slice's.
+
+- The netlist starts from unknown values in four-state simulation, with no random two-state start and with the specify blocks of the cell models off, so it runs at zero delay. The clock starts low, so that its first edge already samples the reset.
+- The testbench is the one of the RTL suites, and expected values come from the reference model. The checker modules are not bound, because the netlist is flat.
+
+The suite lists the control outputs by name from the port list of ``coo_mcc``, and each must be 0 or 1 at every edge that samples ``rst_n`` high. The second test checks the ID, RESP and LAST outputs only while their VALID is high, as AXI requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Outputs
+     - Checked after reset
+   * - Upstream AXI
+     - ``s_axi_awready``, ``s_axi_wready``, ``s_axi_bvalid``, ``s_axi_arready``, ``s_axi_rvalid``
+     - at every edge
+   * - Upstream AXI
+     - ``s_axi_bid``, ``s_axi_bresp``, ``s_axi_rid``, ``s_axi_rresp``, ``s_axi_rlast``
+     - at every edge in the first test, with VALID in the second
+   * - Downstream AXI
+     - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``
+     - at every edge
+   * - Downstream AXI
+     - ``m_axi_awid``, ``m_axi_wlast``, ``m_axi_arid``
+     - at every edge in the first test, with VALID in the second
+   * - APB
+     - ``s_apb_pready``, ``s_apb_pslverr``, ``s_apb_prdata``
+     - at every edge
+   * - Interrupt
+     - ``irq``
+     - at every edge
+
+The environment's own checks also hold: READY on AR, AW and W and PREADY low during reset, RREADY and BREADY at 1, and the downstream burst forms. Address, data, strobe and burst-form outputs are checked at their handshakes only.
+
+.. list-table:: gl_mcc_smoke
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_controls_known_from_reset
+     - From the unknown start, reset is held for 8 cycles. The controller then idles for 300 cycles, past the 256 cycles of the metadata cache walk, every readable register and one unmapped offset are read against the model's reset values and PSLVERR, and a read and a write with ENABLE at 0 must get SLVERR
+   * - test_short_traffic
+     - After a second reset, 4 pages are set up with 16 blocks in each free list, followed by FORMAT and ENABLE. Eight writes of lines of 1, 2 and 3 segments, raw lines and zero lines go to three pages, then a compressed line is rewritten raw and a raw line zero. Every written line is read back with a never-written line of a mapped page and a line of an unmapped page. The test ends with the registers at rest, a FLUSH with ENABLE cleared and the memory image check
+
+Results
+~~~~~~~
+
+We ran ``make pnr-synth BLOCK=mcc PNR_CORES=2`` and then ``make test-gl_mcc_smoke`` (seed 11) on the RTL of this round. Synthesis passed in 9.7 min on 2 threads with the figures of ``make synth BLOCK=mcc`` on the same RTL: 374,792 cells with 4 + 34 + 12 macros, 69,533 registers and +400.9 ps worst setup slack in the report. The suite took 7 s to build and 682 s to run on 2 threads, so the traffic was not shortened.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Cycles
+     - Run time
+   * - test_controls_known_from_reset
+     - fails, listed in the known issues
+     - 408
+     - 230 s, with the settling of the unknown values at time zero
+   * - test_short_traffic
+     - pass
+     - 1,118
+     - 421 s
+
+Every VALID, READY and APB output and ``irq`` was known at every edge after reset in both tests, and every other check of the first test passed. Eight outputs were unknown from the first edge after reset until the first transfer of their channel. We traced each back through the netlist to a flip-flop with an enable and no reset, whose RTL register is loaded only with a transfer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Register in the netlist
+     - Loaded when
+   * - ``s_axi_bid``, ``s_axi_bresp``
+     - ``u_frontend.u_bret.s_axi_bid``, ``s_axi_bresp``
+     - a B response is granted
+   * - ``s_axi_rid``, ``s_axi_rresp``, ``s_axi_rlast``
+     - ``u_frontend.u_rret.s_axi_rid``, ``s_axi_rresp``, ``s_axi_rlast``
+     - an R beat is loaded
+   * - ``m_axi_awid``
+     - ``u_axi_master.m_axi_awid``
+     - an AW is taken
+   * - ``m_axi_wlast``
+     - ``u_axi_master.m_axi_wlast``
+     - a W beat is taken
+   * - ``m_axi_arid``
+     - ``u_axi_master.m_axi_arid``
+     - an AR is loaded
+
+AXI lets these outputs take any value while VALID is low, and no VALID was unknown, so the second test passes. The first test stays in the known issues until the registers are reset or the check is settled against AXI. The RTL suites start from random two-state values and cannot see this. The same two tests on the RTL, started from unknown values without the random start, gave the same eight outputs, the same results and the same simulated times.
+
+Not covered by the suite: timing (the netlist runs at zero delay), the checker modules, a start from unknown values for the second test (it begins after the first test's reset), and a routed netlist, because the controller has no layout yet.
+
 Formal proofs
 -------------
 

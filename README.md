@@ -185,7 +185,7 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 
 - `rtl/coo_mcc.f` lists the product sources in compile order, and `rtl/coo_mcc_chk.f` the checker modules. The RAM wrappers and their macro models are the slice's.
 - `include/coo_mcc_regs.h` gives the register offsets and field masks. `make lint` checks it against the register map of `doc/mcc/interface.rst`.
-- `make lint`, `make elab` and `make test` cover both blocks. `make lint BLOCK=mcc`, `make elab BLOCK=mcc` and `make synth BLOCK=mcc` take the controller alone.
+- `make lint`, `make elab` and `make test` cover both blocks. `make lint BLOCK=mcc`, `make elab BLOCK=mcc`, `make synth BLOCK=mcc` and `make pnr-synth BLOCK=mcc` take the controller alone.
 
 ### Measured results
 
@@ -207,7 +207,8 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 |---|---|
 | Review tests to be settled | Two directed tests of the design review stay in the known issues (`dv/known_issues.txt`). One expects the free count after a failed refill from the reference model's own list order, which is not the order the controller refills in, and the other gives a class more blocks than FL_CAP, which the specification now forbids. Both are test and model work, with no RTL fault shown |
 | Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
-| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only), the layout of the controller, the netlist test, and the release as 1.0 |
+| Unknown outputs after reset | Started from unknown values, the controller's netlist leaves reset with `s_axi_bid`, `s_axi_bresp`, `s_axi_rid`, `s_axi_rresp`, `s_axi_rlast`, `m_axi_awid`, `m_axi_wlast` and `m_axi_arid` unknown until the first transfer of their channel, because their registers have an enable and no reset. AXI lets them take any value while VALID is low, and the netlist test that requires them known at every edge stays in the known issues (`dv/known_issues.txt`). Every VALID, READY and APB output is known |
+| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only), the layout of the controller, and the release as 1.0 |
 
 ## Getting started
 
@@ -225,7 +226,7 @@ make formal
 
 `make venv` installs the packages of `dv/scripts/requirements.txt` from the Python package index, and every simulation target needs them. Each of these steps took under two minutes on a fresh clone on the 8-core build machine.
 
-`make lint`, `make elab` and `make test` cover both blocks, and `BLOCK=llc` or `BLOCK=mcc` takes one of them for lint, elab and synth. `make test` runs every suite but the netlist suite. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
+`make lint`, `make elab` and `make test` cover both blocks, and `BLOCK=llc` or `BLOCK=mcc` takes one of them for lint, elab and synth. `make test` runs every suite but the netlist suites. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
 
 `make pnr` lays the slice out unit by unit, because the whole slice has about 490,000 cells and 420 macros, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. `make pnr` then runs the netlist test on the whole slice synthesized at 512 sets. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout) gives the floorplans, the figures of every unit and those of the whole-slice rounds.
 
@@ -235,7 +236,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 
 - 15 top-level suites (`dv/tests/top_*`) run the whole slice under the simulator with the checker modules bound, from a random initial state with a fixed seed. Seeds 4 to 35 of the random suite with 12,000 requests each, outside CI, passed on the current RTL (`make test-top_random`, doc/verification.rst).
 - 7 unit suites (`dv/unit`) test the tag pipeline, the data controller, the compaction engine, the segment allocator, the compressor, the decompressor and the register block on their own.
-- The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`.
+- The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`. `gl_mcc_smoke` runs the controller's netlist at full size from unknown values, with `make test-gl_mcc_smoke` after `make pnr-synth BLOCK=mcc` (Cooma-MCC verification, Netlist simulation).
 - `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, the compaction layout over all 4 line entries of an 8-segment set and on four of the shipped 32 at a time, and one whole compaction pass (layout, set buffer and pointer update) at 8 segments in a bounded proof of depth 16. For the controller it proves the locate and placement logic at 8 lines per page and one free list at a small size.
 - `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`), and two of the controller's page, repack and free-list protocol (`doc/mcc/models.rst`).
 - `make coverage` runs the slice's suites under Verilator for line, branch and cover-point coverage. The controller's coverage is not measured yet.
