@@ -177,9 +177,17 @@ module coo_mcc_axi_master
     end
   end
 
+  // The IDs and WLAST are reset too, so that they are known from reset on and not only with VALID.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_arid <= '0;
+    end else if (ar_load && |ar_request) begin
+      m_axi_arid <= {ar_pick, ar_id[ar_pick]};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (ar_load && |ar_request) begin
-      m_axi_arid   <= {ar_pick, ar_id[ar_pick]};
       m_axi_araddr <= ar_addr[ar_pick];
       m_axi_arlen  <= 8'(ar_len[ar_pick]);
     end
@@ -222,8 +230,15 @@ module coo_mcc_axi_master
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_awid <= '0;
+    end else if (aw_take) begin
+      m_axi_awid <= {aw_pick, aw_id[aw_pick]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (aw_take) begin
-      m_axi_awid   <= {aw_pick, aw_id[aw_pick]};
       m_axi_awaddr <= aw_addr[aw_pick];
       m_axi_awlen  <= 8'(aw_len[aw_pick]);
       order_client[order_tail] <= aw_pick;
@@ -261,10 +276,17 @@ module coo_mcc_axi_master
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_wlast <= 1'b0;
+    end else if (w_take) begin
+      m_axi_wlast <= w_burst_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (w_take) begin
       m_axi_wdata <= w_data[w_client];
       m_axi_wstrb <= w_strb[w_client];
-      m_axi_wlast <= w_burst_end;
     end
   end
 

@@ -52,11 +52,20 @@ module coo_mcc_fe_bret
     end
   end
 
+  // ID and response are reset too, so that they are known from reset on and not only with BVALID.
   always_ff @(posedge clk) begin
-    if (open && |grant) begin
+    if (!rst_n) begin
+      s_axi_bid   <= '0;
+      s_axi_bresp <= '0;
+    end else if (open && |grant) begin
       s_axi_bid   <= pick_id;
       s_axi_bresp <= pick_resp;
-      out_tag     <= pick_tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open && |grant) begin
+      out_tag <= pick_tag;
     end
   end
 

@@ -119,19 +119,30 @@ module coo_mcc_fe_rret
     end
   end
 
-  // Beats past the second of an error burst are zero like the first two.
+  // ID, response and LAST are reset too, so that they are known from reset on and not only with RVALID.
   always_ff @(posedge clk) begin
-    if (load_next) begin
+    if (!rst_n) begin
+      s_axi_rid   <= '0;
+      s_axi_rresp <= '0;
+      s_axi_rlast <= 1'b0;
+    end else if (load_next) begin
       s_axi_rid   <= burst_id;
       s_axi_rresp <= burst_resp;
       s_axi_rlast <= burst_beat == burst_len;
-      s_axi_rdata <= burst_zero ? '0 : burst_rest;
-      out_tag     <= burst_tag;
-      burst_beat  <= burst_beat + 1'b1;
     end else if (load_new) begin
       s_axi_rid   <= pick_id;
       s_axi_rresp <= pick_resp;
       s_axi_rlast <= pick_len == '0;
+    end
+  end
+
+  // Beats past the second of an error burst are zero like the first two.
+  always_ff @(posedge clk) begin
+    if (load_next) begin
+      s_axi_rdata <= burst_zero ? '0 : burst_rest;
+      out_tag     <= burst_tag;
+      burst_beat  <= burst_beat + 1'b1;
+    end else if (load_new) begin
       s_axi_rdata <= pick_half ? pick_line[LINE_W-1:AXI_DATA_W] : pick_line[AXI_DATA_W-1:0];
       out_tag     <= pick_tag;
       burst_tag   <= pick_tag;
