@@ -276,7 +276,7 @@ The register block is an APB4 slave with a 12-bit address and 32-bit registers a
    * - 0x004
      - VERSION
      - RO
-     - 0x00000001
+     - 0x00010000
      - [31:16] MAJOR, [15:0] MINOR
    * - 0x008
      - CTRL

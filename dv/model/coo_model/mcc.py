@@ -163,7 +163,7 @@ def _class_registers():
 
 REGISTERS = (
     Register(0x000, "ID", "RO", 0x434F4D43, 0xFFFFFFFF),
-    Register(0x004, "VERSION", "RO", 0x00000001, 0xFFFFFFFF),
+    Register(0x004, "VERSION", "RO", 0x00010000, 0xFFFFFFFF),
     Register(0x008, "CTRL", "RW", 0, 0x3),
     Register(0x00C, "CMD", "WO", 0, 0x3),
     Register(0x010, "STATUS", "RO", 0, 0x3),

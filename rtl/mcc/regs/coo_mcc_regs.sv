@@ -28,7 +28,7 @@ module coo_mcc_regs
 
   // REGISTER MAP
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h434F_4D43;  // "COMC"
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0000_0001;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
   localparam int unsigned MD_BASE_LSB = 6;
   localparam int unsigned FL_BASE_LSB = 5;
   localparam int unsigned ADDR_HI_W = MEM_ADDR_W - APB_DATA_W;

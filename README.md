@@ -122,7 +122,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 
 Cooma-MCC sits between the last-level caches (or any AXI4 master) and the memory controller and keeps main memory compressed. Upstream it behaves as plain memory of 64-byte lines. Downstream it keeps, for every 4 KiB page, a 64-byte metadata entry and one block of 512 B, 1 KiB, 2 KiB or 4 KiB that holds the page's lines in the slice's encodings. A line that grows is rewritten in place while it fits its slot, then moves to an inflation slot at the top of the block, and a page that overflows is repacked into a fresh block of the class its packed lines need. Free blocks come from four free lists that software sets up in memory.
 
-The controller is not released yet. The VERSION register reads major 0, minor 1 (0x00000001).
+Release 1.0. The VERSION register reads major 1, minor 0 (0x00010000).
 
 ### Block diagram
 
@@ -207,7 +207,7 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 |---|---|
 | Review tests to be settled | Two directed tests of the design review stay in the known issues (`dv/known_issues.txt`). One expects the free count after a failed refill from the reference model's own list order, which is not the order the controller refills in, and the other gives a class more blocks than FL_CAP, which the specification now forbids. Both are test and model work, with no RTL fault shown |
 | Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
-| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only), the layout of the controller, the netlist test, and the release as 1.0 |
+| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only), the layout of the controller and the netlist test |
 
 ## Getting started
 
