@@ -43,7 +43,7 @@ mcc_CHECKER_LIST := rtl/coo_mcc_chk.f
 mcc_LINT_WAIVERS := rtl/lint/coo_llc.vlt $(filter-out %_unit.vlt,$(sort $(wildcard rtl/lint/coo_mcc*.vlt)))
 mcc_REGS_DOC := doc/mcc/interface.rst
 mcc_REGS_HEADER := include/coo_mcc_regs.h
-mcc_REGS_OPTIONS := --prefix COO_MCC_ --index c=4
+mcc_REGS_OPTIONS := --prefix COO_MCC_ --index c=4 --rtl rtl/mcc/regs/coo_mcc_regs.sv
 mcc_UNITS := coo_mcc_frontend coo_mcc_meta coo_mcc_datapath coo_mcc_axi_master coo_mcc_repack coo_mcc_alloc \
 	coo_mcc_regs
 

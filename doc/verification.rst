@@ -646,7 +646,9 @@ Continuous integration
 
 ``make elab`` reads the design with the synthesis front end, which refuses latches, loops, undriven and multiply driven nets. It fails as well on any warning of that front end that ``ELAB_WAIVED`` in the Makefile does not list with its reason, and none is listed.
 
-``make lint`` ends with ``dv/scripts/check_regs_header.py``, which compares the C header ``include/coo_llc_regs.h`` with the register map table in the section Registers of the interface specification. It reads offsets, field positions, access types and reset values from the table, and offsets, ``_SHIFT`` and ``_MASK`` pairs and value constants from the header. The step fails on every difference, on a mask that is not contiguous, on two registers at one offset and on a table row or ``#define`` that it cannot parse. A header field named by a prefix that several registers share (``COO_LLC_IRQ_FILL_ERR_MASK`` for IRQ_STATUS and IRQ_ENABLE) must match the field in each of them. The unit test ``test_register_table`` of the regs suite reads the same table through the script, checks the reset value of every register and writes and reads back every writable field of the register block. The same step compares ``include/coo_mcc_regs.h`` with the register map of the compression controller's interface specification. Its rows that repeat per class (offset ``0x100 + 0x20 c``, name ``FL_CAP[c]``) are read for classes 0 to 3 and must appear in the header as a macro of the class (``COO_MCC_FL_CAP(c)``).
+``make lint`` ends with ``dv/scripts/check_regs_header.py``, which compares the C header ``include/coo_llc_regs.h`` with the register map table in the section Registers of the interface specification. It reads offsets, field positions, access types and reset values from the table, and offsets, ``_SHIFT`` and ``_MASK`` pairs and value constants from the header. The step fails on every difference, on a mask that is not contiguous, on two registers at one offset and on a table row or ``#define`` that it cannot parse. A header field named by a prefix that several registers share (``COO_LLC_IRQ_FILL_ERR_MASK`` for IRQ_STATUS and IRQ_ENABLE) must match the field in each of them. The unit test ``test_register_table`` of the regs suite reads the same table through the script, checks the reset value of every register and writes and reads back every writable field of the register block. The same step compares ``include/coo_mcc_regs.h`` with the register map of the compression controller's interface specification. Its rows that repeat per class (offset ``0x100 + 0x20 c``, name ``FL_CAP[c]``) are read for classes 0 to 3 and must appear in the header as a macro of the class (``COO_MCC_FL_CAP(c)``). Every named value of a field wider than one bit must have its constant in the header (``COO_MCC_ERR_INFO_CODE_FREE_LIST``), while a one-bit field is given by its mask alone.
+
+For the controller the step also reads the register block ``rtl/mcc/regs/coo_mcc_regs.sv``. The offsets that its ``decode`` function selects, with the wildcard bits of the per-class labels expanded, must be exactly the offsets of the table, each selecting the register of its row. Every ``NAME_VALUE`` constant of the block must equal the reset value of register NAME in the table, and a read-only register with a nonzero reset (ID and VERSION) must have such a constant. The reset values of the other registers are not read from the RTL, because they are reset by assignments of zero, and the unit test ``test_reset_values`` of the mcc_regs suite reads them at the APB port. The slice's register block builds VERSION from two package constants and is not compared this way.
 
 We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on the 8-core build machine, while an equivalence check finished beside it in the first minute. The run started with no Verilator model, no simulator build and no Python environment, and took 16.5 minutes from the package install to the end of ``mutants``. No run on fewer cores has been timed, so no figure is given for one. The table is of that release run. The tests and proofs added since are timed in their own sections.
 

@@ -432,6 +432,7 @@ def compare(registers, defines, header="header", unparsed=(), prefix=PREFIX):
     by_name = {register.name: register for register in registers}
     problems = []
     found = set()  # (register, field) pairs the header gives
+    values_found = set()  # (register, field, meaning) of the value constants the header gives
     positions = {}  # (register, field) -> {"SHIFT": (value, line), "MASK": ...}
 
     def fail(line, text):
@@ -505,7 +506,10 @@ def compare(registers, defines, header="header", unparsed=(), prefix=PREFIX):
                     meanings = [meaning for meaning in item.values if spelled(word, meaning)]
                     if not meanings:
                         fail(line, f"{full}: {register}.{item.name} has no value named {word} in the document")
-                    elif value != item.values[meanings[0]]:
+                        matched = True
+                        break
+                    values_found.add((register, item.name, meanings[0]))
+                    if value != item.values[meanings[0]]:
                         fail(line, f"{full} is {value}, the document gives {item.values[meanings[0]]}"
                                    f" for {meanings[0]}")
                     matched = True
@@ -567,6 +571,139 @@ def compare(registers, defines, header="header", unparsed=(), prefix=PREFIX):
             elif not item.name and item.width < REGISTER_BITS and (register.name, "") not in found:
                 problems.append(f"{header}: no _SHIFT and _MASK for the [{item.msb}:{item.lsb}] field"
                                 f" of {register.name}")
+            # A register that repeats another's fields takes its value constants from that register. A
+            # one-bit field is given by its mask alone, so its values need no constant.
+            if register.same_as or item.width == 1:
+                continue
+            for meaning, value in item.values.items():
+                if (register.name, item.name, meaning) not in values_found:
+                    problems.append(f"{header}: no constant for {register.name}.{item.name} value {value}"
+                                    f" ({meaning})")
+    return problems
+
+
+# REGISTER RTL
+def rtl_number(text):
+    """Value of a Verilog constant such as 32'h434F_4D43, or None when it is not a plain number."""
+    match = re.fullmatch(r"(?:\d+)?'([hdb])([0-9A-Fa-f_]+)|(\d+)", text.strip())
+    if not match:
+        return None
+    if match.group(3):
+        return int(match.group(3))
+    return int(match.group(2).replace("_", ""), {"h": 16, "d": 10, "b": 2}[match.group(1)])
+
+
+def case_offsets(label):
+    """Offsets that a case label matches, wildcard bits (?) expanded: 12'b0001_0??0_0000 gives four."""
+    match = re.fullmatch(r"(\d+)'([hb])([0-9A-Fa-f_?]+)", label)
+    if not match:
+        raise ValueError(label)
+    width, base, digits = int(match.group(1)), match.group(2), match.group(3).replace("_", "")
+    bits = digits if base == "b" else "".join("????" if digit == "?" else f"{int(digit, 16):04b}"
+                                              for digit in digits)
+    if len(bits) > width or re.search(r"[^01?]", bits):
+        raise ValueError(label)
+    offsets = [0]
+    for bit in bits.rjust(width, "0"):
+        offsets = [value * 2 + choice for value in offsets for choice in ((0, 1) if bit == "?" else (int(bit),))]
+    return offsets
+
+
+def read_rtl(path):
+    """Decoded offsets {offset: (register, line)} and reset constants {register: (value, line)} of the RTL.
+
+    The offsets come from the case labels of the function named decode, each followed by the REG_ name
+    it selects, and the constants from localparams named after a register with _VALUE.
+    """
+    path = Path(path)
+    if not path.is_file():
+        raise MapError(f"{path}: missing")
+    lines = path.read_text().splitlines()
+    problems = []
+    start = next((index for index, text in enumerate(lines)
+                  if re.match(r"\s*function\b.*\bdecode\s*\(", text)), None)
+    if start is None:
+        raise MapError(f"{path}: no function named decode")
+    end = next((index for index in range(start, len(lines)) if re.match(r"\s*endfunction\b", lines[index])), None)
+    if end is None:
+        raise MapError(f"{path}:{start + 1}: decode has no endfunction")
+    labels = []  # (line, label, text up to the next label)
+    for index in range(start, end):
+        text = re.sub(r"//.*", "", lines[index])
+        match = re.match(r"\s*([0-9]+'[hb][0-9A-Fa-f_?]+)\s*:(.*)$", text)
+        if match:
+            labels.append([index + 1, match.group(1), match.group(2)])
+        elif re.match(r"\s*default\s*:", text):
+            labels.append([index + 1, None, ""])
+        elif labels:
+            labels[-1][2] += " " + text
+        elif re.match(r"\s*[0-9]+'", text):
+            problems.append(f"{path}:{index + 1}: unparsed line {lines[index].strip()!r}")
+    decode = {}
+    for line, label, body in labels:
+        if label is None:
+            continue
+        names = sorted(set(re.findall(r"\bREG_([A-Z][A-Z0-9_]*)", body)))
+        if len(names) != 1 or names == ["NONE"]:
+            problems.append(f"{path}:{line}: case {label} does not select exactly one register")
+            continue
+        try:
+            offsets = case_offsets(label)
+        except ValueError:
+            problems.append(f"{path}:{line}: unparsed case label {label}")
+            continue
+        for offset in offsets:
+            if offset in decode:
+                problems.append(f"{path}:{line}: offset {offset:#05x} is decoded again"
+                                f" (first on line {decode[offset][1]})")
+            decode.setdefault(offset, (names[0], line))
+    if not decode:
+        problems.append(f"{path}:{start + 1}: decode selects no register")
+    constants = {}
+    for index, text in enumerate(lines):
+        match = re.match(r"\s*localparam\b.*?\b([A-Z][A-Z0-9_]*)_VALUE\s*=\s*([^;]+);", text)
+        if not match:
+            continue
+        value = rtl_number(match.group(2))
+        if value is None:
+            problems.append(f"{path}:{index + 1}: {match.group(1)}_VALUE is not a plain number")
+            continue
+        constants[match.group(1)] = (value, index + 1)
+    if problems:
+        raise MapError("\n".join(problems))
+    return decode, constants
+
+
+def compare_rtl(registers, decode, constants, rtl="RTL"):
+    """Mismatches between the document's offsets and constant resets and those of the register RTL."""
+    problems = []
+    documented = {}
+    for register in registers:
+        for copy, offset in register.instances():
+            documented[offset] = (register, copy)
+    for offset, (register, copy) in sorted(documented.items()):
+        if offset not in decode:
+            problems.append(f"{rtl}: {copy} at {offset:#05x} is not decoded")
+        elif decode[offset][0] != register.name:
+            problems.append(f"{rtl}:{decode[offset][1]}: {offset:#05x} selects REG_{decode[offset][0]},"
+                            f" the document gives {copy}")
+    for offset, (name, line) in sorted(decode.items()):
+        if offset not in documented:
+            problems.append(f"{rtl}:{line}: REG_{name} is decoded at {offset:#05x}, which the document does"
+                            " not list")
+    by_name = {register.name: register for register in registers}
+    for name, (value, line) in sorted(constants.items()):
+        register = by_name.get(name)
+        if register is None:
+            problems.append(f"{rtl}:{line}: {name}_VALUE names no register of the document")
+        elif value != register.reset:
+            problems.append(f"{rtl}:{line}: {name}_VALUE is {value:#010x}, the document gives reset"
+                            f" {register.reset:#010x}")
+    # The value of a read-only register with a nonzero reset can only come from a constant.
+    for register in registers:
+        if register.access == "RO" and register.reset and register.name not in constants:
+            problems.append(f"{rtl}: no {register.name}_VALUE constant for the reset {register.reset:#010x}"
+                            f" of read-only {register.name}")
     return problems
 
 
@@ -575,6 +712,7 @@ def main():
     parser.add_argument("--doc", default="doc/interface.rst")
     parser.add_argument("--header", default="include/coo_llc_regs.h")
     parser.add_argument("--prefix", default=PREFIX, help="prefix of every define of the header")
+    parser.add_argument("--rtl", help="register block whose decode offsets and reset constants are compared too")
     parser.add_argument("--index", action="append", default=[], metavar="LETTER=COUNT",
                         help="copies of the registers repeated per index LETTER, for example c=4")
     args = parser.parse_args()
@@ -597,15 +735,31 @@ def main():
         problems += str(error).splitlines()
     if registers is not None and defines is not None:
         problems += compare(registers, defines, args.header, unparsed, args.prefix)
+    decode = constants = None
+    if args.rtl:
+        try:
+            decode, constants = read_rtl(args.rtl)
+        except MapError as error:
+            problems += str(error).splitlines()
+        if registers is not None and decode is not None:
+            if unparsed:
+                problems.append(f"{args.rtl}: not compared, because the document has rows that did not parse"
+                                f" ({', '.join(unparsed)})")
+            else:
+                problems += compare_rtl(registers, decode, constants, args.rtl)
     problems = list(dict.fromkeys(problems))
     for problem in problems:
         print(f"registers: {problem}")
     if problems:
-        print(f"registers: {len(problems)} mismatches between {args.header} and {args.doc}")
+        checked = f"{args.header} and {args.rtl}" if args.rtl else args.header
+        print(f"registers: {len(problems)} mismatches between {checked} and {args.doc}")
         return 1
     fields = sum(len(register.fields) for register in registers)
     print(f"registers: {args.header} matches {args.doc} ({len(registers)} registers, {fields} fields,"
           f" {len(defines)} defines)")
+    if args.rtl:
+        print(f"registers: {args.rtl} decodes the offsets of {args.doc} ({len(decode)} offsets, reset constants"
+              f" of {', '.join(sorted(constants)) or 'no register'})")
     return 0
 
 
