@@ -145,8 +145,12 @@ When edits above a drawn line have moved it, the change is applied where the old
 
 The target fails on any state other than killed, except for a survivor
 proved equivalent to its source and a survivor listed in
-``dv/mutants/waivers.txt``, which holds at most two lines of the form
-``id  reason``. A survivor is proved equivalent when
+``dv/mutants/waivers.txt``, which holds lines of the form ``id  reason``.
+Each block may waive at most two rows. A row belongs to the controller
+when its file is under ``rtl/mcc/`` and to the slice otherwise, so the
+shared compressor's rows count for the slice. The target fails before any
+run on a third waiver of one block and on a waiver that names no row of
+the table. A survivor is proved equivalent when
 ``dv/mutants/equiv/ID.eqy`` sets up an eqy proof of the mutated file
 against its source and the proof passes. A survivor or a time-out that
 still needs a new test is listed in ``dv/known_issues.txt`` as
@@ -156,7 +160,9 @@ instead of failing the target.
 ``dv/scripts/prove_mutant.sh`` copies the source file and the mutated file
 into ``build/mutants/ID.equiv/`` as ``gold.sv`` and ``gate.sv`` and fills
 in three names in the template: ``@TOP@`` (the module of the row's file),
-``@SOURCES@`` (every other file of ``rtl/coo_llc.f``) and ``@RTL@``. A
+``@SOURCES@`` (every other file of the product list of the row's block,
+``rtl/coo_mcc.f`` for a file under ``rtl/mcc/`` and ``rtl/coo_llc.f``
+otherwise) and ``@RTL@``. A
 proof that uses only these follows its line into another module once the
 row's file column is updated. A proof that needs a reduced configuration
 also has ``dv/mutants/equiv/ID.sed``, which is applied to copies of all

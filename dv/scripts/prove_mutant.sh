@@ -7,12 +7,18 @@ copy=$2
 template=dv/mutants/equiv/$id.eqy
 reduce=dv/mutants/equiv/$id.sed
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
-product=rtl/coo_llc.f
 [ -f "$template" ] || { echo "prove_mutant: no proof set up for $id"; exit 2; }
 command -v eqy > /dev/null || { echo "prove_mutant: eqy not found"; exit 1; }
 
 file=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$table")
 [ -n "$file" ] && [ -f "$file" ] || { echo "prove_mutant: no file for $id in $table"; exit 1; }
+
+# The product list of the row's block: the controller's for a file under rtl/mcc/, else the slice's
+case $file in
+    rtl/mcc/*) product=rtl/coo_mcc.f ;;
+    *) product=rtl/coo_llc.f ;;
+esac
+[ -f "$product" ] || { echo "prove_mutant: $product is missing"; exit 1; }
 
 # The template names the module of the row's file and the rest of the product, so a row
 # whose line moves to another module or file needs only its file column updated.
@@ -23,8 +29,9 @@ if grep -q @TOP@ "$template"; then
 fi
 sources=
 if grep -q @SOURCES@ "$template"; then
-    grep -qxF "$file" "$product" || { echo "prove_mutant: $file is not in $product"; exit 1; }
-    sources=$(grep -vE '^[[:space:]]*(#|$)' "$product" | grep -vxF "$file" | tr '\n' ' ')
+    listed=$(sed -E -e 's|//.*||' -e 's/^[[:space:]]+|[[:space:]]+$//g' -e '/^(#|$)/d' "$product")
+    grep -qxF "$file" <<< "$listed" || { echo "prove_mutant: $file is not in $product"; exit 1; }
+    sources=$(grep -vxF "$file" <<< "$listed" | tr '\n' ' ')
 fi
 
 work=build/mutants/$id.equiv

@@ -11,6 +11,9 @@ venv=$(realpath -m "${VENV:-build/venv}")
 jobs=${JOBS:-$(nproc)}
 
 row_ids() { awk -F'\t' '!/^#/ && $1 != "id" && NF { print $1 }' "$table"; }
+row_file() { awk -F'\t' -v id="$1" '$1 == id { print $3 }' "$table"; }
+# A row belongs to the controller when its file is under rtl/mcc/, and to the slice otherwise.
+block_of() { case $1 in rtl/mcc/*) echo mcc ;; *) echo llc ;; esac; }
 
 # ONE MUTANT
 run_one() {
@@ -57,7 +60,16 @@ fi
 ids=$(if [ $# -gt 0 ]; then printf '%s\n' "$@"; else row_ids; fi)
 [ -n "$ids" ] || { echo "mutants: $table has no rows, so no mutant can run"; exit 1; }
 waived=$(awk '!/^#/ && NF { print $1 }' "$waivers" 2> /dev/null || true)
-[ "$(echo -n "$waived" | grep -c .)" -le 2 ] || { echo "mutants: more than two waivers in $waivers"; exit 1; }
+waived_blocks=
+for id in $waived; do
+    file=$(row_file "$id")
+    [ -n "$file" ] || { echo "mutants: waiver $id in $waivers names no row of $table"; exit 1; }
+    waived_blocks+="$(block_of "$file")"$'\n'
+done
+for block in llc mcc; do
+    count=$(grep -cx "$block" <<< "$waived_blocks" || true)
+    [ "$count" -le 2 ] || { echo "mutants: $count waivers of the $block block in $waivers, at most two per block"; exit 1; }
+done
 awk '!/^#/ && NF && NF < 2 { bad = 1 } END { exit bad }' "$waivers" 2> /dev/null \
     || { echo "mutants: every waiver in $waivers needs a reason"; exit 1; }
 [ -d "$venv" ] || { echo "mutants: no Python environment in $venv, run make venv"; exit 1; }
