@@ -137,7 +137,7 @@ The free list of class c is a stack of 32-bit block numbers in memory at FL_BASE
 
 A block number N on the list of class c must be a multiple of 2^c and below 2^31. Which free block a repack takes is not specified.
 
-Software sets a list up while the controller is disabled, either by writing the numbers into the stack and then FL_COUNT, or by writing them one at a time to FL_PUSH at any time. A number written to FL_PUSH that is 2^31 or more, or not a multiple of 2^c, or that would take the list past FL_CAP[c], is refused: the APB write ends with PSLVERR and the error is logged (PUSH_REFUSED). Software must give a class no more blocks in all, counting those owned by pages, than FL_CAP[c]. An old block that a repack pushes onto a list that already holds FL_CAP[c] numbers is dropped and logged as PUSH_REFUSED with the block number as address. An FL_PUSH write waits (PREADY low) while the list's cache is full and its transfer to memory is in flight.
+Software sets a list up while the controller is disabled, either by writing the numbers into the stack and then FL_COUNT, or by writing them one at a time to FL_PUSH at any time. A number written to FL_PUSH that is 2^31 or more, or not a multiple of 2^c, or that would take the list past FL_CAP[c], is refused: the APB write ends with PSLVERR and the error is logged (PUSH_REFUSED). Software must give a class no more blocks in all, counting those owned by pages, than FL_CAP[c]. An old block that a repack pushes onto a list that already holds FL_CAP[c] numbers is dropped and logged as PUSH_REFUSED with the block number as address. An FL_PUSH write holds PREADY low until the number is taken or refused, which takes at least one cycle, and longer while the list's cache is full and its transfer to memory is in flight.
 
 Upstream transfers
 ------------------
@@ -258,7 +258,7 @@ Nothing hangs on an error. Every logged error raises the ERROR interrupt status 
 Registers
 ---------
 
-The register block is an APB4 slave with a 12-bit address and 32-bit registers at word-aligned offsets. PREADY is low during reset. A transfer completes in its first access cycle, except an FL_PUSH write, which waits as described under Free lists. Bits not named read as zero.
+The register block is an APB4 slave with a 12-bit address and 32-bit registers at word-aligned offsets. PREADY is low during reset. A transfer completes in its first access cycle, except an FL_PUSH write, which waits for the allocator as described under Free lists. Bits not named read as zero.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -422,4 +422,4 @@ Interrupt and error log
 Reset
 -----
 
-The controller has one reset domain. Reset clears all control state and every register, drops every outstanding transaction on both AXI ports, and loses the cached metadata entries and cached block numbers. AXI requires both sides of each port to be reset together. Software therefore runs FLUSH before a reset and sets the free lists and counts up again after it, as memory then describes. ARREADY, AWREADY and WREADY are low during reset and for at most 256 cycles after it while the metadata cache is emptied, and PREADY is low during reset. After reset ENABLE is 0, so requests are answered with SLVERR until software enables the controller.
+The controller has one reset domain. Reset clears all control state and every register, drops every outstanding transaction on both AXI ports, and loses the cached metadata entries and cached block numbers. AXI requires both sides of each port to be reset together. Software therefore runs FLUSH before a reset and sets the free lists and counts up again after it, as memory then describes. ARREADY and AWREADY are low during reset and for at most 256 cycles after it, and PREADY is low during reset. WREADY is low during reset and afterwards rises only while an accepted AW still expects W beats, so W beats are taken from the cycle after their AW handshake. After reset ENABLE is 0, so requests are answered with SLVERR until software enables the controller.

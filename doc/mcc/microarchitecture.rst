@@ -219,7 +219,7 @@ A read is a zero read when the page is unmapped or the line's size is 0, and oth
 Repack decision and lock
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A write in the repack case is resolved in M4 in this order: replay (MRSN_REPACK_BUSY) while the engine is busy, trigger when some class at or above the needed one has a cached block, MRES_ERROR with POOL_EMPTY logged when every such list is empty with no refill in flight, and replay (MRSN_POOL_WAIT) otherwise. The trigger sets ``lock_valid`` and ``lock_page`` at the end of that cycle and passes the entry as it stands after every older operation. Lookups of the locked page are replayed with MRSN_LOCKED from M3 on. The operation directly behind a write that may trigger (repack case in M4, not locked) is treated as locked too, because it decides in the cycle the lock is set. The locked page is never an RRIP victim. The lock is cleared in M4 of the engine's RPOP_INSTALL or RPOP_UNLOCK, and ``rp_op.done`` follows one cycle later.
+A write in the repack case is resolved in M4 in this order: replay (MRSN_REPACK_BUSY) while the engine is busy, trigger when a class at or above the needed one has a cached block and every list from the needed class up to it is ``empty``, MRES_ERROR with POOL_EMPTY logged when every list from the needed class up is ``empty``, and replay (MRSN_POOL_WAIT) otherwise. A list that still has numbers in memory or a refill in flight or due is not ``empty``, so the write waits for it rather than move up to a larger class. The trigger sets ``lock_valid`` and ``lock_page`` at the end of that cycle and passes the entry as it stands after every older operation. Lookups of the locked page are replayed with MRSN_LOCKED from M3 on. The operation directly behind a write that may trigger (repack case in M4, not locked) is treated as locked too, because it decides in the cycle the lock is set. The locked page is never an RRIP victim. The lock is cleared in M4 of the engine's RPOP_INSTALL or RPOP_UNLOCK, and ``rp_op.done`` follows one cycle later.
 
 Metadata cache
 --------------
