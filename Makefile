@@ -110,7 +110,7 @@ help:
 	@echo "  make mutants          run every row of dv/mutants/mutants.tsv against its suite"
 	@echo "  make ci               lint, test, elab, coverage, formal and mutants, stopping at the first failure"
 	@echo "  make model            protocol models (not part of ci)"
-	@echo "  make formal           SymbiYosys proofs of the allocator, the set invariant and the compaction layout"
+	@echo "  make formal           SymbiYosys proofs of the allocator, the set invariant, the compaction layout, and the controller's placement and free list"
 	@echo "  make venv             Python environment in $(VENV)"
 	@echo "  make versions         versions of the team tools"
 	@echo "  make clean            remove $(BUILD)/ but the Python environment"

@@ -173,7 +173,7 @@ The front end compresses full-line writes before their lookup and runs partial w
 
 ### Using the block
 
-The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mcc/interface.rst` is the specification of everything visible at the ports, the registers and the memory image.
+The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports and no parameters. `doc/mcc/interface.rst` is the specification of everything visible at the ports, the registers and the memory image, and the table below only summarizes the ports.
 
 | Group | Signals | Use |
 |---|---|---|
@@ -183,9 +183,17 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 | APB4 slave | `s_apb_*` | register access, 12-bit address |
 | Interrupt | `irq` | level, active high |
 
-- `rtl/coo_mcc.f` lists the product sources in compile order, and `rtl/coo_mcc_chk.f` the checker modules. The RAM wrappers and their macro models are the slice's.
-- `include/coo_mcc_regs.h` gives the register offsets and field masks. `make lint` checks it against the register map of `doc/mcc/interface.rst`.
-- `make lint`, `make elab` and `make test` cover both blocks. `make lint BLOCK=mcc`, `make elab BLOCK=mcc` and `make synth BLOCK=mcc` take the controller alone.
+The files an integrator needs are listed below. None of them needs an include directory or a define.
+
+- `rtl/coo_mcc.f` lists the product sources in compile order, including the package, RAM wrappers, compressor and decompressor that the controller shares with the slice.
+- Every RAM sits behind a wrapper in `rtl/ram`. The controller needs 4 `fakeram_256x128` macros (the repack engine's page buffer), 34 `fakeregfile_128x64` (the metadata tags and entries) and 12 `fakeregfile_32x46` (the W data of the request table) from the ASAP7 platform. `rtl/ram/models.f` adds simulation models of those macros and is not part of the netlist.
+- `rtl/coo_mcc_chk.f` lists the checker modules, each of which binds itself to its unit for simulation only.
+- `include/coo_mcc_regs.h` gives the register offsets, field masks and error codes for software. `make lint BLOCK=mcc` checks it against the register map of `doc/mcc/interface.rst`, and checks the register block's decoded offsets and its ID and VERSION constants against the same table.
+- `syn/constraints.sdc` holds the clock and the port budgets that `make synth BLOCK=mcc` uses.
+
+After reset ENABLE is 0, and every request is answered with SLVERR. Software first sets MD_BASE, PAGE_COUNT and, for each class, FL_BASE, FL_CAP and FL_LOW_WATER. It fills each free list, either by writing block numbers into the stack in memory and then FL_COUNT, or one at a time through FL_PUSH, runs FORMAT on a new metadata table and then sets ENABLE and COMP_EN in CTRL. Before a reset it clears ENABLE and runs FLUSH, so that memory alone describes the compressed pages. The controller's top-level testbench sets it up the same way.
+
+`make lint BLOCK=mcc`, `make elab BLOCK=mcc` and `make synth BLOCK=mcc` take the controller alone. Its suites are those named `mcc_*` in `make help`, and each runs on its own with `make test-NAME` (`make test-mcc_basic`). `make test` runs the suites of both blocks.
 
 ### Measured results
 
@@ -196,7 +204,7 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 | Lookups with cached metadata | one per cycle | 1.000 per cycle | `make test-mcc_perf` |
 | One-beat line reads sent downstream with cached metadata | one per cycle | 0.993 per cycle over a stream of 1,024 reads, counted from the first request to the last beat | `make test-mcc_perf` |
 | Memory in use on the generated page mix | at most 1/1.7 of uncompressed | 1/2.87 (42,880 bytes for 30 pages, 20 blocks of 2 KiB) | `make test-mcc_perf` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +400.9 ps in the report, 1,104 ps period by the layout estimate; 374,792 cells with 4 + 34 + 12 macros, 69,533 registers | `make synth BLOCK=mcc` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +434.4 ps in the report, 1,091 ps period by the layout estimate; 377,797 cells with 4 + 34 + 12 macros, 69,533 registers | `make synth BLOCK=mcc` |
 | Protocol models | no error, deadlock or failed property | pass, 4.76 million states and 251 states | `make model` |
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
