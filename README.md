@@ -191,9 +191,9 @@ The files an integrator needs are listed below. None of them needs an include di
 - `include/coo_mcc_regs.h` gives the register offsets, field masks and error codes for software. `make lint BLOCK=mcc` checks it against the register map of `doc/mcc/interface.rst`, and checks the register block's decoded offsets and its ID and VERSION constants against the same table.
 - `syn/constraints.sdc` holds the clock and the port budgets that `make synth BLOCK=mcc` uses.
 
-After reset ENABLE is 0, and every request is answered with SLVERR. Software first sets MD_BASE, PAGE_COUNT and, for each class, FL_BASE, FL_CAP and FL_LOW_WATER. It fills each free list, either by writing block numbers into the stack in memory and then FL_COUNT, or one at a time through FL_PUSH, runs FORMAT on a new metadata table and then sets ENABLE and COMP_EN in CTRL. Before a reset it clears ENABLE and runs FLUSH, so that memory alone describes the compressed pages. The controller's top-level testbench sets it up the same way.
+After reset ENABLE is 0, and every request is answered with SLVERR. Software first sets MD_BASE, PAGE_COUNT and, for each class, FL_BASE, FL_CAP and FL_LOW_WATER. It fills each free list, either by writing block numbers into the stack in memory and then FL_COUNT, or one at a time through FL_PUSH, runs FORMAT unless the metadata table in memory was written by a FLUSH before the reset, and then sets ENABLE and COMP_EN in CTRL. Before a reset it clears ENABLE and runs FLUSH, so that memory alone describes the compressed pages. The controller's top-level testbench sets it up the same way.
 
-`make lint BLOCK=mcc`, `make elab BLOCK=mcc` and `make synth BLOCK=mcc` take the controller alone. Its suites are those named `mcc_*` in `make help`, and each runs on its own with `make test-NAME` (`make test-mcc_basic`). `make test` runs the suites of both blocks.
+`make lint BLOCK=mcc`, `make elab BLOCK=mcc` and `make synth BLOCK=mcc` take the controller alone. Synthesis of the controller took about 13 minutes with `SYNTH_THREADS=2` on the shared build machine. Its suites are those named `mcc_*` in `make help`, and each runs on its own with `make test-NAME` (`make test-mcc_basic`). `make test` runs the suites of both blocks.
 
 ### Measured results
 
