@@ -308,7 +308,7 @@ Each class has a ``coo_mcc_al_list`` with a 16-number stack in flip-flops, the m
      - When
      - What
    * - Refill
-     - ENABLE 1, no FLUSH, fewer than 8 numbers cached, memory count above 0
+     - ENABLE 1 or a request of the front end waiting with MRSN_POOL_WAIT, no FLUSH, fewer than 8 numbers cached, memory count above 0
      - reads the beat at FL_BASE that holds word count-1 and takes its words from the beat start up to that word (1 to 8). Room for them is reserved in the cache, and the count falls when the beat is installed
    * - Spill
      - 16 numbers cached, or FLUSH with any cached
@@ -317,7 +317,7 @@ Each class has a ``coo_mcc_al_list`` with a 16-number stack in flip-flops, the m
      - beat or B not OKAY
      - the numbers are lost, the count is lowered by them for a spill, FREE_LIST is logged with the beat address
 
-A pop takes the top of the smallest list at or above the requested class that has a cached number, and is acknowledged in the next cycle with the number and its class. A push from the engine goes into the cache of its class, waiting while the cache has no room. When the cache is full and the memory stack has no room under FL_CAP, the number is dropped and logged as PUSH_REFUSED. A software push is refused for a value of 2^31 or more, a value not aligned to its class, or a list whose cached and memory counts together reach FL_CAP, and otherwise waits for room like an engine push. Its answer is registered, so an FL_PUSH write holds PREADY low for at least two cycles.
+Refills also run with ENABLE 0 while a write accepted before ENABLE fell waits for one, so that the write gets its answer. A pop takes the top of the smallest list at or above the requested class that has a cached number, and is acknowledged in the next cycle with the number and its class. A push from the engine goes into the cache of its class, waiting while the cache has no room. When the cache is full and the memory stack has no room under FL_CAP, the number is dropped and logged as PUSH_REFUSED. A software push is refused for a value of 2^31 or more, a value not aligned to its class, or a list whose cached and memory counts together reach FL_CAP, and otherwise waits for room like an engine push. Its answer is registered, so an FL_PUSH write holds PREADY low for at least two cycles.
 
 The levels toward the pipeline are ``avail`` (a number is cached), ``empty`` (nothing cached, nothing in memory and no refill in flight or due) and ``refilling`` (some list has a refill in flight or due). ``coo_mcc_al_port`` shares the allocator's client among the lists in round-robin order, one AR and one AW with its W beat at a time, with the class as ID. ``below_low`` is registered.
 
