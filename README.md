@@ -105,7 +105,6 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 489,593 cells synthesized with the port clock | `make pnr` (`make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.6% lines, 96.6% branches, every cover point hit | `make coverage` |
 | Planted faults in the slice (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
 
 ### Known issues
 
