@@ -66,7 +66,7 @@ The controller's plan was reviewed before design work by a reviewer who had no p
      - A write waits for a refill, software clears ENABLE, and the refill fails. Refills ran only while ENABLE was set, so the write was replayed without end and a later FLUSH never started
      - hang
      - A request that waits for a refill keeps refills running whatever ENABLE holds (``pool_waiting`` from the front end to the allocator)
-     - ``mcc_review::test_write_waiting_for_refill_answered_with_enable_cleared`` (listed: its model counts one block more after the failed refill)
+     - ``mcc_review::test_write_waiting_for_refill_answered_with_enable_cleared``
    * - I3
      - Software writes FL_COUNT while ENABLE is 0 and a refill is still in flight. The landing refill lowered the count that software had written, which wrapped below zero
      - register corruption
@@ -76,7 +76,7 @@ The controller's plan was reviewed before design work by a reviewer who had no p
      - Software gives a class more blocks than FL_CAP, and repacks push old blocks onto a list already at its cap
      - specification gap
      - The specification forbids more blocks than FL_CAP in a class, and an old block pushed onto a full list is dropped and logged as PUSH_REFUSED
-     - ``mcc_review::test_old_blocks_pushed_past_the_cap_stay_free`` (listed: the test still expects every block kept)
+     - ``mcc_review::test_old_blocks_pushed_past_the_cap_stay_free``
    * - I5
      - A narrow write refused for want of a block logged the address of its line where the specification named the write's address, and CNT_MD_MISSES counted a take-back from the write-back buffer that the specification did not count
      - specification gap
@@ -92,3 +92,8 @@ The controller's plan was reviewed before design work by a reviewer who had no p
      - data corruption after a memory error
      - Not fixed. The specification tells software to treat the page as lost after MD_WRITEBACK. A retried write-back would remove the hazard
      - none (a known issue)
+   * - I8
+     - With ENABLE 0, old blocks of a late repack fill a cache and the spill falls due in the cycle of an FL_COUNT write, or a write waiting for a block starts a refill in that cycle. The transfer was addressed from the old count and applied to the new one. The spill's numbers went above the old count and a failed spill took its words off the written count. A refill of 4 words landed on a written count of 2, which read 0xFFFFFFFE, and the list then refilled from beyond its stack
+     - data corruption
+     - No transfer of a list starts in the cycle of a count write to it, so the transfer starts a cycle later from the written count. The specification now tells software to clear ENABLE and run FLUSH before it rewrites a list, and states what a count write does to a transfer already in flight
+     - ``mcc_alloc::test_count_written_as_spill_is_due``, ``mcc_alloc::test_count_written_as_refill_is_due``, ``mcc_alloc::test_count_written_as_failed_spill_is_due``, ``mcc_alloc::test_count_written_during_spill``, proof mcc_list_stack
