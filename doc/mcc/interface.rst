@@ -137,7 +137,7 @@ The free list of class c is a stack of 32-bit block numbers in memory at FL_BASE
 
 A block number N on the list of class c must be a multiple of 2^c and below 2^31. Which free block a repack takes is not specified.
 
-Software sets a list up while the controller is disabled, either by writing the numbers into the stack and then FL_COUNT, or by writing them one at a time to FL_PUSH at any time. A number written to FL_PUSH that is 2^31 or more, or not a multiple of 2^c, or that would take the list past FL_CAP[c], is refused: the APB write ends with PSLVERR and the error is logged (PUSH_REFUSED). Software must give a class no more blocks in all, counting those owned by pages, than FL_CAP[c]. An old block that a repack pushes onto a list that already holds FL_CAP[c] numbers is dropped and logged as PUSH_REFUSED with the block number as address. An FL_PUSH write holds PREADY low until the number is taken or refused, which takes at least one cycle, and longer while the list's cache is full and its transfer to memory is in flight.
+Software sets a list up while the controller is disabled, either by writing the numbers into the stack and then FL_COUNT, or by writing them one at a time to FL_PUSH at any time. A number written to FL_PUSH that is 2^31 or more, or not a multiple of 2^c, or that would take the list past FL_CAP[c], is refused: the APB write ends with PSLVERR and the error is logged (PUSH_REFUSED). Software must give a class no more blocks in all, counting those owned by pages, than FL_CAP[c]. An old block that a repack pushes onto a list that already holds FL_CAP[c] numbers is dropped and logged as PUSH_REFUSED with the block number as address. An FL_PUSH write holds PREADY low until the number is taken or refused, which takes at least two cycles, and longer while the list's cache is full and its transfer to memory is in flight.
 
 A list can still move numbers to or from memory while ENABLE is 0. A spill starts when the old blocks of a repack that ends after ENABLE was cleared fill the cache, and a refill starts while a write waits for one. Software that rewrites a stack in memory, or writes a list's FL_BASE, FL_CAP or FL_COUNT, therefore first clears ENABLE and then runs FLUSH. BUSY falls after every list transfer has its response, and the lists then stay still until FL_PUSH writes fill a cache. An FL_COUNT write that meets a transfer of its list anyway has a defined effect. A transfer that has not started yet starts from the written count. A transfer already started neither adds its numbers to the written count nor takes them from it, so the numbers of such a spill leave the list.
 
