@@ -212,7 +212,8 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 
 | Item | Reason |
 |---|---|
-| Review tests to be settled | Two directed tests of the design review stay in the known issues (`dv/known_issues.txt`). One expects the free count after a failed refill from the reference model's own list order, which is not the order the controller refills in, and the other gives a class more blocks than FL_CAP, which the specification now forbids. Both are test and model work, with no RTL fault shown |
+| Old block pushed onto a full list | When software gives a class more blocks than FL_CAP, which the specification forbids, a repack that frees an old block of that class keeps it in the list's cache instead of dropping it and logging PUSH_REFUSED. The allocator compares FL_CAP with the stack in memory only when it spills, while FL_PUSH counts the cached numbers too (`mcc_plan::test_old_block_dropped_on_full_list`, in `dv/known_issues.txt`) |
+| FL_COUNT written as a spill starts | With ENABLE 0, an FL_COUNT write that completes one to three cycles before a spill's first AWVALID drops the numbers of that spill without an error, because the spill has already started inside the controller. The specification tells software to clear ENABLE and run FLUSH before it writes FL_COUNT, which avoids it (`mcc_review::test_fl_count_written_as_spill_starts`, in `dv/known_issues.txt`) |
 | Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
 | Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only), the layout of the controller and the netlist test |
 
@@ -247,7 +248,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 - `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`), and two of the controller's page, repack and free-list protocol (`doc/mcc/models.rst`).
 - `make coverage` runs the slice's suites under Verilator for line, branch and cover-point coverage. The controller's coverage is not measured yet.
 - `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
-- 10 top-level suites (`dv/tests/mcc_*`) run the whole controller against its own reference model (`dv/model/coo_model/mcc.py`), which also walks the memory image after FLUSH and checks block ownership, slot placement and every line (`doc/mcc/verification.rst`). 6 unit suites (`dv/unit/mcc_*`) test the front end, the metadata pipeline, the data path with the AXI master, the repack engine, the allocator and the register block on their own.
+- 11 top-level suites (`dv/tests/mcc_*`) run the whole controller against its own reference model (`dv/model/coo_model/mcc.py`), which also walks the memory image after FLUSH and checks block ownership, slot placement and every line (`doc/mcc/verification.rst`). 6 unit suites (`dv/unit/mcc_*`) test the front end, the metadata pipeline, the data path with the AXI master, the repack engine, the allocator and the register block on their own.
 - Tests that fail on a known issue are listed in `dv/known_issues.txt` and are reported, not counted as failures.
 
 ## Documents
