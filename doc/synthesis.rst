@@ -660,7 +660,7 @@ The constraints of ``syn/constraints.sdc`` name only the clock port ``clk`` and 
 Controller results
 ~~~~~~~~~~~~~~~~~~
 
-We ran ``make synth BLOCK=mcc SYNTH_THREADS=4`` on the controller as it was integrated, and it passed. No path failed, so no RTL was changed for timing. The table and the paths below are from that run. A second run, ``make synth BLOCK=mcc SYNTH_THREADS=3`` on the final RTL of this round (after the fixes of the pool class choice and the refill hold, and with the port clock of the unit layouts in the constraints), passed with +400.9 ps in the report, 374,792 cells, 69,533 registers and a period of 1,104 ps by the layout estimate, whose latest path runs inside the metadata pipeline from ``m3`` into ``m4_plan``. A third run, ``make synth BLOCK=mcc SYNTH_THREADS=2`` on the release RTL with VERSION 1.0, passed with +434.4 ps in the report, 377,797 cells, 69,533 registers, the same 4 + 34 + 12 macros and a period of 1,091 ps by the layout estimate, whose latest path runs from ``m1`` into the RRPV bits of the metadata tags.
+We ran ``make synth BLOCK=mcc SYNTH_THREADS=4`` on the controller as it was integrated, and it passed. No path failed, so no RTL was changed for timing. The table and the paths below are from that run. A second run, ``make synth BLOCK=mcc SYNTH_THREADS=3`` on the final RTL of this round (after the fixes of the pool class choice and the refill hold, and with the port clock of the unit layouts in the constraints), passed with +400.9 ps in the report, 374,792 cells, 69,533 registers and a period of 1,104 ps by the layout estimate, whose latest path runs inside the metadata pipeline from ``m3`` into ``m4_plan``. A third run, ``make synth BLOCK=mcc SYNTH_THREADS=2`` on the release RTL with VERSION 1.0 and the free-list count write fix, passed with +419.1 ps in the report, 375,694 cells, 69,533 registers, the same 4 + 34 + 12 macros and a period of 1,106 ps by the layout estimate, whose latest path runs from the count of the class 0 free list to the R data register of the front end.
 
 .. list-table::
    :header-rows: 1

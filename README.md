@@ -192,7 +192,7 @@ The files an integrator needs are listed below. None of them needs an include di
 
 After reset ENABLE is 0, and every request is answered with SLVERR. Software first sets MD_BASE, PAGE_COUNT and, for each class, FL_BASE, FL_CAP and FL_LOW_WATER. It fills each free list, either by writing block numbers into the stack in memory and then FL_COUNT, or one at a time through FL_PUSH, runs FORMAT unless the metadata table in memory was written by a FLUSH before the reset, and then sets ENABLE and COMP_EN in CTRL. Before a reset it clears ENABLE and runs FLUSH, so that memory alone describes the compressed pages. The controller's top-level testbench sets it up the same way.
 
-`make lint BLOCK=mcc`, `make elab BLOCK=mcc` and `make synth BLOCK=mcc` take the controller alone. Synthesis of the controller took about 13 minutes with `SYNTH_THREADS=2` on the shared build machine. Its suites are those named `mcc_*` in `make help`, and each runs on its own with `make test-NAME` (`make test-mcc_basic`). `make test` runs the suites of both blocks.
+`make lint BLOCK=mcc`, `make elab BLOCK=mcc` and `make synth BLOCK=mcc` take the controller alone. Synthesis of the controller took about 12 minutes with `SYNTH_THREADS=2` on the shared build machine. Its suites are those named `mcc_*` in `make help`, and each runs on its own with `make test-NAME` (`make test-mcc_basic`). `make test` runs the suites of both blocks.
 
 ### Measured results
 
@@ -203,7 +203,7 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Lookups with cached metadata | one per cycle | 1.000 per cycle | `make test-mcc_perf` |
 | One-beat line reads sent downstream with cached metadata | one per cycle | 0.993 per cycle over a stream of 1,024 reads, counted from the first request to the last beat | `make test-mcc_perf` |
 | Memory in use on the generated page mix | at most 1/1.7 of uncompressed | 1/2.87 (42,880 bytes for 30 pages, 20 blocks of 2 KiB) | `make test-mcc_perf` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +434.4 ps in the report, 1,091 ps period by the layout estimate; 377,797 cells with 4 + 34 + 12 macros, 69,533 registers | `make synth BLOCK=mcc` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +419.1 ps in the report, 1,106 ps period by the layout estimate; 375,694 cells with 4 + 34 + 12 macros, 69,533 registers | `make synth BLOCK=mcc` |
 | Protocol models | no error, deadlock or failed property | pass, 4.76 million states and 251 states | `make model` |
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
