@@ -219,7 +219,7 @@ A read is a zero read when the page is unmapped or the line's size is 0, and oth
 Repack decision and lock
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A write in the repack case is resolved in M4 in this order: replay (MRSN_REPACK_BUSY) while the engine is busy, trigger when some class at or above the needed one has a cached block, MRES_ERROR with POOL_EMPTY logged when every such list is empty with no refill in flight, and replay (MRSN_POOL_WAIT) otherwise. The trigger sets ``lock_valid`` and ``lock_page`` at the end of that cycle and passes the entry as it stands after every older operation. Lookups of the locked page are replayed with MRSN_LOCKED from M3 on. The operation directly behind a write that may trigger (repack case in M4, not locked) is treated as locked too, because it decides in the cycle the lock is set. The locked page is never an RRIP victim. The lock is cleared in M4 of the engine's RPOP_INSTALL or RPOP_UNLOCK, and ``rp_op.done`` follows one cycle later.
+A write in the repack case is resolved in M4 in this order: replay (MRSN_REPACK_BUSY) while the engine is busy, trigger when a class at or above the needed one has a cached block and every list from the needed class up to it is ``empty``, MRES_ERROR with POOL_EMPTY logged when every list from the needed class up is ``empty``, and replay (MRSN_POOL_WAIT) otherwise. A list that still has numbers in memory or a refill in flight or due is not ``empty``, so the write waits for it rather than move up to a larger class. The trigger sets ``lock_valid`` and ``lock_page`` at the end of that cycle and passes the entry as it stands after every older operation. Lookups of the locked page are replayed with MRSN_LOCKED from M3 on. The operation directly behind a write that may trigger (repack case in M4, not locked) is treated as locked too, because it decides in the cycle the lock is set. The locked page is never an RRIP victim. The lock is cleared in M4 of the engine's RPOP_INSTALL or RPOP_UNLOCK, and ``rp_op.done`` follows one cycle later.
 
 Metadata cache
 --------------
@@ -308,7 +308,7 @@ Each class has a ``coo_mcc_al_list`` with a 16-number stack in flip-flops, the m
      - When
      - What
    * - Refill
-     - ENABLE 1, no FLUSH, fewer than 8 numbers cached, memory count above 0
+     - ENABLE 1 or a request of the front end waiting with MRSN_POOL_WAIT, no FLUSH, fewer than 8 numbers cached, memory count above 0
      - reads the beat at FL_BASE that holds word count-1 and takes its words from the beat start up to that word (1 to 8). Room for them is reserved in the cache, and the count falls when the beat is installed
    * - Spill
      - 16 numbers cached, or FLUSH with any cached
@@ -316,6 +316,8 @@ Each class has a ``coo_mcc_al_list`` with a 16-number stack in flip-flops, the m
    * - Failed refill or spill
      - beat or B not OKAY
      - the numbers are lost, the count is lowered by them for a spill, FREE_LIST is logged with the beat address
+
+Refills also run with ENABLE 0 while a write accepted before ENABLE fell waits for one, so that the write gets its answer.
 
 Software writes FL_COUNT with ENABLE 0, when a list can still be moving numbers. We keep the count and the stack in step as follows:
 

@@ -105,7 +105,6 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 489,593 cells synthesized with the port clock | `make pnr` (`make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.6% lines, 96.6% branches, every cover point hit | `make coverage` |
 | Planted faults in the slice (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
 
 ### Known issues
 
@@ -122,7 +121,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 
 Cooma-MCC sits between the last-level caches (or any AXI4 master) and the memory controller and keeps main memory compressed. Upstream it behaves as plain memory of 64-byte lines. Downstream it keeps, for every 4 KiB page, a 64-byte metadata entry and one block of 512 B, 1 KiB, 2 KiB or 4 KiB that holds the page's lines in the slice's encodings. A line that grows is rewritten in place while it fits its slot, then moves to an inflation slot at the top of the block, and a page that overflows is repacked into a fresh block of the class its packed lines need. Free blocks come from four free lists that software sets up in memory.
 
-The controller is not released yet. The VERSION register reads major 0, minor 1 (0x00000001).
+Release 1.0. The VERSION register reads major 1, minor 0 (0x00010000).
 
 ### Block diagram
 
@@ -173,7 +172,7 @@ The front end compresses full-line writes before their lookup and runs partial w
 
 ### Using the block
 
-The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mcc/interface.rst` is the specification of everything visible at the ports, the registers and the memory image.
+The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports and no parameters. `doc/mcc/interface.rst` is the specification of everything visible at the ports, the registers and the memory image, and the table below only summarizes the ports.
 
 | Group | Signals | Use |
 |---|---|---|
@@ -183,9 +182,17 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 | APB4 slave | `s_apb_*` | register access, 12-bit address |
 | Interrupt | `irq` | level, active high |
 
-- `rtl/coo_mcc.f` lists the product sources in compile order, and `rtl/coo_mcc_chk.f` the checker modules. The RAM wrappers and their macro models are the slice's.
-- `include/coo_mcc_regs.h` gives the register offsets and field masks. `make lint` checks it against the register map of `doc/mcc/interface.rst`.
-- `make lint`, `make elab` and `make test` cover both blocks. `make lint BLOCK=mcc`, `make elab BLOCK=mcc`, `make synth BLOCK=mcc` and `make pnr-synth BLOCK=mcc` take the controller alone.
+The files an integrator needs are listed below. None of them needs an include directory or a define.
+
+- `rtl/coo_mcc.f` lists the product sources in compile order, including the package, RAM wrappers, compressor and decompressor that the controller shares with the slice.
+- Every RAM sits behind a wrapper in `rtl/ram`. The controller needs 4 `fakeram_256x128` macros (the repack engine's page buffer), 34 `fakeregfile_128x64` (the metadata tags and entries) and 12 `fakeregfile_32x46` (the W data of the request table) from the ASAP7 platform. `rtl/ram/models.f` adds simulation models of those macros and is not part of the netlist.
+- `rtl/coo_mcc_chk.f` lists the checker modules, each of which binds itself to its unit for simulation only.
+- `include/coo_mcc_regs.h` gives the register offsets, field masks and error codes for software. `make lint BLOCK=mcc` checks it against the register map of `doc/mcc/interface.rst`, and checks the register block's decoded offsets and its ID and VERSION constants against the same table.
+- `syn/constraints.sdc` holds the clock and the port budgets that `make synth BLOCK=mcc` uses.
+
+After reset ENABLE is 0, and every request is answered with SLVERR. Software first sets MD_BASE, PAGE_COUNT and, for each class, FL_BASE, FL_CAP and FL_LOW_WATER. It fills each free list, either by writing block numbers into the stack in memory and then FL_COUNT, or one at a time through FL_PUSH, runs FORMAT unless the metadata table in memory was written by a FLUSH before the reset, and then sets ENABLE and COMP_EN in CTRL. Before a reset it clears ENABLE and runs FLUSH, so that memory alone describes the compressed pages. The controller's top-level testbench sets it up the same way.
+
+`make lint BLOCK=mcc`, `make elab BLOCK=mcc`, `make synth BLOCK=mcc` and `make pnr-synth BLOCK=mcc` take the controller alone. Synthesis of the controller took about 12 minutes with `SYNTH_THREADS=2` on the shared build machine. Its suites are those named `mcc_*` in `make help`, and each runs on its own with `make test-NAME` (`make test-mcc_basic`). `make test` runs the suites of both blocks.
 
 ### Measured results
 
@@ -196,7 +203,7 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 | Lookups with cached metadata | one per cycle | 1.000 per cycle | `make test-mcc_perf` |
 | One-beat line reads sent downstream with cached metadata | one per cycle | 0.993 per cycle over a stream of 1,024 reads, counted from the first request to the last beat | `make test-mcc_perf` |
 | Memory in use on the generated page mix | at most 1/1.7 of uncompressed | 1/2.87 (42,880 bytes for 30 pages, 20 blocks of 2 KiB) | `make test-mcc_perf` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +400.9 ps in the report, 1,104 ps period by the layout estimate; 374,792 cells with 4 + 34 + 12 macros, 69,533 registers | `make synth BLOCK=mcc` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +419.1 ps in the report, 1,106 ps period by the layout estimate; 375,694 cells with 4 + 34 + 12 macros, 69,533 registers | `make synth BLOCK=mcc` |
 | Protocol models | no error, deadlock or failed property | pass, 4.76 million states and 251 states | `make model` |
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
@@ -205,10 +212,10 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 
 | Item | Reason |
 |---|---|
-| Review tests to be settled | Two directed tests of the design review stay in the known issues (`dv/known_issues.txt`). One expects the free count after a failed refill from the reference model's own list order, which is not the order the controller refills in, and the other gives a class more blocks than FL_CAP, which the specification now forbids. Both are test and model work, with no RTL fault shown |
+| Old block pushed onto a full list | When software gives a class more blocks than FL_CAP, which the specification forbids, a repack that frees an old block of that class keeps it in the list's cache instead of dropping it and logging PUSH_REFUSED. The allocator compares FL_CAP with the stack in memory only when it spills, while FL_PUSH counts the cached numbers too (`mcc_plan::test_old_block_dropped_on_full_list`, in `dv/known_issues.txt`) |
+| FL_COUNT written as a spill starts | With ENABLE 0, an FL_COUNT write that completes one to three cycles before a spill's first AWVALID drops the numbers of that spill without an error, because the spill has already started inside the controller. The specification tells software to clear ENABLE and run FLUSH before it writes FL_COUNT, which avoids it (`mcc_review::test_fl_count_written_as_spill_starts`, in `dv/known_issues.txt`) |
 | Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
-| Unknown outputs after reset | Started from unknown values, the controller's netlist leaves reset with `s_axi_bid`, `s_axi_bresp`, `s_axi_rid`, `s_axi_rresp`, `s_axi_rlast`, `m_axi_awid`, `m_axi_wlast` and `m_axi_arid` unknown until the first transfer of their channel, because their registers have an enable and no reset. AXI lets them take any value while VALID is low, and the netlist test that requires them known at every edge stays in the known issues (`dv/known_issues.txt`). Every VALID, READY and APB output is known |
-| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only), the layout of the controller, and the release as 1.0 |
+| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only) and the layout of the controller |
 
 ## Getting started
 
@@ -241,7 +248,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 - `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`), and two of the controller's page, repack and free-list protocol (`doc/mcc/models.rst`).
 - `make coverage` runs the slice's suites under Verilator for line, branch and cover-point coverage. The controller's coverage is not measured yet.
 - `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
-- 10 top-level suites (`dv/tests/mcc_*`) run the whole controller against its own reference model (`dv/model/coo_model/mcc.py`), which also walks the memory image after FLUSH and checks block ownership, slot placement and every line (`doc/mcc/verification.rst`). 6 unit suites (`dv/unit/mcc_*`) test the front end, the metadata pipeline, the data path with the AXI master, the repack engine, the allocator and the register block on their own.
+- 11 top-level suites (`dv/tests/mcc_*`) run the whole controller against its own reference model (`dv/model/coo_model/mcc.py`), which also walks the memory image after FLUSH and checks block ownership, slot placement and every line (`doc/mcc/verification.rst`). 6 unit suites (`dv/unit/mcc_*`) test the front end, the metadata pipeline, the data path with the AXI master, the repack engine, the allocator and the register block on their own.
 - Tests that fail on a known issue are listed in `dv/known_issues.txt` and are reported, not counted as failures.
 
 ## Documents
