@@ -31,12 +31,12 @@ module coo_mcc_freelist
   block_t                     top;
   logic                       can_take;
   logic                       can_put;
-  logic                       overfull;
   logic      [   COUNT_W-1:0] cached;
   logic      [          31:0] mem_count;
   logic                       refilling;
   logic                       empty;
   logic                       busy;
+  logic                       xfer_busy;
   logic                       rd_valid;
   mem_addr_t                  rd_addr;
   logic                       wr_valid;
@@ -71,6 +71,7 @@ module coo_mcc_freelist
       .flushing      (flushing),
       .base          (base),
       .cap           (cap),
+      .setup_wr      (1'b0),
       .count_wr      (1'b0),
       .count_wr_value(32'd0),
       .take          (take),
@@ -79,12 +80,12 @@ module coo_mcc_freelist
       .put_block     (put_block),
       .can_take      (can_take),
       .can_put       (can_put),
-      .overfull      (overfull),
       .cached        (cached),
       .mem_count     (mem_count),
       .refilling     (refilling),
       .empty         (empty),
       .busy          (busy),
+      .in_flight     (xfer_busy),
       .rd_valid      (rd_valid),
       .rd_addr       (rd_addr),
       .rd_sent       (rd_sent),

@@ -55,12 +55,12 @@ module coo_mcc_list_stack
   block_t                    top;
   logic                      can_take;
   logic                      can_put;
-  logic                      overfull;
   logic      [  COUNT_W-1:0] cached;
   logic      [         31:0] mem_count;
   logic                      refilling;
   logic                      empty;
   logic                      busy;
+  logic                      xfer_busy;
   logic                      rd_valid;
   mem_addr_t                 rd_addr;
   logic      [AXI_DATA_W-1:0] r_data;
@@ -93,6 +93,7 @@ module coo_mcc_list_stack
       .flushing      (flushing),
       .base          ('0),
       .cap           (cap),
+      .setup_wr      (count_wr),
       .count_wr      (count_wr),
       .count_wr_value(count_wr_value),
       .take          (take),
@@ -101,12 +102,12 @@ module coo_mcc_list_stack
       .put_block     (put_block),
       .can_take      (can_take),
       .can_put       (can_put),
-      .overfull      (overfull),
       .cached        (cached),
       .mem_count     (mem_count),
       .refilling     (refilling),
       .empty         (empty),
       .busy          (busy),
+      .in_flight     (xfer_busy),
       .rd_valid      (rd_valid),
       .rd_addr       (rd_addr),
       .rd_sent       (rd_sent),

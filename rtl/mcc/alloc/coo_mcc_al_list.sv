@@ -16,6 +16,7 @@ module coo_mcc_al_list
     input  logic                       flushing,
     input  mem_addr_t                  base,
     input  logic      [          31:0] cap,
+    input  logic                       setup_wr,
     input  logic                       count_wr,
     input  logic      [          31:0] count_wr_value,
     // Cache port, at most one of take and put per cycle
@@ -25,13 +26,13 @@ module coo_mcc_al_list
     input  block_t                     put_block,
     output logic                       can_take,
     output logic                       can_put,
-    output logic                       overfull,
     // Levels
     output logic      [   COUNT_W-1:0] cached,
     output logic      [          31:0] mem_count,
     output logic                       refilling,
     output logic                       empty,
     output logic                       busy,
+    output logic                       in_flight,
     // Memory transfers
     output logic                       rd_valid,
     output mem_addr_t                  rd_addr,
@@ -117,10 +118,10 @@ module coo_mcc_al_list
   assign spill_go = xfer_q == XFER_IDLE && spill_words != '0 && (count_q == FULL || (flushing && count_q != '0));
   assign refill_go = xfer_q == XFER_IDLE && enable && !flushing && count_q < REFILL_BELOW && mem_count_q != '0;
 
-  // A count write holds back a transfer that is due in its cycle, so the transfer starts one cycle
-  // later from the written count instead of being addressed from the old one.
-  assign spill_start = spill_go && !count_wr;
-  assign refill_start = refill_go && !count_wr;
+  // A set-up write holds back a transfer that is due in its cycle, so the transfer starts one cycle
+  // later from the written base, cap and count instead of being addressed from the old ones.
+  assign spill_start = spill_go && !setup_wr;
+  assign refill_start = refill_go && !setup_wr;
 
   // The refill takes the beat holding the top word, from its first word up to the top.
   assign refill_last = mem_count_q - 32'd1;
@@ -148,7 +149,6 @@ module coo_mcc_al_list
   assign occupied = count_q + reserved;
   assign can_take = count_q != '0 && !installing && !spill_go;
   assign can_put = occupied < FULL && !installing && !spill_go;
-  assign overfull = count_q == FULL && xfer_q == XFER_IDLE && spill_words == '0;
   assign top = entry_q[INDEX_W'(count_q-COUNT_W'(1))];
 
   // TRANSFER STATE
@@ -231,8 +231,9 @@ module coo_mcc_al_list
       end
 
       // A failed transfer loses its words. A failed spill also gives back the count it took, so the
-      // stack in memory holds only words that were written. A count written by software while a
-      // transfer is in flight stands, and the transfer leaves it alone.
+      // stack in memory holds only words that were written. A count written while a transfer is in
+      // flight stands, and the transfer leaves it alone. The register block refuses such a write, so
+      // this case is kept only to define the list on its own.
       if (count_wr) begin
         mem_count_q <= count_wr_value;
       end else if (installing && !count_set_q) begin
@@ -294,6 +295,7 @@ module coo_mcc_al_list
       || (enable && !flushing && count_q == '0 && mem_count_q != '0);
   assign empty = count_q == '0 && mem_count_q == '0 && !refilling;
   assign busy = xfer_q != XFER_IDLE || (count_q != '0 && spill_words != '0);
+  assign in_flight = xfer_q != XFER_IDLE;
   assign rd_valid = xfer_q == XFER_READ;
   assign rd_addr = beat_addr_q;
   assign wr_valid = xfer_q == XFER_WRITE;

@@ -26,13 +26,14 @@ module coo_mcc_alloc
   block_t    [    CLASSES-1:0]                 put_block;
   logic      [    CLASSES-1:0]                 can_take;
   logic      [    CLASSES-1:0]                 can_put;
-  logic      [    CLASSES-1:0]                 overfull;
   logic      [    CLASSES-1:0][   COUNT_W-1:0] cached;
   logic      [    CLASSES-1:0][          31:0] mem_count;
   logic      [    CLASSES-1:0]                 refilling;
   logic      [    CLASSES-1:0]                 empty;
   logic      [    CLASSES-1:0]                 list_busy;
+  logic      [    CLASSES-1:0]                 in_flight;
   logic      [    CLASSES-1:0]                 count_wr;
+  logic      [    CLASSES-1:0]                 setup_wr;
   logic      [    CLASSES-1:0]                 rd_valid;
   mem_addr_t [    CLASSES-1:0]                 rd_addr;
   logic      [    CLASSES-1:0]                 rd_sent;
@@ -55,6 +56,10 @@ module coo_mcc_alloc
   logic                                        pop_take;
   logic                                        engine_put;
   logic                                        engine_drop;
+  logic      [    CLASSES-1:0]                 at_cap_q;
+  logic      [    CLASSES-1:0]                 at_cap_fresh;
+  logic      [    CLASSES-1:0]                 level_moved_q;
+  logic      [    CLASSES-1:0]                 in_flight_q;
   logic                                        sw_wait;
   logic                                        sw_bad_value;
   logic                                        sw_misaligned;
@@ -80,6 +85,7 @@ module coo_mcc_alloc
   // LISTS
   for (genvar list = 0; list < CLASSES; list++) begin : g_list
     assign count_wr[list] = fl_regs.count_wr_valid && fl_regs.count_wr_class == class_t'(list);
+    assign setup_wr[list] = fl_regs.setup_wr[list] || count_wr[list];
 
     coo_mcc_al_list u_list (
         .clk           (clk),
@@ -88,6 +94,7 @@ module coo_mcc_alloc
         .flushing      (flushing_q),
         .base          (fl_regs.cfg[list].base),
         .cap           (fl_regs.cfg[list].cap),
+        .setup_wr      (setup_wr[list]),
         .count_wr      (count_wr[list]),
         .count_wr_value(fl_regs.count_wr_value),
         .take          (take[list]),
@@ -96,12 +103,12 @@ module coo_mcc_alloc
         .put_block     (put_block[list]),
         .can_take      (can_take[list]),
         .can_put       (can_put[list]),
-        .overfull      (overfull[list]),
         .cached        (cached[list]),
         .mem_count     (mem_count[list]),
         .refilling     (refilling[list]),
         .empty         (empty[list]),
         .busy          (list_busy[list]),
+        .in_flight     (in_flight[list]),
         .rd_valid      (rd_valid[list]),
         .rd_addr       (rd_addr[list]),
         .rd_sent       (rd_sent[list]),
@@ -171,10 +178,32 @@ module coo_mcc_alloc
   assign pool.pop_block = pop_block_q;
   assign pool.pop_got_class = pop_class_q;
 
+  // CAP LEVEL
+  // The cap test of engine pushes is registered to keep the count sum off the push handshake. The
+  // flag is trusted only when nothing moved the list's counts or cap in the cycle before, and a push
+  // waits one cycle otherwise, so it always sees the current FL_COUNT + FL_CACHED.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      at_cap_q <= '0;
+      level_moved_q <= '1;
+      in_flight_q <= '0;
+    end else begin
+      for (int list = 0; list < CLASSES; list++) begin
+        at_cap_q[list] <= 33'(cached[list]) + 33'(mem_count[list]) >= 33'(fl_regs.cfg[list].cap);
+        level_moved_q[list] <= put[list] || take[list] || setup_wr[list];
+      end
+      in_flight_q <= in_flight;
+    end
+  end
+
+  // A transfer keeps the sum as it starts, but a failed one takes its words away as it ends.
+  assign at_cap_fresh = ~level_moved_q & ~(in_flight_q & ~in_flight);
+
   // ENGINE PUSH
-  // A list that is full to its cap cannot spill, so a block pushed on it is dropped and logged.
-  assign engine_put = pool.push_valid && can_put[pool.push_class] && !take[pool.push_class];
-  assign engine_drop = pool.push_valid && overfull[pool.push_class];
+  // An old block pushed onto a list that already holds FL_CAP numbers is dropped and logged.
+  assign engine_drop = pool.push_valid && at_cap_fresh[pool.push_class] && at_cap_q[pool.push_class];
+  assign engine_put = pool.push_valid && at_cap_fresh[pool.push_class] && !at_cap_q[pool.push_class]
+      && can_put[pool.push_class] && !take[pool.push_class];
   assign pool.push_ready = engine_put || engine_drop;
 
   // SOFTWARE PUSH
@@ -252,6 +281,7 @@ module coo_mcc_alloc
   end
 
   assign fl_regs.below_low = below_low_q;
+  assign fl_regs.xfer_busy = in_flight;
   assign pool.refilling = |refilling;
 
   // ERROR QUEUE

@@ -14,6 +14,11 @@ module coo_mcc_alloc_chk
     input logic                       push_ready,
     input block_t                     push_block,
     input class_t                     push_class,
+    input logic                       push_put,
+    input logic                       push_drop,
+    input logic      [          32:0] push_total,   // FL_COUNT + FL_CACHED of the pushed class
+    input logic      [          31:0] push_cap,
+    input logic      [   CLASSES-1:0] xfer_busy,
     input logic                       sw_push_valid,
     input logic                       sw_push_ready,
     input logic                       fl_flush,
@@ -97,6 +102,19 @@ module coo_mcc_alloc_chk
   assert property (push_valid && !push_ready |=> push_valid && $stable({push_block, push_class}))
   else $error("engine push dropped or changed before ready");
 
+  // One cap rule for engine pushes, the one FL_PUSH follows
+  a_push_put_or_drop :
+  assert property (push_ready |-> push_put != push_drop)
+  else $error("engine push both put and dropped, or neither");
+
+  a_push_drop_at_cap :
+  assert property (push_drop |-> push_total >= 33'(push_cap))
+  else $error("engine push dropped with %0d of %0d numbers", push_total, push_cap);
+
+  a_push_put_below_cap :
+  assert property (push_put |-> push_total < 33'(push_cap))
+  else $error("engine push taken with %0d of %0d numbers", push_total, push_cap);
+
   a_sw_push_pulse :
   assert property (sw_push_ready |-> sw_push_valid ##1 !sw_push_ready)
   else $error("software push answered without a push or twice");
@@ -133,6 +151,17 @@ module coo_mcc_alloc_chk
       and (aw_fire |-> !reading_q[aw_id[1:0]] && !writing_q[aw_id[1:0]]))
   else $error("second transfer of one list in flight");
 
+  // The in-flight level covers every transfer that the port shows
+  a_xfer_busy_covers :
+  assert property ((ar_valid |-> xfer_busy[ar_id[1:0]]) and (aw_valid |-> xfer_busy[aw_id[1:0]]))
+  else $error("free-list transfer in flight without its busy level");
+
+  for (genvar list = 0; list < CLASSES; list++) begin : g_busy
+    a_xfer_busy_held :
+    assert property (reading_q[list] || writing_q[list] |-> xfer_busy[list])
+    else $error("list %0d busy level low while its transfer is in flight", list);
+  end
+
   a_words_strobed :
   assert property (w_valid |-> w_strb != '0)
   else $error("spill beat without strobes");
@@ -153,6 +182,11 @@ bind coo_mcc_alloc coo_mcc_alloc_chk u_alloc_chk (
     .push_ready   (pool.push_ready),
     .push_block   (pool.push_block),
     .push_class   (pool.push_class),
+    .push_put     (engine_put),
+    .push_drop    (engine_drop),
+    .push_total   (33'(cached[pool.push_class]) + 33'(mem_count[pool.push_class])),
+    .push_cap     (fl_regs.cfg[pool.push_class].cap),
+    .xfer_busy    (fl_regs.xfer_busy),
     .sw_push_valid(fl_regs.push_valid),
     .sw_push_ready(fl_regs.push_ready),
     .fl_flush     (ctl.fl_flush),

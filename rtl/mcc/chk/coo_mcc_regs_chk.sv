@@ -30,6 +30,9 @@ module coo_mcc_regs_chk
     input logic                                fl_busy,
     input logic                                cmd_busy,
     input logic                                count_wr_valid,
+    input class_t                              count_wr_class,
+    input logic               [   CLASSES-1:0] setup_wr,
+    input logic               [   CLASSES-1:0] xfer_busy,
     input logic                                push_valid,
     input logic                                push_ready,
     input class_t                              push_class,
@@ -126,6 +129,22 @@ module coo_mcc_regs_chk
   assert property (count_wr_valid |-> !enable && !cmd_busy)
   else $error("FL_COUNT written while enabled or busy");
 
+  // A list's set-up is never written while its transfer is in flight, and such a write ends in error.
+  logic   list_access;
+  class_t list_class;
+
+  assign list_access = psel && penable && pready && pwrite && paddr[11:7] == 5'b0001_0 && paddr[4] == 1'b0
+      && paddr[1:0] == 2'b00;
+  assign list_class = paddr[5+:CLASS_W];
+
+  a_list_setup_idle :
+  assert property ((setup_wr & xfer_busy) == '0 && !(count_wr_valid && xfer_busy[count_wr_class]))
+  else $error("free-list set-up written while a transfer of the list is in flight");
+
+  a_list_setup_refused :
+  assert property (list_access && xfer_busy[list_class] |-> pslverr)
+  else $error("write to the set-up of list %0d answered without PSLVERR during its transfer", list_class);
+
   a_setup_stable_enabled :
   assert property (enable && $past(enable) |-> $stable({md_base, page_count, fl_cfg}))
   else $error("table or free-list set-up changed while enabled");
@@ -177,6 +196,9 @@ bind coo_mcc_regs coo_mcc_regs_chk u_regs_chk (
     .fl_busy          (ctl.fl_busy),
     .cmd_busy         (cmd_busy),
     .count_wr_valid   (fl_regs.count_wr_valid),
+    .count_wr_class   (fl_regs.count_wr_class),
+    .setup_wr         (fl_regs.setup_wr),
+    .xfer_busy        (fl_regs.xfer_busy),
     .push_valid       (fl_regs.push_valid),
     .push_ready       (fl_regs.push_ready),
     .push_class       (fl_regs.push_class),

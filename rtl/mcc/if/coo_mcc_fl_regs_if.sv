@@ -8,6 +8,7 @@ interface coo_mcc_fl_regs_if;
   logic                            count_wr_valid;  // sets the memory count, only while disabled
   class_t                          count_wr_class;
   logic        [31:0]              count_wr_value;
+  logic        [CLASSES-1:0]       setup_wr;        // FL_BASE, FL_CAP or FL_COUNT written, in force next cycle
 
   logic                            push_valid;      // held until push_ready
   logic                            push_ready;
@@ -18,6 +19,7 @@ interface coo_mcc_fl_regs_if;
   logic        [CLASSES-1:0][31:0] mem_count;
   logic        [CLASSES-1:0][ 4:0] cached_count;
   logic        [CLASSES-1:0]       below_low;       // cached plus memory count under low_water
+  logic        [CLASSES-1:0]       xfer_busy;       // a transfer of the list is in flight
 
   modport regs(
       output cfg,
@@ -25,6 +27,7 @@ interface coo_mcc_fl_regs_if;
       output count_wr_valid,
       output count_wr_class,
       output count_wr_value,
+      output setup_wr,
       output push_valid,
       input push_ready,
       input push_ok,
@@ -32,7 +35,8 @@ interface coo_mcc_fl_regs_if;
       output push_value,
       input mem_count,
       input cached_count,
-      input below_low
+      input below_low,
+      input xfer_busy
   );
   modport alloc(
       input cfg,
@@ -40,6 +44,7 @@ interface coo_mcc_fl_regs_if;
       input count_wr_valid,
       input count_wr_class,
       input count_wr_value,
+      input setup_wr,
       input push_valid,
       output push_ready,
       output push_ok,
@@ -47,6 +52,7 @@ interface coo_mcc_fl_regs_if;
       input push_value,
       output mem_count,
       output cached_count,
-      output below_low
+      output below_low,
+      output xfer_busy
   );
 endinterface

@@ -47,6 +47,7 @@ module coo_mcc_regs
   localparam int unsigned CMD_FLUSH_BIT = 1;
   localparam int unsigned STATUS_BUSY_BIT = 0;
   localparam int unsigned STATUS_REPACK_BIT = 1;
+  localparam int unsigned STATUS_FL_BUSY_BIT = 2;
   localparam int unsigned CTRL_ENABLE_BIT = 0;
   localparam int unsigned CTRL_COMP_EN_BIT = 1;
 
@@ -145,6 +146,11 @@ module coo_mcc_regs
                        REG_FL_CAP, REG_FL_COUNT};
   endfunction
 
+  // Free-list set-up, also refused while a transfer of the list is in flight
+  function automatic logic list_setup(reg_sel_t sel);
+    return sel inside {REG_FL_BASE_LO, REG_FL_BASE_HI, REG_FL_CAP, REG_FL_COUNT};
+  endfunction
+
   function automatic logic [APB_DATA_W-1:0] merge(logic [APB_DATA_W-1:0] old, logic [APB_DATA_W-1:0] data,
                                                   logic [APB_DATA_W-1:0] mask);
     return (old & ~mask) | (data & mask);
@@ -162,6 +168,8 @@ module coo_mcc_regs
   logic next_error;
   logic next_push;
   logic pslverr_q;
+  logic list_setup_q;  // the access phase writes a free list's set-up
+  logic list_refused;
   logic write_ok;
   logic cmd_busy;
   logic enable_q;
@@ -209,11 +217,22 @@ module coo_mcc_regs
     end
   end
 
-  assign s_apb_pslverr = pslverr_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_setup_q <= 1'b0;
+    end else begin
+      list_setup_q <= access_next && s_apb_pwrite && list_setup(next_addr.sel);
+    end
+  end
+
+  // A list's transfer can start in the setup phase of a write to its set-up, so that write is refused
+  // from the transfer level of its access cycle instead of the registered error.
+  assign list_refused = list_setup_q && fl_regs.xfer_busy[addr_q.cls];
+  assign s_apb_pslverr = pslverr_q || list_refused;
   assign s_apb_prdata = prdata_q;
 
-  // The write enables reuse the registered error, so a write is refused as it was in the setup phase.
-  assign write_ok = access && s_apb_pwrite && !pslverr_q;
+  // The write enables reuse the error, so a write is refused as it was answered.
+  assign write_ok = access && s_apb_pwrite && !s_apb_pslverr;
   assign strobe_mask = {{8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}};
 
   // Write strobes per register
@@ -351,6 +370,13 @@ module coo_mcc_regs
   assign fl_regs.count_wr_valid = write_fl_count;
   assign fl_regs.count_wr_class = addr_q.cls;
   assign fl_regs.count_wr_value = merge(fl_regs.mem_count[addr_q.cls], s_apb_pwdata, strobe_mask);
+
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      fl_regs.setup_wr[cls] = write_fl_base_lo[cls] || write_fl_base_hi[cls] || write_fl_cap[cls]
+          || (write_fl_count && addr_q.cls == class_t'(cls));
+    end
+  end
 
   // Software push, held until the allocator takes or refuses it. Lanes without a strobe push as zero.
   always_ff @(posedge clk) begin
@@ -589,6 +615,7 @@ module coo_mcc_regs
       REG_STATUS: begin
         read_data[STATUS_BUSY_BIT]   = cmd_busy;
         read_data[STATUS_REPACK_BIT] = !ctl.rp_idle;
+        read_data[STATUS_FL_BUSY_BIT] = |fl_regs.xfer_busy;
       end
       REG_MD_BASE_LO: read_data[APB_DATA_W-1:MD_BASE_LSB] = md_base_lo_q;
       REG_MD_BASE_HI: read_data[ADDR_HI_W-1:0] = md_base_hi_q;
