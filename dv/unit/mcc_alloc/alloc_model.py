@@ -26,6 +26,7 @@ class FreeList:
         self.in_flight = Counter()
         self.lost = 0
         self.dropped = 0
+        self.dropped_pushes = []  # engine pushes onto a list that held FL_CAP numbers
         self.refill_values = []
         self.count_set = False
 
@@ -108,6 +109,14 @@ class FreeList:
     def push(self, value):
         self.cached[value] += 1
 
+    def engine_push(self, value):
+        """An engine push is dropped when the list already holds its cap. Returns True when dropped."""
+        if self.free_total() >= self.cap:
+            self.dropped_pushes.append(value)
+            return True
+        self.push(value)
+        return False
+
 
 class Memory:
     """Downstream memory. Reads take their data at the AR, writes land at their B, so a read that
@@ -157,6 +166,8 @@ class Bench:
         self.pool_waiting = 0
         self.flush_pulse = 0
         self.count_wr = None
+        self.cap_change = None  # (class, cap) written through FL_CAP, in force from the next cycle
+        self.cap_next = None
         self.read_in_flight = {}
         self.write_in_flight = {}
         self.transfers = Counter()
@@ -168,6 +179,18 @@ class Bench:
         dut = self.dut
         dut.enable.value = self.enable
         dut.pool_waiting.value = self.pool_waiting
+        if self.cap_next is not None:
+            cls, cap = self.cap_next
+            self.caps[cls] = cap
+            self.lists[cls].cap = cap
+            self.cap_next = None
+        # The register block refuses a set-up write while the list's transfer is in flight, so the
+        # change waits for a cycle in which the list is idle.
+        dut.setup_wr.value = 0
+        if self.cap_change is not None and not int(dut.xfer_busy.value) >> self.cap_change[0] & 1:
+            dut.setup_wr.value = 1 << self.cap_change[0]
+            self.cap_next = self.cap_change
+            self.cap_change = None
         dut.fl_base.value = sum(base << (40 * c) for c, base in enumerate(self.bases))
         dut.fl_cap.value = sum(cap << (32 * c) for c, cap in enumerate(self.caps))
         dut.low_water.value = sum(level << (32 * c) for c, level in enumerate(self.low_water))
@@ -237,7 +260,7 @@ class Bench:
             self.pop_request = None
         if self.push_request is not None and int(dut.push_ready.value):
             cls, block = self.push_request
-            self.lists[cls].push(block)
+            self.lists[cls].engine_push(block)
             self.push_request = None
         if self.sw_request is not None and int(dut.sw_push_ready.value):
             cls, value = self.sw_request

@@ -15,6 +15,7 @@ module tb_mcc_alloc
     input  logic                               count_wr_valid,
     input  class_t                             count_wr_class,
     input  logic      [                  31:0] count_wr_value,
+    input  logic      [           CLASSES-1:0] setup_wr,
     input  logic                               sw_push_valid,
     output logic                               sw_push_ready,
     output logic                               sw_push_ok,
@@ -23,6 +24,7 @@ module tb_mcc_alloc
     output logic      [        CLASSES*32-1:0] mem_count,
     output logic      [         CLASSES*5-1:0] cached_count,
     output logic      [           CLASSES-1:0] below_low,
+    output logic      [           CLASSES-1:0] xfer_busy,
     input  logic                               fl_flush,
     output logic                               fl_busy,
     // Engine
@@ -94,12 +96,14 @@ module tb_mcc_alloc
   assign fl_regs.count_wr_valid = count_wr_valid;
   assign fl_regs.count_wr_class = count_wr_class;
   assign fl_regs.count_wr_value = count_wr_value;
+  assign fl_regs.setup_wr = setup_wr;
   assign fl_regs.push_valid = sw_push_valid;
   assign sw_push_ready = fl_regs.push_ready;
   assign sw_push_ok = fl_regs.push_ok;
   assign fl_regs.push_class = sw_push_class;
   assign fl_regs.push_value = sw_push_value;
   assign below_low = fl_regs.below_low;
+  assign xfer_busy = fl_regs.xfer_busy;
   assign ctl.fl_flush = fl_flush;
   assign fl_busy = ctl.fl_busy;
   assign ctl.hold = 1'b0;

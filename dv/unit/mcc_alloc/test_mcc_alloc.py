@@ -382,8 +382,8 @@ async def test_random(dut):
 
 @cocotb.test()
 async def test_engine_push_past_cap(dut):
-    """An engine push onto a full cache whose stack is at its cap is taken, dropped and logged."""
-    bench = await start(dut, 15, caps=[8, 4096, 4096, 4096])
+    """An engine push onto a list that holds FL_CAP numbers, cached ones included, is dropped and logged."""
+    bench = await start(dut, 15, caps=[8 + CACHE_ENTRIES, 4096, 4096, 4096])
     blocks = Blocks()
     await load_stacks(bench, [[blocks.take(0) for _ in range(8)], [], [], []])
     bench.enable = 0
@@ -391,14 +391,61 @@ async def test_engine_push_past_cap(dut):
         await engine_push(bench, 0, blocks.take(0))
     await wait_quiet(bench)
     mem_count, cached = bench.levels()
-    assert (mem_count[0], cached[0]) == (8, CACHE_ENTRIES), f"class 0 holds {mem_count[0]} + {cached[0]}"
+    assert mem_count[0] + cached[0] == bench.caps[0], f"class 0 holds {mem_count[0]} + {cached[0]}"
     dropped = blocks.take(0)
     await engine_push(bench, 0, dropped)
-    bench.lists[0].cached[dropped] -= 1
     for _ in range(4):
         await step(bench)
+    assert bench.lists[0].dropped_pushes == [dropped], f"model dropped {bench.lists[0].dropped_pushes}"
     assert bench.errors == [(ERR_PUSH_REFUSED, dropped)], f"dropped push logged {bench.errors}"
     check_lists(bench)
+
+    # The list holds no more than its cap, so FLUSH moves every cached number to memory.
+    await flush(bench)
+    mem_count, cached = bench.levels()
+    assert (mem_count[0], cached[0]) == (bench.caps[0], 0), f"class 0 holds {mem_count[0]} + {cached[0]} after FLUSH"
+    check_lists(bench, flushed=True)
+
+
+@cocotb.test()
+async def test_engine_push_cap_rule(dut):
+    """Engine and software pushes meet one cap rule, also next to transfers, failed spills and cap writes."""
+    memory = Memory(random.Random(37), ready=0.6, r_delay=(2, 25), b_delay=(2, 40))
+    bench = await start(dut, 37, memory=memory, caps=[20, 12, 30, 9])
+    blocks = Blocks()
+    stacks = [[blocks.take(cls) for _ in range(size)] for cls, size in enumerate((6, 0, 17, 3))]
+    await load_stacks(bench, stacks)
+    for round_index in range(6):
+        bench.enable = round_index % 2
+        for _ in range(60):
+            cls = bench.rng.randrange(CLASSES)
+            choice = bench.rng.random()
+            if choice < 0.05:
+                memory.write_errors.add(cls)
+            elif choice < 0.12:
+                bench.cap_change = (cls, bench.rng.randrange(4, 40))
+            elif choice < 0.3:
+                bench.sw_request = (cls, blocks.take(cls))
+            if bench.rng.random() < 0.6:
+                await engine_push(bench, cls, blocks.take(cls))
+            else:
+                await step(bench)
+            while bench.sw_request is not None:
+                await step(bench)
+        for _ in range(10):
+            avail = int(dut.avail.value)
+            if avail and bench.rng.random() < 0.5:
+                await pop(bench, next(cls for cls in range(CLASSES) if avail >> cls & 1))
+            await step(bench)
+        memory.write_errors.clear()
+        await wait_quiet(bench)
+        check_lists(bench)
+
+    dropped = sorted(block for free_list in bench.lists for block in free_list.dropped_pushes)
+    logged = [error for error in bench.errors if error[0] == ERR_PUSH_REFUSED]
+    assert {addr for _, addr in logged} >= set(dropped), f"dropped pushes {dropped} not all logged in {logged}"
+    assert dropped, "no engine push met a list at its cap"
+    dut._log.info("engine pushes dropped %d, errors logged %d", len(dropped), len(bench.errors))
 
 
 @cocotb.test()

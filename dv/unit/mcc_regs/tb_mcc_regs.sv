@@ -37,6 +37,7 @@ module tb_mcc_regs
     output logic                                  count_wr_valid,
     output logic [                   CLASS_W-1:0] count_wr_class,
     output logic [                          31:0] count_wr_value,
+    output logic [                   CLASSES-1:0] setup_wr,
     output logic                                  push_valid,
     input  logic                                  push_ready,
     input  logic                                  push_ok,
@@ -45,6 +46,7 @@ module tb_mcc_regs
     input  logic [              CLASSES*32-1:0] mem_count,
     input  logic [               CLASSES*5-1:0] cached_count,
     input  logic [                   CLASSES-1:0] below_low,
+    input  logic [                   CLASSES-1:0] xfer_busy,
     input  logic [                     UNITS-1:0] err_valid,
     input  logic [                   UNITS*4-1:0] err_code,
     input  logic [        UNITS*MEM_ADDR_W-1:0] err_addr,
@@ -92,6 +94,8 @@ module tb_mcc_regs
   end
 
   assign fl_regs.below_low = below_low;
+  assign fl_regs.xfer_busy = xfer_busy;
+  assign setup_wr = fl_regs.setup_wr;
   assign count_wr_valid = fl_regs.count_wr_valid;
   assign count_wr_class = fl_regs.count_wr_class;
   assign count_wr_value = fl_regs.count_wr_value;

@@ -85,6 +85,9 @@ class Units:
         self.md_left = 0
         self.fl_left = 0
         self.count_writes = []
+        self.setup_writes = []  # (cycle, class) of every setup_wr pulse
+        self.xfer_busy = [0] * CLASSES
+        self.on_setup = None  # (class, level) the class's transfer takes in the setup phase of a write to it
         self.cycle = 0
         self.errors = []
         dut.fe_idle.value = 1
@@ -96,12 +99,16 @@ class Units:
         self.drive_counts()
         dut.cached_count.value = 0
         dut.below_low.value = 0
+        self.drive_busy()
 
     def drive_counts(self):
         self.dut.mem_count.value = sum(count << (32 * cls) for cls, count in enumerate(self.mem_count))
 
     def drive_cached(self):
         self.dut.cached_count.value = sum(count << (5 * cls) for cls, count in enumerate(self.cached))
+
+    def drive_busy(self):
+        self.dut.xfer_busy.value = sum(busy << cls for cls, busy in enumerate(self.xfer_busy))
 
     def refuse(self, cls, value):
         return value >= BLOCK_LIMIT or value % (1 << cls) or self.mem_count[cls] + self.cached[cls] >= self.cap[cls]
@@ -114,6 +121,18 @@ class Units:
             if sample(dut.rst_n) != 1:
                 dut.push_ready.value = 0
                 continue
+
+            # Free-list set-up writes
+            setup_wr = sample(dut.setup_wr) or 0
+            for cls in range(CLASSES):
+                if setup_wr >> cls & 1:
+                    self.setup_writes.append((self.cycle, cls))
+            if self.on_setup is not None and sample(dut.s_apb_psel) and not sample(dut.s_apb_penable) \
+                    and sample(dut.s_apb_pwrite) and (sample(dut.s_apb_paddr) or 0) >> 5 == 8 + self.on_setup[0]:
+                cls, level = self.on_setup
+                self.xfer_busy[cls] = level
+                self.on_setup = None
+                self.drive_busy()
 
             # Memory count written by software
             if sample(dut.count_wr_valid):
@@ -368,6 +387,71 @@ async def test_setup_rules(dut):
     # Writes land again once idle and disabled
     await bench.write(offset("PAGE_COUNT"), 0x1234)
     assert await bench.read(offset("PAGE_COUNT")) == 0x1234
+    bench.check()
+
+
+@cocotb.test()
+async def test_setup_refused_during_transfer(dut):
+    """A list's set-up writes are refused while its transfer is in flight, STATUS.FL_BUSY shows any list's."""
+    bench = await start(dut)
+    units = bench.units
+    status = offset("STATUS")
+    fl_busy = place("STATUS", "FL_BUSY", 1)
+    names = ("FL_BASE_LO", "FL_BASE_HI", "FL_CAP", "FL_COUNT")
+    values = {}
+    for cls in range(CLASSES):
+        for name in names:
+            values[name, cls] = bench.rng.getrandbits(32) & BY_NAME[name].mask
+            await bench.write(offset(name, cls), values[name, cls])
+    assert await bench.read(status) & fl_busy == 0
+
+    for busy in range(CLASSES):
+        units.xfer_busy = [int(cls == busy) for cls in range(CLASSES)]
+        units.drive_busy()
+        await bench.cycles(1)
+        assert await bench.read(status) & fl_busy, f"FL_BUSY clear with class {busy} in flight"
+        writes = len(units.count_writes)
+        setups = len(units.setup_writes)
+        for cls in range(CLASSES):
+            for name in names:
+                value = bench.rng.getrandbits(32) & BY_NAME[name].mask
+                await bench.write(offset(name, cls), value, error=cls == busy)
+                if cls != busy:
+                    values[name, cls] = value
+        for cls in range(CLASSES):
+            for name in names:
+                read = await bench.read(offset(name, cls))
+                assert read == values[name, cls], f"{name}[{cls}] reads {read:#x} with class {busy} in flight"
+        assert len(units.count_writes) == writes + CLASSES - 1, "FL_COUNT passed on while refused"
+        taken = [cls for cls in range(CLASSES) if cls != busy for _ in names]
+        assert [cls for _, cls in units.setup_writes[setups:]] == taken, "set-up writes passed on to the lists"
+
+    # A transfer that starts in the setup phase refuses the write, and one that ends there lets it land.
+    units.xfer_busy = [0] * CLASSES
+    units.drive_busy()
+    for name in names:
+        units.on_setup = (2, 1)
+        await bench.write(offset(name, 2), ~values[name, 2], error=True)
+        assert await bench.read(offset(name, 2)) == values[name, 2], f"{name}[2] written as its transfer started"
+        units.on_setup = (2, 0)
+        values[name, 2] = ~values[name, 2] & BY_NAME[name].mask
+        await bench.write(offset(name, 2), values[name, 2])
+        assert await bench.read(offset(name, 2)) == values[name, 2], f"{name}[2] refused after its transfer ended"
+    assert units.mem_count[2] == values["FL_COUNT", 2]
+
+    # FL_LOW_WATER and FL_PUSH are not set-up registers
+    units.xfer_busy = [1] * CLASSES
+    units.drive_busy()
+    units.cap = [64] * CLASSES
+    await bench.write(offset("FL_LOW_WATER", 1), 7)
+    assert await bench.read(offset("FL_LOW_WATER", 1)) == 7
+    refused = bool(units.refuse(1, 2))
+    await bench.write(offset("FL_PUSH", 1), 2, error=refused)
+    assert units.pushes[-1] == (1, 2, not refused), f"push seen as {units.pushes[-1]}"
+    units.xfer_busy = [0] * CLASSES
+    units.drive_busy()
+    await bench.cycles(1)
+    assert await bench.read(status) & fl_busy == 0
     bench.check()
 
 
