@@ -166,7 +166,7 @@ REGISTERS = (
     Register(0x004, "VERSION", "RO", 0x00000001, 0xFFFFFFFF),
     Register(0x008, "CTRL", "RW", 0, 0x3),
     Register(0x00C, "CMD", "WO", 0, 0x3),
-    Register(0x010, "STATUS", "RO", 0, 0x3),
+    Register(0x010, "STATUS", "RO", 0, 0x7),
     Register(0x014, "MD_BASE_LO", "CFG", 0, 0xFFFFFFC0),
     Register(0x018, "MD_BASE_HI", "CFG", 0, 0xFF),
     Register(0x01C, "PAGE_COUNT", "CFG", 0, 0x1FFFFFFF),
@@ -186,6 +186,7 @@ REGISTERS = (
 BY_NAME = {register.name: register for register in REGISTERS}
 BY_OFFSET = {register.offset: register for register in REGISTERS}
 OFFSET = {register.name: register.offset for register in REGISTERS}
+LIST_SETUP = ("FL_BASE_LO", "FL_BASE_HI", "FL_CAP", "FL_COUNT")  # refused while a transfer of the list is in flight
 
 # FIELDS
 ENABLE = 1 << 0
@@ -194,6 +195,7 @@ CMD_FORMAT = 1 << 0
 CMD_FLUSH = 1 << 1
 STATUS_BUSY = 1 << 0
 STATUS_REPACK = 1 << 1
+STATUS_FL_BUSY = 1 << 2
 IRQ_ERROR = 1 << 0
 IRQ_POOL_EMPTY = 1 << 1
 IRQ_LOW_WATER_SHIFT = 2
@@ -278,6 +280,7 @@ class MccModel:
         self.outcomes = []  # (request, case) of every write, for cover points and tests
         self.last_repack = None  # (old class or None, new class) of the latest repack
         self.dropped = []  # (class, block) of old blocks dropped on a full list
+        self.lists_in_flight = set()  # classes whose free-list transfer the testbench sees in flight
 
     @property
     def enabled(self):
@@ -538,6 +541,14 @@ class MccModel:
         self.free[cls].append(block)
         return False
 
+    def count_written(self, cls, left):
+        """A taken FL_COUNT write, with left the numbers of the stack in memory at and above the written count."""
+        left = set(left)
+        if left - set(self.free[cls]):
+            raise ValueError(f"class {cls} numbers {sorted(left - set(self.free[cls]))} are not free in the model")
+        self.free[cls] = [block for block in self.free[cls] if block not in left]
+        self._watch_low_water()
+
     def lose_numbers(self, cls, blocks):
         """Numbers of a failed free-list transfer, lost to the list.
 
@@ -566,6 +577,8 @@ class MccModel:
         if not write:
             return False
         if register.access == "CFG":
+            if register.name[:-1] in LIST_SETUP and int(register.name[-1]) in self.lists_in_flight:
+                return True
             return self.enabled or self.busy
         if register.name == "CMD":
             return self.busy

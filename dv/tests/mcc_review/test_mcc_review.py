@@ -83,10 +83,14 @@ async def test_fl_count_written_while_refill_in_flight(dut):
     env.hold_downstream(["ar"])
     await env.wait([env.write_line(line_addr(0, 0), line_of_size(rng, 4))])
 
-    # Disabled and not busy, so software may set the list up again while the held refill is open.
+    # Disabled and not busy, but the held refill of class 0 is in flight, so the count write is refused.
     await env.reg_write("CTRL", COMP_EN)
+    if not refill_offered(env, 0):
+        env.error("the refill of class 0 is not held at the downstream AR")
+    env.model.lists_in_flight.add(0)
     written = 4
     await env.reg_write(class_register("FL_COUNT", 0), written, apply=False)
+    env.model.lists_in_flight.discard(0)
     env.hold_downstream(["ar"], held=False)
     await env.settle()
 
@@ -225,9 +229,9 @@ async def test_fl_count_written_as_spill_starts(dut):
         # Sixteen pushes fill the cache and start a spill, whose B is held. Eight more fill the cache
         # again, so the next spill starts once that B is released, and the watch sees only that one.
         env.hold_downstream(["b"])
-        first = await env.give_blocks(0, 16, first=stacked)
+        await env.give_blocks(0, 16, first=stacked)
         await env.cycles(40)
-        second = await env.give_blocks(0, 8, first=stacked + 16)
+        await env.give_blocks(0, 8, first=stacked + 16)
         await env.cycles(40)
         watch = SpillWatch(env, count_offset)
 
@@ -235,10 +239,12 @@ async def test_fl_count_written_as_spill_starts(dut):
         # the start of the second one.
         release = env.cycle + 10
         written = stacked + TRANSFER_WORDS
+        refused = []
 
         async def count_write():
             await until(env, release + delay - 2)
-            await env.reg_write(count_offset, written, apply=False)
+            _, error, _ = await env.apb_access(True, count_offset, written)
+            refused.append(error)
 
         writer = cocotb.start_soon(count_write())
         await until(env, release)
@@ -246,32 +252,37 @@ async def test_fl_count_written_as_spill_starts(dut):
         await writer
         await env.settle()
         watch.stop()
-        if len(watch.spills) != 1 or len(watch.count_writes) != 1:
-            env.error(f"delay {delay}: spills seen at {watch.spills}, count writes at {watch.count_writes}")
+        if len(watch.spills) != 1 or len(watch.count_writes) != 1 or len(watch.responses) != 2:
+            env.error(f"delay {delay}: spills seen at {watch.spills}, B at {watch.responses}, count writes at"
+                      f" {watch.count_writes}")
             env.check()
-        relative = watch.count_writes[0] - watch.spills[0]
-        answered = watch.responses[0] - watch.spills[0] if watch.responses else None
+        write = watch.count_writes[0]
+        first_b, second_b = watch.responses
+        relative = write - watch.spills[0]
 
-        # Every pushed number stays free unless the count write landed after the second spill was offered,
-        # when the write may also drop that spill's numbers.
-        counts, cached = await env.free_counts()
-        total = counts[0] + cached[0]
+        # A write while either spill is in flight is refused and changes nothing. One after the second
+        # spill's B is taken, and the numbers that spill wrote above the written count leave the list.
+        # Between the two spills, and in the cycle after a B, the write may go either way, and the
+        # second spill then starts from the count that memory holds.
+        in_flight = write <= first_b or watch.spills[0] <= write <= second_b
+        after = write > second_b + 1
+        if refused[0] not in (0, 1) or (in_flight and not refused[0]) or (after and refused[0]):
+            problems.append(f"count write {relative} cycles from the second spill's AWVALID (B at"
+                            f" {first_b - watch.spills[0]} and {second_b - watch.spills[0]}): PSLVERR"
+                            f" {refused[0]}")
         spilled = free_list_words(env._ram_read, FL_BASE[0] + 4 * written, TRANSFER_WORDS)
-        kept = stacked + len(first) + len(second)
-        outcomes[relative] = (counts[0], cached[0])
-        env.log.info("count write %d cycles from the second spill's AWVALID (first spill's B at %s): FL_COUNT %d,"
-                     " FL_CACHED %d", relative, answered, counts[0], cached[0])
-        if total != kept and relative < 0:
-            problems.append(f"count write {relative} cycles before the second spill's AWVALID: FL_COUNT {counts[0]} +"
-                      f" FL_CACHED {cached[0]}, expected {kept}")
-        elif total not in (kept, kept - TRANSFER_WORDS):
-            problems.append(f"count write {relative} cycles from the second spill's AWVALID: FL_COUNT {counts[0]} +"
-                      f" FL_CACHED {cached[0]}, expected {kept} or, once the spill was offered,"
-                      f" {kept - TRANSFER_WORDS}")
+        if not refused[0] and write > second_b:
+            env.model.count_written(0, spilled)
 
-        # The model follows what was seen, so that the image check of the next steps still applies
-        if total == kept - TRANSFER_WORDS and set(spilled) <= set(env.model.free[0]):
-            env.model.free[0] = [block for block in env.model.free[0] if block not in spilled]
+        counts, cached = await env.free_counts()
+        expected = env.model.free_count(0)
+        outcomes[relative] = (counts[0], cached[0])
+        env.log.info("count write %d cycles from the second spill's AWVALID (B at %d and %d), PSLVERR %s: FL_COUNT"
+                     " %d, FL_CACHED %d", relative, first_b - watch.spills[0], second_b - watch.spills[0],
+                     refused[0], counts[0], cached[0])
+        if counts[0] + cached[0] != expected:
+            problems.append(f"count write {relative} cycles from the second spill's AWVALID, PSLVERR {refused[0]}:"
+                            f" FL_COUNT {counts[0]} + FL_CACHED {cached[0]}, expected {expected}")
         await env.flush_and_check()
 
     for relative, (count, cached) in sorted(outcomes.items()):
@@ -279,3 +290,11 @@ async def test_fl_count_written_as_spill_starts(dut):
     for problem in problems:
         env.error(problem)
     env.final()
+
+
+def refill_offered(env, cls):
+    """True while the downstream AR of a refill of the class is offered and not taken."""
+    dut = env.dut
+    addr = sample(dut.m_axi_araddr) or 0
+    return bool(sample(dut.m_axi_arvalid)) and FL_BASE[cls] <= addr < FL_BASE[cls + 1] \
+        and not sample(dut.m_axi_arready)
