@@ -70,7 +70,7 @@ The controller's plan was reviewed before design work by a reviewer who had no p
    * - I3
      - Software writes FL_COUNT while ENABLE is 0 and a refill is still in flight. The landing refill lowered the count that software had written, which wrapped below zero
      - register corruption
-     - A count written during a transfer stands, and the transfer leaves it alone
+     - A count written during a transfer stood, and the transfer left it alone. Such a write is now refused (I10)
      - ``mcc_review::test_fl_count_written_while_refill_in_flight``
    * - I4
      - Software gives a class more blocks than FL_CAP, and repacks push old blocks onto a list already at its cap
@@ -97,3 +97,13 @@ The controller's plan was reviewed before design work by a reviewer who had no p
      - data corruption
      - No transfer of a list starts in the cycle of a count write to it, so the transfer starts a cycle later from the written count. The specification now tells software to clear ENABLE and run FLUSH before it rewrites a list, and states what a count write does to a transfer already in flight
      - ``mcc_alloc::test_count_written_as_spill_is_due``, ``mcc_alloc::test_count_written_as_refill_is_due``, ``mcc_alloc::test_count_written_as_failed_spill_is_due``, ``mcc_alloc::test_count_written_during_spill``, proof mcc_list_stack
+   * - I9
+     - Software gives class 0 FL_CAP0 numbers through FL_PUSH, which stay in the cache, and a repack then frees a fifth class 0 block. The engine push was dropped only when the cache was full and the memory stack was at its cap, so the list held FL_CAP + 16 numbers without an error, and FLUSH could not move every cached number to memory
+     - specification not met
+     - Engine and software pushes follow one rule on FL_COUNT + FL_CACHED against FL_CAP. The engine's test is registered with a one-cycle wait after any change of the list's counts or cap, so it is exact at every push without a new path on the handshake
+     - ``mcc_plan::test_old_block_dropped_on_full_list``, ``mcc_alloc::test_engine_push_past_cap``, ``mcc_alloc::test_engine_push_cap_rule``, ``a_push_drop_at_cap`` and ``a_push_put_below_cap``
+   * - I10
+     - With ENABLE 0, a spill starts a cycle or more before its AWVALID, and FL_COUNT is written with the count that memory held before it. The written count stood, the spill did not add its words, and 8 numbers left the list without an error
+     - silent loss of free blocks
+     - A write to FL_BASE, FL_CAP or FL_COUNT of a list ends with PSLVERR and changes nothing while a transfer of that list is in flight in the write's access cycle. STATUS.FL_BUSY shows a transfer of any list in flight, and a transfer due in the cycle of a taken set-up write still starts a cycle later
+     - ``mcc_review::test_fl_count_written_as_spill_starts``, ``mcc_review::test_fl_count_written_while_refill_in_flight``, ``mcc_regs::test_setup_refused_during_transfer``, ``a_list_setup_idle`` and ``a_list_setup_refused``

@@ -137,9 +137,9 @@ The free list of class c is a stack of 32-bit block numbers in memory at FL_BASE
 
 A block number N on the list of class c must be a multiple of 2^c and below 2^31. Which free block a repack takes is not specified.
 
-Software sets a list up while the controller is disabled, either by writing the numbers into the stack and then FL_COUNT, or by writing them one at a time to FL_PUSH at any time. A number written to FL_PUSH that is 2^31 or more, or not a multiple of 2^c, or that would take the list past FL_CAP[c], is refused: the APB write ends with PSLVERR and the error is logged (PUSH_REFUSED). Software must give a class no more blocks in all, counting those owned by pages, than FL_CAP[c]. An old block that a repack pushes onto a list that already holds FL_CAP[c] numbers is dropped and logged as PUSH_REFUSED with the block number as address. An FL_PUSH write waits (PREADY low) while the list's cache is full and its transfer to memory is in flight.
+Software sets a list up while the controller is disabled, either by writing the numbers into the stack and then FL_COUNT, or by writing them one at a time to FL_PUSH at any time. Every push, from FL_PUSH or from a repack, follows one capacity rule: it is not taken when FL_COUNT[c] + FL_CACHED[c] is already FL_CAP[c] or more. A number written to FL_PUSH that is 2^31 or more, or not a multiple of 2^c, or that meets that rule, is refused: the APB write ends with PSLVERR and the error is logged (PUSH_REFUSED). An old block that a repack pushes onto a list whose FL_COUNT[c] + FL_CACHED[c] is FL_CAP[c] or more is dropped and logged as PUSH_REFUSED with the block number as address. Pushes therefore never take a list past FL_CAP[c], and FLUSH can always move every cached number to memory. Software must give a class no more blocks in all, counting those owned by pages, than FL_CAP[c]. An FL_PUSH write waits (PREADY low) while the list's cache is full and its transfer to memory is in flight.
 
-A list can still move numbers to or from memory while ENABLE is 0. A spill starts when the old blocks of a repack that ends after ENABLE was cleared fill the cache, and a refill starts while a write waits for one. Software that rewrites a stack in memory, or writes a list's FL_BASE, FL_CAP or FL_COUNT, therefore first clears ENABLE and then runs FLUSH. BUSY falls after every list transfer has its response, and the lists then stay still until FL_PUSH writes fill a cache. An FL_COUNT write that meets a transfer of its list anyway has a defined effect. A transfer that has not started yet starts from the written count. A transfer already started neither adds its numbers to the written count nor takes them from it, so the numbers of such a spill leave the list.
+A list can still move numbers to or from memory while ENABLE is 0. A spill starts when the old blocks of a repack that ends after ENABLE was cleared fill the cache, and a refill starts while a write waits for one. A transfer is in flight from its start, which can come some cycles before its AR or AW, until at most two cycles after its R or B, and STATUS.FL_BUSY is 1 while a transfer of any list is in flight. A write to FL_BASE_LO[c], FL_BASE_HI[c], FL_CAP[c] or FL_COUNT[c] that completes while a transfer of list c is in flight ends with PSLVERR and changes nothing, and is not logged. When such a write is taken, a transfer of the list that falls due in its cycle starts one cycle later, from the written values. Software that rewrites a stack in memory, or a list's set-up, therefore first clears ENABLE and then runs FLUSH, and repeats a set-up write that ends with PSLVERR. BUSY falls after every list transfer has its response, and the lists then stay still until FL_PUSH writes fill a cache.
 
 Upstream transfers
 ------------------
@@ -294,7 +294,7 @@ The register block is an APB4 slave with a 12-bit address and 32-bit registers a
      - STATUS
      - RO
      - 0x0
-     - [0] BUSY (a command is running), [1] REPACK (a repack is running)
+     - [0] BUSY (a command is running), [1] REPACK (a repack is running), [2] FL_BUSY (a free-list transfer is in flight)
    * - 0x014
      - MD_BASE_LO
      - RW
@@ -404,7 +404,7 @@ The register block is an APB4 slave with a 12-bit address and 32-bit registers a
 Access rules
 ~~~~~~~~~~~~
 
-MD_BASE_LO, MD_BASE_HI, PAGE_COUNT, FL_BASE_LO, FL_BASE_HI, FL_CAP and FL_COUNT can be written only while ENABLE is 0 and BUSY is 0. A write to them at another time, and a write to CMD while BUSY is 1, ends with PSLVERR and changes nothing. An access to an offset not in the map ends with PSLVERR.
+MD_BASE_LO, MD_BASE_HI, PAGE_COUNT, FL_BASE_LO, FL_BASE_HI, FL_CAP and FL_COUNT can be written only while ENABLE is 0 and BUSY is 0. FL_BASE_LO[c], FL_BASE_HI[c], FL_CAP[c] and FL_COUNT[c] also need no transfer of list c in flight in the cycle the write completes (see Free lists). A write to them at another time, and a write to CMD while BUSY is 1, ends with PSLVERR and changes nothing. An access to an offset not in the map ends with PSLVERR.
 
 Commands
 ~~~~~~~~

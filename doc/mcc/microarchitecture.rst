@@ -89,7 +89,7 @@ Units are connected by SystemVerilog interfaces (``rtl/mcc/if``) and share the t
    * - ``coo_mcc_ctl_if``, ``coo_mcc_fl_regs_if``, ``coo_mcc_event_if``
      - registers and units
      - units and registers
-     - command hold and pulses, free-list set-up and pushes, errors and counter events
+     - command hold and pulses, free-list set-up, set-up write pulses, pushes and ``xfer_busy`` levels, errors and counter events
 
 Request flow
 ------------
@@ -317,14 +317,17 @@ Each class has a ``coo_mcc_al_list`` with a 16-number stack in flip-flops, the m
      - beat or B not OKAY
      - the numbers are lost, the count is lowered by them for a spill, FREE_LIST is logged with the beat address
 
-Software writes FL_COUNT with ENABLE 0, when a list can still be moving numbers. We keep the count and the stack in step as follows:
+Software writes FL_BASE, FL_CAP and FL_COUNT with ENABLE 0, when a list can still be moving numbers. We keep the set-up and the stack in step as follows:
 
-- No transfer of a list starts in the cycle of a count write to it. A spill or refill that falls due then starts one cycle later, addressed from the written count. When it started in the same cycle, it was addressed from the old count but applied to the new one. A refill lowered the written count by its words when it landed, which wrapped below zero for a count smaller than the refill, and a failed spill took its words off the written count.
-- A count written while a transfer is in flight stands (``count_set_q``). The landing refill does not lower it, and a failed spill does not give its words back.
+- Each list drives ``xfer_busy`` in ``coo_mcc_fl_regs_if`` while its transfer is in flight (``xfer_q`` not idle). The register block refuses a set-up write to that list with PSLVERR, so no count, cap or base changes under a transfer. Without this, a spill that started before a count write was left out of the written count, and its numbers left the list without an error.
+- No transfer of a list starts in the cycle of a set-up write to it (``setup_wr``). A spill or refill that falls due then starts one cycle later, addressed from the written values. When it started in the same cycle, it was addressed from the old count but applied to the new one.
+- The list still defines a count written while a transfer is in flight (``count_set_q``), so that the unit is complete on its own. The register block never makes such a write, and ``coo_mcc_regs_chk`` asserts it.
 
-Only the start is held back. ``can_take`` and ``can_put`` still see the spill as due, so the APB write adds no path into the pop and push handshakes. ``coo_mcc_al_list_chk`` asserts that a transfer in flight covers the top words of the count until software writes the count (``a_refill_at_top``, ``a_spill_at_top``).
+Only the start is held back. ``can_take`` and ``can_put`` still see the spill as due, so the APB write adds no path into the pop and push handshakes. ``coo_mcc_al_list_chk`` asserts that a transfer in flight covers the top words of the count (``a_refill_at_top``, ``a_spill_at_top``).
 
-A pop takes the top of the smallest list at or above the requested class that has a cached number, and is acknowledged in the next cycle with the number and its class. A push from the engine goes into the cache of its class, waiting while the cache has no room. When the cache is full and the memory stack has no room under FL_CAP, the number is dropped and logged as PUSH_REFUSED. A software push is refused for a value of 2^31 or more, a value not aligned to its class, or a list whose cached and memory counts together reach FL_CAP, and otherwise waits for room like an engine push. Its answer is registered, so an FL_PUSH write holds PREADY low for at least two cycles.
+A pop takes the top of the smallest list at or above the requested class that has a cached number, and is acknowledged in the next cycle with the number and its class. Engine and software pushes follow one capacity rule: a push is not taken while the list's cached and memory counts together reach FL_CAP. An engine push onto such a list is dropped and logged as PUSH_REFUSED with the block number, and otherwise goes into the cache of its class, waiting while the cache has no room. A drop and a put never happen for one push. A software push is refused for a value of 2^31 or more, a value not aligned to its class, or a list at its cap, and otherwise waits for room like an engine push. Its answer is registered, so an FL_PUSH write holds PREADY low for at least two cycles.
+
+The engine's cap test is registered (``at_cap_q``), so the 33-bit sum and compare stay off the push handshake. The flag is used only when the list's counts and cap did not move in the cycle before (``level_moved_q``: a put, a take or a set-up write, or a transfer that ended), and the push waits one cycle otherwise. Spills and refills that succeed move both counts in one cycle and keep the sum, and a failed one lowers it as it ends. The rule is therefore exact at every push, also while a transfer of the list is in flight. The software push keeps its combinational test, which is off the engine handshake. Since no push takes a list past its cap, the list can always spill its cache during FLUSH, and the former drop test of a full cache over a full stack (``overfull``) is gone.
 
 The levels toward the pipeline are ``avail`` (a number is cached), ``empty`` (nothing cached, nothing in memory and no refill in flight or due) and ``refilling`` (some list has a refill in flight or due). ``coo_mcc_al_port`` shares the allocator's client among the lists in round-robin order, one AR and one AW with its W beat at a time, with the class as ID. ``below_low`` is registered.
 
@@ -360,7 +363,9 @@ AR and AW are granted round robin among the three clients and registered toward 
 Registers and commands
 ----------------------
 
-PRDATA and PSLVERR of ``coo_mcc_regs`` come from flip-flops loaded in the cycle before the last access cycle, normally the setup phase. A write changes a register only when its registered PSLVERR is 0, and an FL_PUSH write holds PREADY low until the allocator answers. The set-up registers refuse writes while ENABLE or BUSY is 1, and CMD refuses writes while BUSY is 1.
+PRDATA and PSLVERR of ``coo_mcc_regs`` come from flip-flops loaded in the cycle before the last access cycle, normally the setup phase. A write changes a register only when PSLVERR is 0, and an FL_PUSH write holds PREADY low until the allocator answers. The set-up registers refuse writes while ENABLE or BUSY is 1, and CMD refuses writes while BUSY is 1.
+
+A write to FL_BASE_LO, FL_BASE_HI, FL_CAP or FL_COUNT of a list is also refused while ``xfer_busy`` of that list is high in its access cycle. A transfer can start at the end of the setup phase, so this test cannot be registered there. The setup phase registers only that the access writes a list's set-up (``list_setup_q``), and PSLVERR is that flag and the list's ``xfer_busy`` ORed onto the registered error. The path runs from ``xfer_q`` through a 4-to-1 select to the port and to the write enables. A taken set-up write pulses ``setup_wr`` of its list. STATUS.FL_BUSY reads the OR of the four ``xfer_busy`` levels, so software can wait for it, although a transfer may still start between that read and the write.
 
 A CMD write runs the sequence below. BUSY is high from the cycle after the write to the end of RUN.
 
@@ -404,6 +409,6 @@ Each unit has a checker bound from ``rtl/coo_mcc_chk.f`` (simulation only).
    * - ``coo_mcc_repack_chk``
      - one page at a time, every trigger answered once, handshakes, order of the steps, install and unlock only with nothing outstanding, pushes of the right block, addresses inside the old and new blocks
    * - ``coo_mcc_al_list_chk``, ``coo_mcc_alloc_chk``
-     - no number lost or duplicated in a list, cache bounds, one transfer per list from AW or AR to its response, pop and push handshakes, downstream form
+     - no number lost or duplicated in a list, cache bounds, one transfer per list from AW or AR to its response, pop and push handshakes, an engine push dropped exactly when the list holds FL_CAP numbers and put otherwise, ``xfer_busy`` high through every transfer, downstream form
    * - ``coo_mcc_regs_chk``
-     - APB sequencing, PREADY low in reset, command pulses after the drain, set-up values stable while enabled, push handshake, ``irq``
+     - APB sequencing, PREADY low in reset, command pulses after the drain, set-up values stable while enabled, no list set-up written during its transfer and PSLVERR for such a write, push handshake, ``irq``

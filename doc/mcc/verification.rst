@@ -250,7 +250,7 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_push_refused
      - FL_PUSH of numbers of 2^31 and above, of misaligned numbers and past FL_CAP ends with PSLVERR and logs PUSH_REFUSED
    * - test_old_block_dropped_on_full_list
-     - Class 0 is given more blocks than FL_CAP0, against the rule of the specification, so a page moving to class 1 pushes its old block onto a full list. The block is dropped and logged as PUSH_REFUSED with its number
+     - Class 0 is given more blocks than FL_CAP0, against the rule of the specification, and the extra ones stay in the cache, so a page moving to class 1 pushes its old block onto a list whose FL_COUNT + FL_CACHED is FL_CAP0. The block is dropped and logged as PUSH_REFUSED with its number
    * - test_free_list_transfer_errors
      - A failed refill loses exactly the numbers of its beat, and a failed spill loses one to eight numbers. FREE_LIST is logged with an address in the failing beat
    * - test_error_log_keeps_first
@@ -280,7 +280,7 @@ Every mcc_plan test checks its responses and read data, and ends with the regist
    * - test_write_waiting_for_refill_answered_with_enable_cleared
      - A write waiting for a refill is answered after ENABLE is cleared and the refill fails. The lost numbers are read from memory and bound in the model, and the image is checked
    * - test_fl_count_written_while_refill_in_flight
-     - FL_COUNT written while a refill is open stays within FL_CAP
+     - FL_COUNT written while a refill is held at the downstream AR ends with PSLVERR, and the count stays within FL_CAP
    * - test_pool_empty_logs_the_write_address
      - POOL_EMPTY logs the line address of a narrow write
    * - test_old_blocks_pushed_past_the_cap_stay_free
@@ -288,7 +288,7 @@ Every mcc_plan test checks its responses and read data, and ends with the regist
    * - test_md_misses_count_fills_issued
      - An entry taken back from the write-back buffer counts as a miss without a fill
    * - test_fl_count_written_as_spill_starts
-     - With ENABLE at 0, a second spill of class 0 waits for the B of the first. FL_COUNT is written with the stack that memory holds, in each of 12 cycles around the second spill's first AWVALID. A write that completes before that AWVALID must leave every pushed number free, and a later one may also drop the spill's numbers
+     - With ENABLE at 0, a second spill of class 0 waits for the B of the first. FL_COUNT is written with the stack that memory holds, in each of 12 cycles around the second spill's first AWVALID. A write that completes up to the first B, or from that AWVALID to the second B, must end with PSLVERR, and one that completes two or more cycles after the second B must be taken. The model is left alone by a refused write and drops the spill's numbers for a write taken after the second B, and FL_COUNT + FL_CACHED must match it
 
 Cover points
 ------------
@@ -341,10 +341,9 @@ Limits
 - The specification leaves the size of the metadata cache open, so the eviction tests touch 1,024 pages. test_many_pages fails if no entry was written back. test_m5_writeback_order cannot see the evictions themselves, and relies on the monitor (one write-back per entry in flight, no fill while the entry's write-back is open), the image check and the read-back. The specification does not say whether a fill may take an entry whose write-back has not sent its AW, so the test releases the held AW after a fixed time instead of requiring the fill to go ahead.
 - The specification forbids a read and a write of the same segment in flight together, and a line read may cover a neighbouring segment that is being written. The monitor cannot tell which segments of its beats a read needs, so overlapping bursts in blocks are counted but not failed. Data integrity there is checked end to end.
 - The specification gives no address for a refused FL_PUSH, so that address is not compared. A FREE_LIST address is accepted anywhere in the failing beat, because the memory model sees the first strobed word of a spill. A repack error's address is accepted anywhere in the injected range.
-- An old block dropped on a full list is seen only in test_old_block_dropped_on_full_list, which breaks the rule of the specification on purpose. We read "a list that already holds FL_CAP numbers" as FL_COUNT + FL_CACHED, as for FL_PUSH.
-- The specification does not say how an FL_COUNT write combines with a transfer of the list in flight. test_fl_count_written_as_spill_starts fails only a write that completes before the spill shows at the port.
+- An old block dropped on a full list is seen only in test_old_block_dropped_on_full_list, which breaks the rule of the specification on purpose.
+- A transfer starts some cycles before its AR or AW and ends up to two cycles after its R or B, and the ports show neither edge exactly. test_fl_count_written_as_spill_starts accepts either answer for a count write between the first B and the second spill's AWVALID and in the cycle after the second B. The model cannot see transfers, so the tests tell it which list they hold in flight.
 - The full-queue tests of mcc_plan size their traffic from the controller's package (8 metadata MSHRs, 4 write-back slots, 128 metadata sets of 4 ways), which the specification leaves open. From the ports they show that requests wait while a queue is full and complete once it drains, not that a queue holds exactly its size.
-- A push is refused past FL_CAP when FL_COUNT + FL_CACHED would exceed FL_CAP. The specification says "the list", which we read as all its free blocks.
 - Whether an entry whose write-back failed stays cached is not specified, so test_md_writeback_error resets the controller before it reads the page again. It changes the page in place only, because after a failed write-back of a repacked page the specification treats the page as lost.
 - A request accepted in the cycle that completes a CMD or CTRL write is taken as accepted before the write.
 - The specification ties ENABLE and PAGE_COUNT to the address handshake but says nothing of COMP_EN for a write in flight, so COMP_EN is changed only at rest.
@@ -355,7 +354,7 @@ Limits
 Results
 -------
 
-The model self-checks pass (86 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite from mcc_basic to mcc_random was run on the integrated RTL with its own seed, and all 53 tests pass. mcc_plan and mcc_review were run with their own seeds and with ``SEED=7`` and ``SEED=23``. Every one of their tests passes but test_old_block_dropped_on_full_list and test_fl_count_written_as_spill_starts, which fail as the known issues describe. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. On the latest build it passed seeds 28 to 35 with 2,000 requests each. The times are the simulation times of one make run on one core.
+The model self-checks pass (86 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite from mcc_basic to mcc_random was run on the integrated RTL with its own seed, and all 53 tests pass. mcc_plan and mcc_review were run with their own seeds and with ``SEED=7`` and ``SEED=23``, when every one of their tests passed but test_old_block_dropped_on_full_list and test_fl_count_written_as_spill_starts. After the free-list rules were changed (one cap rule for every push, set-up writes refused during a transfer), mcc_basic, mcc_pool, mcc_errors, mcc_cmd, mcc_plan and mcc_review were run again with their own seeds, and every test passes, those two included. The other suites and the other seeds were not run on that build. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. On the latest build it passed seeds 28 to 35 with 2,000 requests each. The times are the simulation times of one make run on one core.
 
 .. list-table::
    :header-rows: 1
@@ -402,12 +401,12 @@ The model self-checks pass (86 tests, ``python -m pytest dv/model/tests``, the s
      - 56
    * - mcc_plan
      - 27
-     - 26 pass, 1 listed
-     - 58
+     - pass
+     - 70
    * - mcc_review
      - 7
-     - 6 pass, 1 listed
-     - 21
+     - pass
+     - 17
 
 The measured figures against the specification's limits:
 
