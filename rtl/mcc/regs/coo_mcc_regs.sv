@@ -613,8 +613,8 @@ module coo_mcc_regs
         read_data[CTRL_COMP_EN_BIT] = comp_en_q;
       end
       REG_STATUS: begin
-        read_data[STATUS_BUSY_BIT]   = cmd_busy;
-        read_data[STATUS_REPACK_BIT] = !ctl.rp_idle;
+        read_data[STATUS_BUSY_BIT]    = cmd_busy;
+        read_data[STATUS_REPACK_BIT]  = !ctl.rp_idle;
         read_data[STATUS_FL_BUSY_BIT] = |fl_regs.xfer_busy;
       end
       REG_MD_BASE_LO: read_data[APB_DATA_W-1:MD_BASE_LSB] = md_base_lo_q;
