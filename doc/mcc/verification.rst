@@ -25,6 +25,7 @@ The model (``dv/model/coo_model/mcc.py``) has no simulator dependency. It keeps 
 - A write is merged into the old line and placed by the cases of the section Write placement, in their order. The model keeps every page's entry (MAPPED, CLASS, BLOCK, STORED, SLOT and the inflation slots) and applies the class rule of a repack, the fall-back to a larger class, and POOL_EMPTY when no list of the needed class or above has a block.
 - The free lists are stacks of block numbers, and a repack takes the top one. The controller may take any other, so the model compares layouts and counts, never numbers, and adopts the numbers that memory holds after each image check.
 - An old block that a repack pushes onto a list already holding FL_CAP numbers, cached ones included, is dropped and logged as PUSH_REFUSED with its block number.
+- The model cannot see free-list transfers. A test that holds a list's transfer in flight tells the model, which then expects PSLVERR for a write to that list's FL_BASE, FL_CAP or FL_COUNT. A taken FL_COUNT write drops the numbers that the test names from the stack above the written count. STATUS.FL_BUSY is not predicted.
 - The numbers of a failed free-list transfer are named by the test, from the stack in memory. When the model had given one of them to a page, that page takes the top number that was not lost, because the controller can only have given it a number it held.
 - Writes to different lines of one page may be placed in another order than their requests (the Cooma-MCC design review, row P3). When the environment sees a write accepted while a write to another line of the same page is still open, it marks the page. Contents and stored sizes stay exact, while the page's class, slots and inflation slots, CNT_MAPPED, CNT_INFLATIONS, CNT_REPACKS and the free blocks of each class are left open until the next image check. That check accepts any layout that keeps the invariants and the blocks of each class (free plus owned) as the model counts them, and the model then carries on from the layout in memory and from the counters read at that point.
 - Unsupported requests, ENABLE at 0 and pages at or above PAGE_COUNT give their SLVERR or DECERR beats and change nothing.
@@ -550,4 +551,5 @@ The proofs leave out the following:
 - The placement proof is at 8 lines per page. At 64 lines the rules are checked only in simulation.
 - Forwarding between ops of one page and the page lock are outside the placement proof. They are checked by ``coo_mcc_meta_chk`` in simulation.
 - The free-list proof covers one list at reduced size with its base at 0. The choice of list for a pop, the push refusals and the downstream port are not proved.
-- A count write while a transfer of the list is in flight is left out. The registers allow count writes only while the controller is disabled, but a spill can still run then when pushes fill the cache, and a refill while a write waits for a block. The unit testbench covers such writes.
+- A count write while a transfer of the list is in flight is left out. The register block refuses such a write, and ``coo_mcc_regs_chk`` asserts that none reaches a list. The allocator's unit testbench still drives such writes, because the list defines them on its own.
+- The engine's cap rule lives in ``coo_mcc_alloc`` and is not proved. ``a_push_drop_at_cap`` and ``a_push_put_below_cap`` check it in every simulation.
