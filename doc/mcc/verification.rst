@@ -355,7 +355,7 @@ Limits
 Results
 -------
 
-The model self-checks pass (86 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite from mcc_basic to mcc_random was run on the integrated RTL with its own seed, and all 53 tests pass. mcc_plan and mcc_review were run with their own seeds and with ``SEED=7`` and ``SEED=23``, when every one of their tests passed but test_old_block_dropped_on_full_list and test_fl_count_written_as_spill_starts. After the free-list rules were changed (one cap rule for every push, set-up writes refused during a transfer), mcc_basic, mcc_pool, mcc_errors, mcc_cmd, mcc_plan and mcc_review were run again with their own seeds, and every test passes, those two included. The other suites and the other seeds were not run on that build. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. On the latest build it passed seeds 28 to 35 with 2,000 requests each. The times are the simulation times of one make run on one core.
+The model self-checks pass (86 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite from mcc_basic to mcc_random was run on the integrated RTL with its own seed, and all 53 tests pass. mcc_plan and mcc_review were run with their own seeds and with ``SEED=7`` and ``SEED=23``, when every one of their tests passed but test_old_block_dropped_on_full_list and test_fl_count_written_as_spill_starts. After the free-list rules were changed (one cap rule for every push, set-up writes refused during a transfer), every suite from mcc_basic to mcc_random and mcc_plan and mcc_review were run again with their own seeds, and mcc_plan and mcc_review also with ``SEED=7`` and ``SEED=23``. Every test passes, those two included, and the figures of mcc_perf are unchanged. ``mcc_random`` ran only its own seed on that build. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. On the latest build it passed seeds 28 to 35 with 2,000 requests each. The times are the simulation times of one make run on one core.
 
 .. list-table::
    :header-rows: 1
