@@ -363,9 +363,9 @@ AR and AW are granted round robin among the three clients and registered toward 
 Registers and commands
 ----------------------
 
-PRDATA and PSLVERR of ``coo_mcc_regs`` come from flip-flops loaded in the cycle before the last access cycle, normally the setup phase. A write changes a register only when PSLVERR is 0, and an FL_PUSH write holds PREADY low until the allocator answers. The set-up registers refuse writes while ENABLE or BUSY is 1, and CMD refuses writes while BUSY is 1.
+PRDATA and the registered error of ``coo_mcc_regs`` come from flip-flops loaded in the cycle before the last access cycle, normally the setup phase. A write changes a register only when PSLVERR is 0, and an FL_PUSH write holds PREADY low until the allocator answers. The set-up registers refuse writes while ENABLE or BUSY is 1, and CMD refuses writes while BUSY is 1.
 
-A write to FL_BASE_LO, FL_BASE_HI, FL_CAP or FL_COUNT of a list is also refused while ``xfer_busy`` of that list is high in its access cycle. A transfer can start at the end of the setup phase, so this test cannot be registered there. The setup phase registers only that the access writes a list's set-up (``list_setup_q``), and PSLVERR is that flag and the list's ``xfer_busy`` ORed onto the registered error. The path runs from ``xfer_q`` through a 4-to-1 select to the port and to the write enables. A taken set-up write pulses ``setup_wr`` of its list. STATUS.FL_BUSY reads the OR of the four ``xfer_busy`` levels, so software can wait for it, although a transfer may still start between that read and the write.
+A write to FL_BASE_LO, FL_BASE_HI, FL_CAP or FL_COUNT of a list is also refused while ``xfer_busy`` of that list is high in its access cycle. A transfer can start at the end of the setup phase, so this test cannot be registered there. The setup phase registers only that the access writes a list's set-up (``list_setup_q``), and PSLVERR is the registered error ORed with that flag ANDed with the list's ``xfer_busy``. The path runs from ``xfer_q`` through a 4-to-1 select to the port and to the write enables. A taken set-up write pulses ``setup_wr`` of its list. STATUS.FL_BUSY reads the OR of the four ``xfer_busy`` levels, so software can wait for it, although a transfer may still start between that read and the write.
 
 A CMD write runs the sequence below. BUSY is high from the cycle after the write to the end of RUN.
 
