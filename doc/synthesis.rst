@@ -662,6 +662,8 @@ Controller results
 
 We ran ``make synth BLOCK=mcc SYNTH_THREADS=4`` on the controller as it was integrated, and it passed. No path failed, so no RTL was changed for timing. The table and the paths below are from that run. A second run, ``make synth BLOCK=mcc SYNTH_THREADS=3`` on the final RTL of this round (after the fixes of the pool class choice and the refill hold, and with the port clock of the unit layouts in the constraints), passed with +400.9 ps in the report, 374,792 cells, 69,533 registers and a period of 1,104 ps by the layout estimate, whose latest path runs inside the metadata pipeline from ``m3`` into ``m4_plan``.
 
+A third run, ``make synth BLOCK=mcc SYNTH_THREADS=2`` after the free-list rule changes (a registered cap test for engine pushes, and set-up writes refused during a transfer), passed with +351.6 ps in the report, 373,988 cells, 69,546 registers and a period of 1,123 ps by the layout estimate. The worst endpoint of the report is a spill beat register of the allocator (``beat_data_q``), reached from the list's memory count through the spill size. The new path from a list's ``xfer_q`` to ``s_apb_pslverr`` has 384 ps of slack against the output budget.
+
 .. list-table::
    :header-rows: 1
 
