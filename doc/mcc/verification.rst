@@ -499,7 +499,7 @@ The environment's own checks also hold: READY on AR, AW and W and PREADY low dur
 Results
 ~~~~~~~
 
-We ran ``make pnr-synth BLOCK=mcc PNR_CORES=2`` and then ``make test-gl_mcc_smoke`` (seed 11) on the RTL of this round. Synthesis passed in 9.7 min on 2 threads with the figures of ``make synth BLOCK=mcc`` on the same RTL: 374,792 cells with 4 + 34 + 12 macros, 69,533 registers and +400.9 ps worst setup slack in the report. The suite took 7 s to build and 682 s to run on 2 threads, so the traffic was not shortened.
+We ran ``make pnr-synth BLOCK=mcc PNR_CORES=2`` and then ``make test-gl_mcc_smoke`` (seed 11) on the final RTL of this round. Synthesis passed with 375,909 cells, 69,546 registers and 4 + 34 + 12 macros. The suite took 5 s to build and 702 s to run on 2 threads, so the traffic was not shortened.
 
 .. list-table::
    :header-rows: 1
@@ -509,41 +509,17 @@ We ran ``make pnr-synth BLOCK=mcc PNR_CORES=2`` and then ``make test-gl_mcc_smok
      - Cycles
      - Run time
    * - test_controls_known_from_reset
-     - fails, listed in the known issues
+     - pass
      - 408
-     - 230 s, with the settling of the unknown values at time zero
+     - 266 s, with the settling of the unknown values at time zero
    * - test_short_traffic
      - pass
      - 1,118
-     - 421 s
+     - 411 s
 
-Every VALID, READY and APB output and ``irq`` was known at every edge after reset in both tests, and every other check of the first test passed. Eight outputs were unknown from the first edge after reset until the first transfer of their channel. We traced each back through the netlist to a flip-flop with an enable and no reset, whose RTL register is loaded only with a transfer:
+Every output of the table above was known at every edge after reset. The first run of the suite found eight outputs unknown from the first edge after reset until the first transfer of their channel (``s_axi_bid``, ``s_axi_bresp``, ``s_axi_rid``, ``s_axi_rresp``, ``s_axi_rlast``, ``m_axi_awid``, ``m_axi_wlast`` and ``m_axi_arid``). Each was driven by a flip-flop with an enable and no reset, loaded only with a transfer. AXI lets them take any value while VALID is low, but a neighbour's netlist simulation would see them unknown, so their registers in ``coo_mcc_fe_bret``, ``coo_mcc_fe_rret`` and ``coo_mcc_axi_master`` are now reset. The RTL suites start from random two-state values and could not see this.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Outputs
-     - Register in the netlist
-     - Loaded when
-   * - ``s_axi_bid``, ``s_axi_bresp``
-     - ``u_frontend.u_bret.s_axi_bid``, ``s_axi_bresp``
-     - a B response is granted
-   * - ``s_axi_rid``, ``s_axi_rresp``, ``s_axi_rlast``
-     - ``u_frontend.u_rret.s_axi_rid``, ``s_axi_rresp``, ``s_axi_rlast``
-     - an R beat is loaded
-   * - ``m_axi_awid``
-     - ``u_axi_master.m_axi_awid``
-     - an AW is taken
-   * - ``m_axi_wlast``
-     - ``u_axi_master.m_axi_wlast``
-     - a W beat is taken
-   * - ``m_axi_arid``
-     - ``u_axi_master.m_axi_arid``
-     - an AR is loaded
-
-AXI lets these outputs take any value while VALID is low, and no VALID was unknown, so the second test passes. The first test stays in the known issues until the registers are reset or the check is settled against AXI. The RTL suites start from random two-state values and cannot see this. The same two tests on the RTL, started from unknown values without the random start, gave the same eight outputs, the same results and the same simulated times.
-
-Not covered by the suite: timing (the netlist runs at zero delay), the checker modules, a start from unknown values for the second test (it begins after the first test's reset), and a routed netlist, because the controller has no layout yet.
+Not covered by the suite: timing (the netlist runs at zero delay), the checker modules, a start from unknown values for the second test (it begins after the first test's reset), and a routed netlist, because the controller is laid out unit by unit.
 
 Formal proofs
 -------------
