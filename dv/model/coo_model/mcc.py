@@ -732,11 +732,12 @@ def free_list_words(read, base, count):
 
 
 # IMAGE CHECKER
-def check_image(model, read, fl_count, fl_cached, universe=None):
+def check_image(model, read, fl_count, fl_cached, universe=None, pages=None):
     """Walk the memory image through the metadata table and return the violated invariants.
 
     read(addr, length) gives memory bytes. fl_count and fl_cached are the register values per class,
-    read after FLUSH. universe is the set of (block, class) given to the controller, when known.
+    read after FLUSH. universe is the set of (block, class) given to the controller, when known. pages
+    limits the walk to those pages and the ones the model holds, for a table too large to walk whole.
     """
     problems = []
     owners = {}  # 512-byte unit -> owner
@@ -767,7 +768,9 @@ def check_image(model, read, fl_count, fl_cached, universe=None):
 
     # PAGES
     mapped = [0] * CLASSES
-    for page in range(model.page_count):
+    walked = range(model.page_count) if pages is None else sorted(
+        page for page in set(pages) | set(model.pages) if page < model.page_count)
+    for page in walked:
         entry_addr = model.md_base + ENTRY_BYTES * page
         entry, reserved = Entry.decode(read(entry_addr, ENTRY_BYTES))
         expected = model.entry(page)

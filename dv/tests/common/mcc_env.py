@@ -32,9 +32,10 @@ FL_BASE = [0x40_2000_0000 + 0x10_0000 * cls for cls in range(CLASSES)]
 BLOCK_BASE = [0x00_4000_0000 + 0x1000_0000 * cls for cls in range(CLASSES)]
 
 
-def class_blocks(cls, count, first=0):
+def class_blocks(cls, count, first=0, base=None):
     """Block numbers of count blocks of the class, aligned to its size."""
-    return [(BLOCK_BASE[cls] >> 9) + ((first + index) << cls) for index in range(count)]
+    base = BLOCK_BASE if base is None else base
+    return [(base[cls] >> 9) + ((first + index) << cls) for index in range(count)]
 
 
 
@@ -289,6 +290,10 @@ class MccEnv(EnvBase):
         self.pending_writes = deque()  # (offset, value) of CMD and CTRL writes still on their way
         self.flushed = None  # free lists as memory held them at the last image check
         self.config = None
+        self.md_base = MD_BASE  # downstream regions that setup programs, which a test may move
+        self.fl_base = list(FL_BASE)
+        self.block_base = list(BLOCK_BASE)
+        self.checked_pages = None  # pages the image check walks besides those the model holds, None for all
         self.traced = {int(text, 0) & ~(LINE_BYTES - 1) for text in os.environ.get("COO_TRACE_LINES", "").split(",")
                        if text}
 
@@ -318,8 +323,10 @@ class MccEnv(EnvBase):
     # REPORTING
     def reproduce(self, test_name, seed=None):
         """Command line that runs the test again with the same stimulus."""
+        # cocotb derives each test's seed from the run's seed and the test name, so the run's seed is printed.
         suite = os.path.basename(os.getcwd())
-        return f"make VENV=<venv> test-{suite} SEED={self.seed if seed is None else seed} TEST_FILTER={test_name}"
+        seed = os.environ.get("COCOTB_RANDOM_SEED", self.seed) if seed is None else seed
+        return f"make VENV=<venv> test-{suite} SEED={seed} TEST_FILTER={test_name}"
 
     # HANDSHAKES
     def _handshake(self, transaction):
@@ -638,27 +645,27 @@ class MccEnv(EnvBase):
     async def setup(self, pages, blocks=(16, 16, 16, 16), compression=True, enable=True, format=True,
                     low_water=(0, 0, 0, 0), spare=16, push=False):
         """Program the table, the free lists and the enables as software does after reset."""
-        free = [class_blocks(cls, count) for cls, count in enumerate(blocks)]
+        free = [class_blocks(cls, count, base=self.block_base) for cls, count in enumerate(blocks)]
         self.universe = {(block, cls) for cls in range(CLASSES) for block in free[cls]}
         if self.model.enabled:
             await self.reg_write("CTRL", 0)
-        await self.reg_write("MD_BASE_LO", MD_BASE & 0xFFFFFFFF)
-        await self.reg_write("MD_BASE_HI", MD_BASE >> 32)
+        await self.reg_write("MD_BASE_LO", self.md_base & 0xFFFFFFFF)
+        await self.reg_write("MD_BASE_HI", self.md_base >> 32)
         await self.reg_write("PAGE_COUNT", pages)
         for cls in range(CLASSES):
-            await self.reg_write(class_register("FL_BASE_LO", cls), FL_BASE[cls] & 0xFFFFFFFF)
-            await self.reg_write(class_register("FL_BASE_HI", cls), FL_BASE[cls] >> 32)
+            await self.reg_write(class_register("FL_BASE_LO", cls), self.fl_base[cls] & 0xFFFFFFFF)
+            await self.reg_write(class_register("FL_BASE_HI", cls), self.fl_base[cls] >> 32)
             await self.reg_write(class_register("FL_CAP", cls), len(free[cls]) + spare)
             await self.reg_write(class_register("FL_LOW_WATER", cls), low_water[cls])
             if not push:
                 words = b"".join(block.to_bytes(4, "little") for block in free[cls])
                 if words:
-                    self.ram.write(FL_BASE[cls], words)
+                    self.ram.write(self.fl_base[cls], words)
                 await self.reg_write(class_register("FL_COUNT", cls), len(free[cls]), apply=False)
             else:
                 await self.reg_write(class_register("FL_COUNT", cls), 0, apply=False)
-        self.model.configure(MD_BASE, pages, FL_BASE, self.model.fl_cap, [[] for _ in range(CLASSES)] if push else free,
-                             low_water)
+        self.model.configure(self.md_base, pages, self.fl_base, self.model.fl_cap,
+                             [[] for _ in range(CLASSES)] if push else free, low_water)
         self.config = (list(self.model.fl_cap), list(low_water), pages)
         if push:
             for cls in range(CLASSES):
@@ -671,7 +678,7 @@ class MccEnv(EnvBase):
 
     async def give_blocks(self, cls, count, first):
         """Push count more blocks of the class, numbered from first in the class's region."""
-        blocks = class_blocks(cls, count, first)
+        blocks = class_blocks(cls, count, first, base=self.block_base)
         for block in blocks:
             self.universe.add((block, cls))
             await self.reg_write(class_register("FL_PUSH", cls), block)
@@ -745,7 +752,7 @@ class MccEnv(EnvBase):
             await self.reg_write("CTRL", ctrl & ~ENABLE)
         await self.command(CMD_FLUSH, traffic)
         counts, cached = await self.free_counts()
-        problems = mcc.check_image(self.model, self._ram_read, counts, cached, self.universe)
+        problems = mcc.check_image(self.model, self._ram_read, counts, cached, self.universe, self.checked_pages)
         for problem in problems[:40]:
             self.error(f"memory image: {problem}")
         if not problems:
@@ -764,16 +771,16 @@ class MccEnv(EnvBase):
         if self.flushed is None:
             raise RuntimeError("setup_again needs a FLUSH and image check before the reset")
         caps, low_water, pages = self.config
-        await self.reg_write("MD_BASE_LO", MD_BASE & 0xFFFFFFFF)
-        await self.reg_write("MD_BASE_HI", MD_BASE >> 32)
+        await self.reg_write("MD_BASE_LO", self.md_base & 0xFFFFFFFF)
+        await self.reg_write("MD_BASE_HI", self.md_base >> 32)
         await self.reg_write("PAGE_COUNT", pages)
         for cls in range(CLASSES):
-            await self.reg_write(class_register("FL_BASE_LO", cls), FL_BASE[cls] & 0xFFFFFFFF)
-            await self.reg_write(class_register("FL_BASE_HI", cls), FL_BASE[cls] >> 32)
+            await self.reg_write(class_register("FL_BASE_LO", cls), self.fl_base[cls] & 0xFFFFFFFF)
+            await self.reg_write(class_register("FL_BASE_HI", cls), self.fl_base[cls] >> 32)
             await self.reg_write(class_register("FL_CAP", cls), caps[cls])
             await self.reg_write(class_register("FL_LOW_WATER", cls), low_water[cls])
             await self.reg_write(class_register("FL_COUNT", cls), len(self.flushed[cls]), apply=False)
-        self.model.configure(MD_BASE, pages, FL_BASE, caps, self.flushed, low_water)
+        self.model.configure(self.md_base, pages, self.fl_base, caps, self.flushed, low_water)
         self.flushed = None
         if enable:
             await self.reg_write("CTRL", ENABLE | (COMP_EN if compression else 0))
