@@ -5,10 +5,10 @@ import random
 import cocotb
 
 from coo_model.axi import SLVERR
-from coo_model.mcc import (CLASSES, CMD_FLUSH, COMP_EN, ENABLE, INFLATION_BYTES, INFLATION_SLOTS, IRQ_ERROR,
-                           IRQ_POOL_EMPTY, LINES, SEGMENT_BYTES, TOP_CLASS, class_bytes, split)
+from coo_model.mcc import (CLASSES, CMD_FLUSH, COMP_EN, ENABLE, ENTRY_BYTES, INFLATION_BYTES, INFLATION_SLOTS,
+                           IRQ_ERROR, IRQ_POOL_EMPTY, LINES, SEGMENT_BYTES, TOP_CLASS, class_bytes, split)
 from mcc_env import MccEnv, TestFailure
-from mcc_traffic import any_line, issue_random, line_addr, line_of_size, read_shape, write_beats
+from mcc_traffic import any_line, issue_random, line_addr, line_of_size, random_line, read_shape, write_beats
 
 SCALE = max(1, int(os.environ.get("COO_STRESS_SCALE", "1")))
 IDENTIFIERS = list(range(256))
@@ -529,14 +529,64 @@ def stored_lines(env, page):
             and line_addr(page, line) not in env.model.undefined]
 
 
-async def error_probe(env, rng, page):
-    """A read or an in-place write of a stored line of a quiet page meets an injected downstream error."""
+def expect_error(env, probe):
+    if any(resp != SLVERR for resp in probe.resp):
+        env.error(f"{probe.describe()} met an injected error and got {probe.resp}")
+
+
+async def md_fill_probe(env, rng, page):
+    """The first request to a page whose entry is not cached meets an error on the fill."""
+    entry_addr = env.model.md_base + ENTRY_BYTES * page
+    fault = env.inject("read", entry_addr, entry_addr + ENTRY_BYTES)
+    env.model.faults.add(("md_fill", page))
+    addr = line_addr(page, rng.randrange(LINES))
+    if rng.random() < 0.5:
+        probe = env.read(addr, rng.choice(IDENTIFIERS))
+    else:
+        probe = env.write_line(addr, any_line(rng), rng.choice(IDENTIFIERS))
+    await env.wait([probe])
+    expect_error(env, probe)
+    env.require_hits(fault)
+    env.clear_faults()
+
+
+async def repack_probe(env, rng, page):
+    """Raw lines fill the inflation slots of a quiet page until one overflows it, and the gather read of the
+    old block in that repack fails."""
+    for _ in range(INFLATION_SLOTS + 2):
+        entry = env.model.entry(page)
+        line = rng.choice([line for line in range(LINES) if not entry.stored[line]] or range(LINES))
+        data = random_line(rng)
+        case, _ = env.predict(line_addr(page, line), data)
+        if case in ("repack", "repack_class_change"):
+            break
+        await env.wait([env.write_line(line_addr(page, line), data, rng.choice(IDENTIFIERS))])
+    else:
+        env.error(f"page {page} took {INFLATION_SLOTS + 2} raw lines without a repack")
+        return
+    low = entry.block << 9
+    high = low + class_bytes(entry.cls)
+    fault = env.inject("read", low, high)
+    env.model.faults.add(("repack_read", page, None))
+    probe = env.write_line(line_addr(page, line), data, rng.choice(IDENTIFIERS))
+    await env.wait([probe])
+    env.model.errors[-1].addresses = (low, high)
+    expect_error(env, probe)
+    env.require_hits(fault)
+    env.clear_faults()
+
+
+async def error_probe(env, rng, page, kind):
+    """A read, an in-place write or a repack of a quiet page meets an injected downstream error."""
+    if kind == "repack":
+        await repack_probe(env, rng, page)
+        return
     entry = env.model.entry(page)
     line = rng.choice(stored_lines(env, page))
     low = entry.address(line)
     high = low + SEGMENT_BYTES * entry.stored[line]
     addr = line_addr(page, line)
-    if rng.random() < 0.5:
+    if kind == "read":
         fault = env.inject("read", low & ~31, high)
         env.model.faults.add(("data_read", page, line))
         probe = env.read(addr + rng.randrange(64) // 32 * 32, rng.choice(IDENTIFIERS), length=0)
@@ -546,8 +596,7 @@ async def error_probe(env, rng, page):
         probe = env.write_line(addr, line_of_size(rng, rng.randint(1, entry.stored[line]), env.model.compression),
                                rng.choice(IDENTIFIERS))
     await env.wait([probe])
-    if any(resp != SLVERR for resp in probe.resp):
-        env.error(f"{probe.describe()} met an injected error and got {probe.resp}")
+    expect_error(env, probe)
     env.require_hits(fault)
     env.clear_faults()
 
@@ -563,7 +612,11 @@ async def test_stalls_and_errors_under_traffic(env, rng):
                                                             rng.choice(IDENTIFIERS)), in_flight=1)
     await rest_check(env)
 
-    for _ in range(3 * SCALE):
+    for _ in range(2 * SCALE):
+        # No entry is cached after a reset, so the first request to a quiet page fills its entry
+        await env.reset()
+        await env.setup_again()
+        await env.reg_write("IRQ_ENABLE", IRQ_ERROR | IRQ_POOL_EMPTY)
         state = {"stop": False}
 
         async def traffic():
@@ -586,9 +639,13 @@ async def test_stalls_and_errors_under_traffic(env, rng):
         stall_task = cocotb.start_soon(stalls())
 
         # The quiet pages get no other traffic, so their layout and block numbers are those of the last image
-        for _ in range(3):
+        await env.cycles(rng.randrange(100, 600))
+        await md_fill_probe(env, rng, rng.choice(quiet))
+        await env.check_error_log()
+        await env.clear_error_log()
+        for kind in rng.sample(("read", "write", "repack"), 3):
             await env.cycles(rng.randrange(100, 600))
-            await error_probe(env, rng, rng.choice([page for page in quiet if stored_lines(env, page)]))
+            await error_probe(env, rng, rng.choice([page for page in quiet if stored_lines(env, page)]), kind)
             await env.check_error_log()
             await env.clear_error_log()
         state["stop"] = True
