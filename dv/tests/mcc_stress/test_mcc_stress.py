@@ -59,10 +59,11 @@ def sized_line(env, rng, weights):
     return line_of_size(rng, size, env.model.compression)
 
 
-def partial_write(env, rng, addr, density, identifier):
+def partial_write(env, rng, addr, density, identifier, lock=0):
     shape = read_shape(rng, addr)
     offset, length, size, burst = shape
-    return env.write(offset, write_beats(rng, shape, density), identifier, length=length, size=size, burst=burst)
+    return env.write(offset, write_beats(rng, shape, density), identifier, length=length, size=size, burst=burst,
+                     lock=lock)
 
 
 async def restart(env, **options):
@@ -274,7 +275,7 @@ async def test_one_page_many_ids(env, rng):
     env.set_downstream_pauses(0.3, 5)
     page = 1
     for burst_index in range(8 * SCALE):
-        # A handful of lines, so reads and writes of one line are in flight together
+        # A handful of lines, so reads and writes of one line are in flight together. Some are exclusive.
         lines = rng.sample(range(LINES), rng.choice((1, 2, 4)))
         identifiers = rng.sample(IDENTIFIERS, rng.choice((8, 32, 64)))
         issued = []
@@ -283,14 +284,16 @@ async def test_one_page_many_ids(env, rng):
                 await env.cycles(1)
             addr = line_addr(page, rng.choice(lines))
             identifier = rng.choice(identifiers)
+            lock = int(rng.random() < 0.1)
             choice = rng.random()
             if choice < 0.3:
                 issued.append(env.write_line(addr, any_line(rng), identifier))
             elif choice < 0.5:
-                issued.append(partial_write(env, rng, addr, rng.choice((0.05, 0.5, 1.0)), identifier))
+                issued.append(partial_write(env, rng, addr, rng.choice((0.05, 0.5, 1.0)), identifier, lock))
             else:
                 shape = read_shape(rng, addr)
-                issued.append(env.read(shape[0], identifier, length=shape[1], size=shape[2], burst=shape[3]))
+                issued.append(env.read(shape[0], identifier, length=shape[1], size=shape[2], burst=shape[3],
+                                       lock=lock))
         await env.wait(issued)
         if burst_index % 4 == 3:
             await rest_check(env)
@@ -504,10 +507,10 @@ SERVED_PAGES = (1 << 28) - 16  # every page the upstream address reaches, but th
 
 @stress
 async def test_high_addresses(env, rng):
-    # The table, two stacks and the blocks sit where their addresses carry into bit 32 or reach the top of
+    # The table, three stacks and the blocks sit where their addresses carry into bit 32 or reach the top of
     # the 40-bit space. The table is too large to format, so it starts as the zeros of fresh memory.
     env.md_base = 0x7F_FFFF_FF00
-    env.fl_base = [0x9F_FFFF_FFE0, 0xC0_0000_0000, 0xDF_FFFF_FFC0, 0xEF_FFFF_FFE0]
+    env.fl_base = [0x9F_FFFF_FFE0, 0xC0_0000_0000, 0xDF_FFFF_FFE0, 0xEF_FFFF_FFE0]
     env.block_base = [0xFF_0000_0000, 0xFF_4000_0000, 0xFF_8000_0000, 0xFF_FFFF_0000]
     pages = [0, 3, 4, 5, 1 << 20, (1 << 26) + 1, (1 << 27) - 1, SERVED_PAGES - 2, SERVED_PAGES - 1]
     env.checked_pages = set(pages)
@@ -519,6 +522,18 @@ async def test_high_addresses(env, rng):
                                                               out_of_range=SERVED_PAGES), in_flight=24)
         await rest_check(env)
     await env.read_pages([0, 4, SERVED_PAGES - 1])
+    await env.finish()
+
+
+@stress
+async def test_repack_into_block_below_the_address_top(env, rng):
+    # The one class 3 block ends one block below 2^40, and no smaller block exists, so the first write
+    # maps the page there
+    env.block_base = [0x00_4000_0000, 0x00_5000_0000, 0x00_6000_0000, 0xFF_FFFF_E000]
+    await env.setup(pages=4, blocks=(0, 0, 0, 1))
+    await env.wait([env.write_line(line_addr(0, line), line_of_size(rng, size))
+                    for line, size in ((0, 4), (1, 2), (63, 1))])
+    await env.read_back([line_addr(0, line) for line in (0, 1, 2, 63)])
     await env.finish()
 
 
