@@ -537,6 +537,33 @@ async def test_repack_into_block_below_the_address_top(env, rng):
     await env.finish()
 
 
+@stress
+async def test_table_and_stacks_end_at_the_address_top(env, rng):
+    # First the last entry of the table, then the last word of each stack in turn, is the last word below 2^40
+    pages = 16
+    used = [0, 1, 2, 3, 14, 15]  # few enough that no list of a needed class runs empty
+    spare = 8
+    blocks = (16, 16, 8, 8)  # every stack a multiple of 32 bytes, as its base is 32-byte aligned
+    stack_bytes = [4 * (count + spare) for count in blocks]
+    top = 1 << 40
+    for round_index in range(1 + CLASSES):
+        if round_index == 0:
+            env.md_base = top - 64 * pages
+            env.fl_base = [top - 0x10000 * (cls + 1) for cls in range(CLASSES)]
+        else:
+            env.md_base = top - 0x100000
+            env.fl_base = [top - 0x10000 * (cls + 1) for cls in range(CLASSES)]
+            env.fl_base[round_index - 1] = top - stack_bytes[round_index - 1]
+            await restart(env, pages=pages, blocks=blocks, spare=spare)
+        if round_index == 0:
+            await env.setup(pages=pages, blocks=blocks, spare=spare)
+        await run_traffic(env, rng, 80 * SCALE,
+                          lambda: issue_random(env, rng, used, IDENTIFIERS[:16], write_share=0.6), in_flight=24)
+        await rest_check(env)
+        await env.read_pages([pages - 1])
+    await env.finish()
+
+
 # DOWNSTREAM STALLS AND ERRORS
 def stored_lines(env, page):
     entry = env.model.entry(page)
