@@ -206,6 +206,99 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_random_seeds
      - Per seed, a footprint of pages, IDs, write and full-line shares, unsupported and out-of-range requests, compression and back-pressure, and 1,500 random requests in three parts, each followed by a register check and an image check. A failing seed prints the make command that repeats it
 
+.. list-table:: mcc_stress
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_repack_every_class
+     - Ten pages take small lines, two of them then fill up to class 3 while the others grow with mixed lines, shrink with zero lines and grow again (800 requests, 4 to 32 open). With lists of 3 and 2 blocks in classes 0 and 1, 60 more writes go one at a time with reads alongside, so repacks fall back to a larger class. The test fails unless repacks entered every class and left classes 0, 1 and 2
+   * - test_inflation_limits
+     - Each write is the one of six random candidates that takes the most inflation slots or lands nearest a class boundary, with one write per page open. 250 requests run with class 0 blocks and 250 without, when small pages take class 1 and all eight slots fit. The test fails unless a page took its eighth inflation slot
+   * - test_sparse_partial_writes
+     - Partial writes of every shape with 2%, 10%, 30% and none of their strobes set, among full-line writes and reads of 16 lines in six pages, with back-pressure on both ports
+   * - test_one_page_many_ids
+     - Bursts of 24 to 47 reads, full-line writes and partial writes to one, two or four lines of one page from 8 to 64 IDs, so that requests to one line are in flight together. One read or partial write in ten is exclusive
+   * - test_metadata_thrash
+     - 1,200 pages, more than twice the metadata cache. Scattered writes map pages across the table, then reads stride through all of it while mapped and hot pages are rewritten, under downstream back-pressure. The test fails unless the stride caused fills and write-backs
+   * - test_free_list_churn
+     - Twelve pages grow into class 1 and shrink back in four waves of 240 requests, with FL_PUSH writes during the traffic, low-water marks of 24 blocks in classes 0 and 1, every interrupt enabled, and slow R and B. The test fails unless the lists of classes 0 and 1 both spilled and refilled
+   * - test_flush_with_enable_cleared_under_traffic
+     - Four times during random traffic (unsupported and out-of-range requests included), ENABLE is cleared, FLUSH runs and the registers and the image are checked while requests keep arriving and get SLVERR, and ENABLE is set again
+   * - test_pool_empty_under_traffic
+     - First writes, one at a time, give every block to a page. 300 requests then run with one write per page open, so every repack is refused with POOL_EMPTY whatever the order of pages, while in-place and inflation writes go on. After blocks are pushed, 200 more requests run
+   * - test_high_addresses
+     - The table, three of the stacks and the blocks lie where addresses carry into bit 32 or reach the top of the 40-bit space. PAGE_COUNT is 2^28 - 16 and the table starts as zeros without FORMAT. Random traffic goes to nine pages from 0 to the last served page and to pages above PAGE_COUNT
+   * - test_table_and_stacks_end_at_the_address_top
+     - Five rounds of 80 random requests to six pages, the first with the last metadata entry and each other with one free-list stack ending at 2^40. Each round starts from a flushed controller, a new table and new lists
+   * - test_repack_into_block_below_the_address_top
+     - With one class 3 block, ending one block below 2^40, and no smaller block, the first write maps a page into it, and two in-place writes and four reads follow
+   * - test_stalls_and_errors_under_traffic
+     - Two rounds of random traffic on eight pages while random sets of downstream channels are held for 20 to 1,500 cycles. Each round starts with a reset and setup from the flushed image. Four quiet pages then meet an error on the metadata fill of their first request, and on a line read, an in-place write and the gather read of a repack, each checked for its response, code and address
+
+Every test draws all its stimulus from the suite seed and prints the make command that repeats it when it fails. ``STRESS_SCALE=N`` multiplies the requests and rounds of every test, and a run above 1 needs ``SUITE_TIMEOUT`` raised. At scale 1 the suite took 128 s of simulation (``make test-mcc_stress``), measured on the shared 8-core build machine at a load average of about 15, so a free core takes less. test_metadata_thrash prints ``thrash_sweep_md_fills`` and ``thrash_sweep_md_writebacks``, and test_free_list_churn prints ``churn_spills`` and ``churn_refills``, as ``RESULT`` lines. Writes that compete for the last blocks of a list, or that go to different lines of one page, take a free order, so the tests that empty a list or watch a page's layout keep writes to one page one at a time. The quiet pages of test_stalls_and_errors_under_traffic get no other traffic, so the injected ranges are known from the last image check. A repack write-out error is not injected there, because the block it writes is only known to the controller and the busy pages repack into the same lists. In test_pool_empty_under_traffic the first POOL_EMPTY logged is only required to name a line of a served page, because refused writes of different pages may be handled in another order than their requests.
+
+.. list-table:: mcc_address_top
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_repack_into_last_block_of_address_space
+     - The same as test_repack_into_block_below_the_address_top, with the class 3 block 0x7FFF_FFF8 that ends exactly at 2^40. Its first write makes the repack checker report the write-out at 0xFF_FFFF_F000 as outside the new block, although every port check and the image check pass. The failure is listed in the known issues
+
+Random runs
+~~~~~~~~~~~
+
+We ran ``mcc_random`` beyond the CI's seeds 1 to 3, and ``mcc_stress`` with other seeds, one seed per make call and at most two runs at a time on the shared 8-core build machine. The seconds are the wall time of each make run in seed order, build included. They follow the load of the machine (a load average of 15 to 20 during these runs) as much as the seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Seeds
+     - Length
+     - Result
+     - Seconds
+   * - mcc_random
+     - 4 to 50
+     - 1,500 requests
+     - pass
+     - 19, 35, 23, 49, 23, 36, 33, 49, 48, 28, 29, 23, 42, 34, 19, 27, 29, 12, 28, 20, 30, 20, 42, 37, 22, 21, 30, 20, 13, 24, 18, 27, 28, 22, 60, 29, 29, 21, 16, 22, 28, 45, 46, 57, 66, 46, 67
+   * - mcc_random
+     - 14 to 20
+     - 7,500 requests
+     - pass
+     - 78, 69, 88, 223, 41, 91, 60
+   * - mcc_random
+     - 4 to 16
+     - 15,000 requests
+     - pass
+     - 90, 115, 181, 202, 121, 212, 121, 459, 230, 181, 142, 95, 134
+   * - mcc_stress
+     - 1 to 4, 7 and 8
+     - scale 1
+     - pass
+     - 161, 155, 241, 236, 157, 165
+   * - mcc_stress
+     - 5 and 6
+     - scale 1, before the exclusive accesses and the two address-top tests were added, so 10 tests
+     - pass
+     - 144, 131
+   * - mcc_stress
+     - 12
+     - scale 3
+     - pass
+     - 467
+   * - mcc_stress
+     - 11
+     - scale 4, 10 tests as above
+     - fail, simulator exit 1 on the repack checker report below
+     - 539
+
+A longer run of ``mcc_random`` looks like ``make VENV=<venv> test-mcc_random RANDOM_SEEDS=11 RANDOM_REQUESTS=15000 SUITE_TIMEOUT=7200``, and one of ``mcc_stress`` like ``make VENV=<venv> test-mcc_stress SEED=12 STRESS_SCALE=3 SUITE_TIMEOUT=3600``.
+
+With ``STRESS_SCALE=4`` and ``SEED=11``, test_high_addresses took the class 3 block that ends at 2^40 and the simulator exited 1 on the repack checker's report, while every test passed its own checks. test_repack_into_last_block_of_address_space in ``mcc_address_top`` repeats this with one write, and the known issues list it. Until the checker is fixed, longer runs can leave test_high_addresses out with ``TEST_FILTER='\.test_(?!high_addresses)'``, because the filter is searched in the test's full name.
+
 Cover points
 ------------
 
