@@ -270,10 +270,10 @@ We ran ``mcc_random`` beyond the CI's seeds 1 to 3, and ``mcc_stress`` with othe
      - pass
      - 78, 69, 88, 223, 41, 91, 60
    * - mcc_random
-     - 4 to 16
+     - 4 to 20
      - 15,000 requests
      - pass
-     - 90, 115, 181, 202, 121, 212, 121, 459, 230, 181, 142, 95, 134
+     - 90, 115, 181, 202, 121, 212, 121, 459, 230, 181, 142, 95, 134, 239, 91, 140, 131
    * - mcc_stress
      - 1 to 4, 7 and 8
      - scale 1
