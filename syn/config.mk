@@ -37,6 +37,9 @@ export POST_SYNTH_TCL = $(REPO_ROOT)/syn/reset_untimed.tcl
 export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 
 # HOLD
+# Hold is repaired to a margin of 20 ps, because routing took up to 11.5 ps at BC from register-driven
+# outputs that the repairs had left at 0 ps.
+export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(REPO_ROOT)/syn/hold_repair.tcl
 
 # REPORTS

@@ -1,6 +1,7 @@
 # The port budgets run on a clock 370 ps late, so a unit with a shorter tree needs long delays
 # behind its register-driven outputs to meet hold. Repair hold again after the flow's own repair
 # with a higher buffer cap, because the flow stops at 20% of the instances and leaves them open.
-repair_timing -hold -hold_margin 0 -max_buffer_percent 60
+# The margin is the flow's, so that the repair after global routing keeps it too.
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60
 detailed_placement
 check_placement
