@@ -12,19 +12,20 @@ module coo_compact_pass #(
     localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned PAY_SEGS = coo_pkg::RAW_SEGS
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
+    input logic                                       clk,
+    input logic                                       rst_n,
     // Locked set, taken in the first cycle after reset
-    input logic [ ENTRIES-1:0]             valid,
-    input logic [ ENTRIES-1:0][ IDX_W-1:0] start,
-    input logic [ ENTRIES-1:0][SIZE_W-1:0] size,
-    input logic [ ENTRIES-1:0]             held,
-    input logic [  SIZE_W-1:0]             held_size,
-    input logic [    SEGS-1:0]             free,
-    input logic [    SEGS-1:0][  BITS-1:0] contents,
-    input logic [PAY_SEGS-1:0][  BITS-1:0] payload,
-    // Rows read out of the buffer for the write pass, any row in any cycle
-    input logic [   BANKS-1:0][ ROW_W-1:0] write_row
+    input logic [ ENTRIES-1:0]                        valid,
+    input logic [ ENTRIES-1:0][ IDX_W-1:0]            start,
+    input logic [ ENTRIES-1:0][SIZE_W-1:0]            size,
+    input logic [ ENTRIES-1:0]                        held,
+    input logic [  SIZE_W-1:0]                        held_size,
+    input logic [    SEGS-1:0]                        free,
+    input logic [    SEGS-1:0][  BITS-1:0]            contents,
+    input logic [PAY_SEGS-1:0][  BITS-1:0]            payload,
+    // Rows read out of the buffer for the write pass, any two choices and either one in any cycle
+    input logic [   BANKS-1:0][       1:0][ROW_W-1:0] write_rows,
+    input logic [   BANKS-1:0]                        write_select
 );
 
   localparam int unsigned CountW = 8;
@@ -63,6 +64,7 @@ module coo_compact_pass #(
   logic                           pack;
   logic [   ROW_W-1:0]            pack_row;
   logic                           done;
+  logic [   BANKS-1:0][ROW_W-1:0] write_row;
 
   function automatic logic [SEGS-1:0] run_mask(int unsigned first_seg, int unsigned length);
     logic [2*SEGS-1:0] wide;
@@ -130,25 +132,30 @@ module coo_compact_pass #(
       .ENTRIES (ENTRIES),
       .BITS    (BITS)
   ) u_buf (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .read_row   (read_row),
-      .rvalid     (rvalid),
-      .rdata      (rdata),
-      .pack_clear (lock),
-      .pack       (pack),
-      .pack_row   (pack_row),
-      .live       (locked.valid & ~locked.held),
-      .old_start  (locked.start),
-      .size       (locked.size),
-      .new_start  (new_start),
-      .used       (used),
-      .held_size  (locked.held_size),
-      .payload    (held_data),
-      .packed_rows(packed_rows),
-      .write_row  (write_row),
-      .wdata      (wdata)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_row    (read_row),
+      .rvalid      (rvalid),
+      .rdata       (rdata),
+      .pack_clear  (lock),
+      .pack        (pack),
+      .pack_row    (pack_row),
+      .live        (locked.valid & ~locked.held),
+      .old_start   (locked.start),
+      .size        (locked.size),
+      .new_start   (new_start),
+      .used        (used),
+      .held_size   (locked.held_size),
+      .payload     (held_data),
+      .packed_rows (packed_rows),
+      .write_rows  (write_rows),
+      .write_select(write_select),
+      .wdata       (wdata)
   );
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_write_row
+    assign write_row[bank] = write_rows[bank][write_select[bank]];
+  end
 
   // LOCKED SET
   // The set meets the set invariant, with the free map its complement, and the held line's old

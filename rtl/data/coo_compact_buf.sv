@@ -30,7 +30,8 @@ module coo_compact_buf
     input logic [RAW_SEGS*BITS-1:0] payload,
     output logic [ROWS-1:0] packed_rows,  // includes the row written this cycle
     // Background writes
-    input logic [BANKS-1:0][ROW_W-1:0] write_row,
+    input logic [BANKS-1:0][1:0][ROW_W-1:0] write_rows,  // two choices of the row
+    input logic [BANKS-1:0] write_select,  // takes the second choice
     output logic [BANKS-1:0][BITS-1:0] wdata
 );
 
@@ -142,17 +143,25 @@ module coo_compact_buf
 
   // ROW WRITE DATA
   // The row is the request of the next cycle, so its segment is taken as it will be after this
-  // edge, with the same priority as the buffer update above.
+  // edge, with the same priority as the buffer update above. The data of both choices is read
+  // out, so that the late select of the row only steers the last multiplexer.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_write
+    logic [1:0][BITS-1:0] choice_data;
+
     always_comb begin
-      if (rvalid[bank] && read_row_2[bank] == write_row[bank]) begin
-        wdata[bank] = rdata[bank];
-      end else if (pack_2 && row_2 == write_row[bank] && (pay_2[bank] || move_2[bank])) begin
-        wdata[bank] = pack_data[bank];
-      end else begin
-        wdata[bank] = segs[{write_row[bank], BANK_W'(bank)}];
+      for (int choice = 0; choice < 2; choice++) begin
+        if (rvalid[bank] && read_row_2[bank] == write_rows[bank][choice]) begin
+          choice_data[choice] = rdata[bank];
+        end else if (pack_2 && row_2 == write_rows[bank][choice]
+            && (pay_2[bank] || move_2[bank])) begin
+          choice_data[choice] = pack_data[bank];
+        end else begin
+          choice_data[choice] = segs[{write_rows[bank][choice], BANK_W'(bank)}];
+        end
       end
     end
+
+    assign wdata[bank] = write_select[bank] ? choice_data[1] : choice_data[0];
   end
 
 endmodule

@@ -12,8 +12,7 @@ module coo_compact_port
     input logic load_first,  // request row 0 of every bank at once
     input logic [BANKS-1:0][ROWS-1:0] load_rows,
     input logic [ROWS-1:0] eligible,  // rows that may be requested next cycle
-    input logic [BANKS-1:0] avoid_valid,  // row taken by the next foreground access
-    input logic [BANKS-1:0][ROW_W-1:0] avoid_row,
+    input logic [BANKS-1:0][ROWS-1:0] avoid_rows,  // rows taken by the next foreground access
     input logic [BANKS-1:0] grant,
     output logic [BANKS-1:0] valid,
     output logic [BANKS-1:0][ROW_W-1:0] row,
@@ -21,6 +20,8 @@ module coo_compact_port
     output logic [BANKS-1:0] next_valid,  // request of the next cycle
     output logic [BANKS-1:0][ROW_W-1:0] next_row,
     output logic [BANKS-1:0] next_force_grant,
+    output logic [BANKS-1:0][1:0][ROW_W-1:0] next_row_choices,  // next_row when free, when met
+    output logic [BANKS-1:0] next_met,  // selects between the choices
     output logic done,
     output logic near_end,  // at most NEAR rows pending in every bank
     output logic last  // every remaining row is requested now
@@ -35,15 +36,17 @@ module coo_compact_port
   logic [BANKS-1:0][ROW_W-1:0] pick;
   logic [BANKS-1:0]            second_found;
   logic [BANKS-1:0][ROW_W-1:0] second;
-  logic [BANKS-1:0]            pick_avoided;
-  logic [BANKS-1:0]            steer_found;  // a candidate the foreground leaves free
-  logic [BANKS-1:0][ROW_W-1:0] steer;
+  logic [BANKS-1:0]            met;  // the foreground takes the pick, or row 0 on a load
   logic [BANKS-1:0]            unpacked;  // a remaining row is not yet eligible
   logic [BANKS-1:0]            refused;
   logic [BANKS-1:0]            granted;
   logic                        all_few;
   logic                        last_rows;
-  logic [BANKS-1:0]            first_avoided;
+  logic [BANKS-1:0]            free_valid;
+  logic [BANKS-1:0][ROW_W-1:0] free_row;
+  logic [BANKS-1:0]            met_valid;
+  logic [BANKS-1:0][ROW_W-1:0] met_row;
+  logic [BANKS-1:0]            met_force;
 
   function automatic logic [ROWS-1:0] row_bit(logic [ROW_W-1:0] index);
     return ROWS'(1) << index;
@@ -88,10 +91,7 @@ module coo_compact_port
     );
 
     // The foreground takes one sub-array per bank, so one of two candidates is always free.
-    assign pick_avoided[bank] = avoid_valid[bank] && avoid_row[bank] == pick[bank];
-    assign steer_found[bank] = pick_avoided[bank] ? second_found[bank] : pick_found[bank];
-    assign steer[bank] = pick_avoided[bank] ? second[bank] : pick[bank];
-    assign first_avoided[bank] = avoid_valid[bank] && avoid_row[bank] == '0;
+    assign met[bank] = load ? avoid_rows[bank][0] : avoid_rows[bank][pick[bank]];
   end
 
   assign all_few   = &few;
@@ -102,37 +102,62 @@ module coo_compact_port
   // packed, and a last row that meets the foreground is forced at once. The forced rows of a
   // pass therefore fall in one cycle, and a foreground access waits at most once per pass.
   // The next request is an output as well, because the controller arbitrates it a cycle ahead.
+  //
+  // The foreground access arrives late in the cycle, so the request is built twice from the held
+  // state, once for a free pick and once for a met one, and the access only selects between
+  // them. The write data is selected the same way.
   always_comb begin
     next_pending = pending;
-    next_valid = '0;
-    next_row = row;
-    next_force_grant = '0;
+    free_valid = '0;
+    free_row = row;
+    met_valid = '0;
+    met_row = row;
+    met_force = '0;
     if (!rst_n) begin
       next_pending = '0;
-      next_row = '0;
+      free_row = '0;
+      met_row = '0;
     end else if (load) begin
       next_pending = load_rows;
       for (int bank = 0; bank < BANKS; bank++) begin
-        next_row[bank]   = load_first && first_avoided[bank] ? ROW_W'(1) : '0;
-        next_valid[bank] = load_first && load_rows[bank][ROW_W'(first_avoided[bank])];
+        free_row[bank]   = '0;
+        free_valid[bank] = load_first && load_rows[bank][0];
+        met_row[bank]    = load_first ? ROW_W'(1) : '0;
+        met_valid[bank]  = load_first && load_rows[bank][1];
       end
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
         next_pending[bank] = granted[bank] ? others[bank] : pending[bank];
 
         if (!few[bank]) begin
-          if (steer_found[bank]) begin
-            next_valid[bank] = 1'b1;
-            next_row[bank]   = steer[bank];
+          if (pick_found[bank]) begin
+            free_valid[bank] = 1'b1;
+            free_row[bank]   = pick[bank];
+          end
+          if (second_found[bank]) begin
+            met_valid[bank] = 1'b1;
+            met_row[bank]   = second[bank];
           end
         end else if (pick_found[bank] && last_rows) begin
-          next_valid[bank] = 1'b1;
-          next_row[bank] = pick[bank];
-          next_force_grant[bank] = pick_avoided[bank];
+          free_valid[bank] = 1'b1;
+          free_row[bank] = pick[bank];
+          met_valid[bank] = 1'b1;
+          met_row[bank] = pick[bank];
+          met_force[bank] = 1'b1;
         end
       end
     end
   end
+
+  // LATE SELECT
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_select
+    assign next_valid[bank] = met[bank] ? met_valid[bank] : free_valid[bank];
+    assign next_row[bank] = met[bank] ? met_row[bank] : free_row[bank];
+    assign next_force_grant[bank] = met[bank] && met_force[bank];
+    assign next_row_choices[bank] = {met_row[bank], free_row[bank]};
+  end
+
+  assign next_met = met;
 
   always_ff @(posedge clk) begin
     pending <= next_pending;

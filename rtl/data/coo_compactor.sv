@@ -121,9 +121,9 @@ module coo_compactor
   logic [BANKS-1:0] port_next_valid;
   logic [BANKS-1:0][$clog2(ROWS)-1:0] port_next_row;
   logic [BANKS-1:0] port_next_force;
+  logic [BANKS-1:0][1:0][$clog2(ROWS)-1:0] port_next_choices;
+  logic [BANKS-1:0] port_next_met;
   logic writing_next;
-  logic [BANKS-1:0] avoid_valid;
-  logic [BANKS-1:0][ROW_W-1:0] avoid_row;
 
   // Hand-off order
   logic [SOURCES-1:0] claim_q;
@@ -456,21 +456,42 @@ module coo_compactor
   assign read_rows = lock_result ? '1 : '0;
 
   // Segment k of the foreground run lies in bank (start + k) mod 4, and row r of the held set in
-  // sub-array (set + r) mod 64, so each bank has at most one row to steer around.
+  // sub-array (set + r) mod 64, so each bank has at most one row to steer around. The sub-array
+  // of every held row comes from the held state, and the announced access is compared with each
+  // of them without a carry chain, because it arrives late and only steers the request.
+  logic [ ROWS-1:0][SUB_W-1:0] row_sub;
+  logic [BANKS-1:0][ ROWS-1:0] avoid_rows;
+
+  function automatic logic sum_equals(logic [SUB_W-1:0] left, logic [SUB_W-1:0] right,
+                                      logic [SUB_W-1:0] sum);
+    logic [SUB_W-2:0] carry_in;  // into every bit but the lowest, if the sum holds
+    carry_in = (left[SUB_W-2:0] & right[SUB_W-2:0])
+        | ((left[SUB_W-2:0] | right[SUB_W-2:0]) & ~sum[SUB_W-2:0]);
+    return (left ^ right ^ sum) == {carry_in, 1'b0};
+  endfunction
+
+  always_comb begin
+    for (int row = 0; row < ROWS; row++) begin
+      row_sub[row] = addr_set(held_op.addr) [SUB_W-1:0] + SUB_W'(row);
+    end
+  end
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_avoid
     logic [BANK_W-1:0] seg_k;
     logic row_carry;
     logic [ROW_W-1:0] next_row;
-    logic [SUB_W-1:0] distance;
     logic in_use;
 
     assign seg_k = BANK_W'(bank) - engine.next_start[BANK_W-1:0];
     assign in_use = engine.next_valid && SIZE_W'(seg_k) < engine.next_size;
     assign row_carry = seg_k > ~engine.next_start[BANK_W-1:0];
     assign next_row = engine.next_start[SEG_IDX_W-1:BANK_W] + ROW_W'(row_carry);
-    assign distance = engine.next_sub_base + SUB_W'(next_row) - addr_set(held_op.addr) [SUB_W-1:0];
-    assign avoid_valid[bank] = in_use && distance < SUB_W'(ROWS);
-    assign avoid_row[bank] = distance[ROW_W-1:0];
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      assign avoid_rows[bank][row] = in_use && sum_equals(
+          engine.next_sub_base, SUB_W'(next_row), row_sub[row]
+      );
+    end
   end
 
   assign port_load = lock_result || abort || start_pack;
@@ -482,8 +503,7 @@ module coo_compactor
       .load_first      (lock_result),
       .load_rows       (start_pack ? write_rows : read_rows),
       .eligible        (writing_q ? packed_rows : '1),
-      .avoid_valid     (avoid_valid),
-      .avoid_row       (avoid_row),
+      .avoid_rows      (avoid_rows),
       .grant           (bg.grant),
       .valid           (port_valid),
       .row             (port_row),
@@ -491,30 +511,33 @@ module coo_compactor
       .next_valid      (port_next_valid),
       .next_row        (port_next_row),
       .next_force_grant(port_next_force),
+      .next_row_choices(port_next_choices),
+      .next_met        (port_next_met),
       .done            (port_done),
       .near_end        (port_near_end),
       .last            (port_last)
   );
 
   coo_compact_buf u_buf (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .read_row   (port_row),
-      .rvalid     (bg.rvalid),
-      .rdata      (bg.rdata),
-      .pack_clear (lock_result),
-      .pack       (pack_q),
-      .pack_row   (pack_row_q),
-      .live       (entry_valid & ~entry_held),
-      .old_start  (entry_start),
-      .size       (entry_size),
-      .new_start  (new_start),
-      .used       (used),
-      .held_size  (held_op.size),
-      .payload    (held_op.data),
-      .packed_rows(packed_rows),
-      .write_row  (port_next_row),
-      .wdata      (bg.next_wdata)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_row    (port_row),
+      .rvalid      (bg.rvalid),
+      .rdata       (bg.rdata),
+      .pack_clear  (lock_result),
+      .pack        (pack_q),
+      .pack_row    (pack_row_q),
+      .live        (entry_valid & ~entry_held),
+      .old_start   (entry_start),
+      .size        (entry_size),
+      .new_start   (new_start),
+      .used        (used),
+      .held_size   (held_op.size),
+      .payload     (held_op.data),
+      .packed_rows (packed_rows),
+      .write_rows  (port_next_choices),
+      .write_select(port_next_met),
+      .wdata       (bg.next_wdata)
   );
 
   assign bg.valid = port_valid;
