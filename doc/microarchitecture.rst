@@ -301,6 +301,8 @@ The background port yields to the foreground port, but the engine steers its row
 
 A foreground access takes at most one sub-array per bank, so the engine has at most one row per bank to avoid. Each bank picks its next two candidate rows in rotating order (pending rows, and during writes only packed ones), starting after the row it requested last, and takes the second when the first is the avoided row. A bank whose only candidate is avoided requests nothing in that cycle. At the start of the read pass row 1 is requested in place of an avoided row 0.
 
+The announced access arrives late in the cycle, and the request it steers is also an output to the controller, with its write data. The engine therefore builds the request and reads the write data for both outcomes from its own state, and the access only selects between them. It is compared with the sub-array of each of the 16 rows of the held set (set plus row, modulo 64) by a sum compare that needs no carry chain.
+
 A bank's last row is held back until every bank has at most one pending row and every pending row is packed. A bank with no row to write counts as done. The last rows are then requested in the same cycle, and a last row whose sub-array the next foreground access takes is forced at once, which stalls that access for one cycle. Every forced grant of a pass therefore falls in one cycle, and a foreground access waits at most once per pass. A background request is never refused, which the checker asserts.
 
 Hand-off order
