@@ -432,7 +432,7 @@ The floorplan depends on the unit:
 * ``coo_tag_pipe`` has a fixed core of 266 um x 256 um, its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in six columns of seven at the left of the core, and no port is placed on that edge.
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. Before placement only data pins are timed, because the reset is still one unbuffered net to every register, so a hook after synthesis sets a false path from ``rst_n`` and a hook before the repair that follows global placement takes it back. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. Before placement only data pins are timed, because the reset is still one unbuffered net to every register, so a hook after synthesis sets a false path from ``rst_n`` and a hook before the repair that follows global placement takes it back. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin was added for the second runs of the front end and the compaction engine, and the figures of the other units come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner.
 
 Checks
 ~~~~~~
@@ -470,9 +470,9 @@ Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``mak
      - 263 x 263
      - 45%
    * - ``coo_frontend``
-     - 220,023
+     - 216,052
      - 36
-     - 31,743
+     - 31,364
      - 295 x 295
      - 36%
    * - ``coo_mshr``
@@ -482,10 +482,10 @@ Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``mak
      - 146 x 146
      - 44%
    * - ``coo_compactor``
-     - 114,349
+     - 120,224
      - 0
-     - 14,966
-     - 184 x 184
+     - 15,695
+     - 189 x 189
      - 44%
    * - ``coo_wb_buf``
      - 8,320
@@ -543,12 +543,12 @@ Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``mak
      - 11,904 after detailed routing (first run)
      - no routed netlist
    * - ``coo_frontend``
-     - +251.7
-     - +73.2
-     - +614.0
-     - −11.5
+     - +265.0
+     - +73.8
+     - +592.5
+     - −10.9
      - 0
-     - equal
+     - not finished
    * - ``coo_mshr``
      - +289.9
      - +72.8
@@ -557,10 +557,10 @@ Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``mak
      - 0
      - equal
    * - ``coo_compactor``
-     - −81.0
-     - +50.2
-     - +314.2
-     - −4.2
+     - −43.2
+     - +42.7
+     - +332.3
+     - +4.6
      - 0
      - equal
    * - ``coo_wb_buf``
@@ -604,8 +604,18 @@ Notes on the units:
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_wb_buf`` and ``coo_mshr`` meet every check. Their first runs, under the constraints without ``clk_port``, passed too, and the figures above come from their second runs under the final constraints. The tightest hold slacks (+1.3 ps to +13.6 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``.
 * ``coo_axi_master`` misses hold at BC by 40.4 ps on the output ports ``m_axi_wdata``. Its run under the final constraints came before the hold repair hook: the tree reaches its registers after about 175 ps at BC against the 370 ps of ``clk_port``, and the flow's own repair stopped at its buffer cap with these outputs still short. Both runs of the unit were used, so the hook was not run on it. Its first run, without ``clk_port``, met every check (+666.2 ps setup and +17.9 ps hold at WC, +710.2 ps and +33.0 ps at BC, no DRC violation, proved equal).
 * ``coo_tag_pipe`` did not route in either run. The first run, at full size with 80 macros placed by the flow's macro placer, stopped in detailed routing with 11,904 violations, of which 10,091 lie inside the macros within 0.3 um of their left and right edges on M4, where the supply pins of ``fakeregfile_128x64`` reach past its M4 obstruction. After global routing it had −20.8 ps setup at WC on ``fg_next_req`` outputs (285 ends) and +2.1 ps hold, with a tree of 234 ps to 507 ps. The second run, at 512 sets with the 40 macros in six columns at the left of the core, had +138.9 ps setup and +3.8 ps hold after the clock tree, with a tree of 363 ps to 372 ps, but global routing failed: 4,099 nets must cross the macro columns at x = 73.5 um, over which only M6 runs across (3,101 tracks). Most of them are port nets, because the ports along the top and bottom edges above the columns were not excluded. A third run would keep the ports off those edges too and place the columns on both sides of the logic. No routed netlist exists, so no equivalence check ran.
-* ``coo_compactor`` routes clean and is proved equal, but misses setup at WC by 81.0 ps and hold at BC by 4.2 ps. The setup miss is the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passes through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selects the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and synthesis already put it 63 ps past its estimate of the layout. The fix belongs in the RTL, and each form of it moves the background port by a cycle: the tag pipeline would announce the access a cycle earlier, or the engine would register its next-cycle request and the data controller decode it a cycle later. The hold miss is one output port of the engine's operation (``engine_op_op[253]``), short of the 370 ps of ``clk_port`` by 4.2 ps after the hold repair. This was the unit's first run, and its second was not made before these figures were written.
-* ``coo_frontend`` routes clean, meets setup at both corners and is proved equal (220,023 cells), but misses hold at BC by 11.5 ps on the register-driven output ``merge_req_req[517]``. This was the unit's first run, and its second was not made before these figures were written.
+* ``coo_compactor`` routed clean and was proved equal in its first run, but missed setup at WC by 81.0 ps and hold at BC by 4.2 ps. The setup miss was the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passed through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selected the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and the unit's synthesis put it 59 ps past its estimate of the layout (−19.9 ps in its report). The hold miss was one output port of the engine's operation (``engine_op_op[253]``), short of the 370 ps of ``clk_port`` by 4.2 ps after the hold repair.
+
+  Before the second run the RTL was changed without changing any cycle of the engine (see Background port in the microarchitecture document). The engine compares the announced access with the sub-array of each of the 16 rows of the held set, which it forms from the held state, by a sum compare without a carry chain. It builds the next request and reads its write data both for a free and for a met pick, and the access only selects between them. The unit's synthesis then met its layout estimate with 10 ps to spare and gave +25.2 ps in its report (105,191 cells against 101,419). Its latest path by the estimate starts at the resolution input (``res_res``), which decides a load of the port, and the announced access follows within 1 ps.
+
+  The second run still misses setup at WC. After the clock tree and its repair the worst slack was −89.5 ps on 518 ends, all of them ``bg_next_wdata``, on the path from ``engine_next_sub_base[2]`` to ``bg_next_wdata[43]``. Of its 840 ps, about 380 ps lie between the input buffer and the compare result, 260 ps in the gates and buffers that take the select to the write data of a bank, and 200 ps in four gates and the output buffer. After global routing and its repair the worst setup slack was −50.7 ps. Hold was met after the clock tree with +20.0 ps (1,849 hold buffers) and after global routing with +20.8 ps. The RTL change thus gained about 70 ps on the path in synthesis and 38 ps in the final layout, where the select must still reach 512 output bits across the unit. What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried in this round.
+
+  The second run ended with −43.2 ps setup at WC, on the path from ``engine_next_start[1]`` to ``bg_next_wdata[233]`` (every one of the 300 ends in the report is a bit of ``bg_next_wdata``), and +4.6 ps hold at BC on ``engine_op_op[98]``, where routing took 15 ps of the margin. It routed clean and was proved equal, and ``make pnr-unit-coo_compactor`` failed on the setup slack only. The unit has 120,224 cells against 114,349 in its first run, in a core of 189 um x 189 um against 184 um x 184 um. The first run's other figures were +50.2 ps hold at WC, +314.2 ps setup at BC and 14,966 um² of cells. Both runs of the unit are used.
+* ``coo_frontend`` routed clean, met setup at both corners and was proved equal in its first run (220,023 cells), but missed hold at BC by 11.5 ps on the register-driven output ``merge_req_req[517]``. Its second run repairs hold to the margin of 20 ps. After the clock tree it had +311.5 ps setup and +20.0 ps hold, and after global routing +230.3 ps and +29.1 ps.
+
+  The second run routed clean and met setup at both corners (+265.0 ps at WC, +592.5 ps at BC), but missed hold at BC again, by 10.9 ps on the register-driven output ``commit_op_op[598]``, and every one of the 300 ends in the report is short. The failing paths carry no hold buffer (a register, an inverter and the output buffer), and the worst hold slack after global routing and its repair had been +29.1 ps, so the extracted layout lost about 40 ps on such short paths at BC, twice the margin. A margin for this unit would have to be about 50 ps, or hold would have to be repaired on the extracted layout. The first run's figures were 220,023 cells, 31,743 um², +251.7 ps setup and +73.2 ps hold at WC and +614.0 ps setup at BC. Both runs of the unit are used.
+
+  Its equivalence check was still running when these figures were written, and its log is ``build/pnr/coo_frontend/eq/eq.log``.
 * ``coo_data_ctrl`` has no final figures yet. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. Global routing then started from an overflow of 3,017,346 tracks and was down to 44,752 tracks on 35,224 gcell edges after 32 rounds, with setup at −13.7 ps on one end after the repairs. The run was still in global routing when these figures were written, and no routed netlist exists yet.
 
 The same pattern sets the tightest hold slack of every unit. ``clk_port`` has one latency at both corners, while a tree at BC reaches its registers in about half the time it takes at WC (177 ps against 370 ps in ``coo_axi_master``). A register-driven output therefore needs about 40 ps of added delay at BC to meet the 5% minimum budget (276 ps after the edge), which is pessimistic, because the neighbouring unit's tree would be faster at BC too. A latency per corner would remove that pessimism, and the one SDC gives none.
@@ -613,7 +623,9 @@ The same pattern sets the tightest hold slack of every unit. ``clk_port`` has on
 Timing at the unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_hit``) meets with +289.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +370.3 ps, and the compaction engine's steering does not (see above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
+A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_hit``) meets with +289.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +370.3 ps, and the compaction engine's steering does not (see the unit's note above). No register was added at a unit boundary. The one RTL change for the unit layouts is the compaction engine's late select of its background request, which keeps every cycle of the engine, so every test and proof ran unchanged. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
+
+With the compaction engine's late select, ``make synth SYNTH_THREADS=2`` fails with −12.8 ps worst report slack (489,154 cells, 67,093 registers, the layout estimate at 1,593 ps). The failing paths lie inside the front end, from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), which the change does not touch. The same command on the RTL before the change passed with +103.2 ps (491,179 cells, the layout estimate at 1,512 ps). Two nets of 16 and 17 loads on the failing path are driven by the smallest inverter with slews above 200 ps, which costs about 210 ps. We read the miss as the variation of the front end's report slack noted under Line storage, but ``make synth`` fails on it and it is left open.
 
 Whole-slice layout
 ~~~~~~~~~~~~~~~~~~
