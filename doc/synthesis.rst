@@ -432,7 +432,7 @@ The floorplan depends on the unit:
 * ``coo_tag_pipe`` has a fixed core of 266 um x 256 um, its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in six columns of seven at the left of the core, and no port is placed on that edge.
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. Before placement only data pins are timed, because the reset is still one unbuffered net to every register, so a hook after synthesis sets a false path from ``rst_n`` and a hook before the repair that follows global placement takes it back. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin was added for the second runs of the front end and the compaction engine, and the figures of the other units come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. Before placement only data pins are timed, because the reset is still one unbuffered net to every register, so a hook after synthesis sets a false path from ``rst_n`` and a hook before the repair that follows global placement takes it back. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine, and the figures of the other units come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner.
 
 Checks
 ~~~~~~

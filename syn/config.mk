@@ -37,8 +37,9 @@ export POST_SYNTH_TCL = $(REPO_ROOT)/syn/reset_untimed.tcl
 export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 
 # HOLD
-# Hold is repaired to a margin of 20 ps, because routing took up to 11.5 ps at BC from register-driven
-# outputs that the repairs had left at 0 ps.
+# Hold is repaired to a margin of 20 ps, because the extracted layout at BC loses slack against the
+# estimate on register-driven outputs (11.5 ps in the front end's first run). Its second run lost about
+# 40 ps on outputs without a hold buffer, so the margin does not cover every unit.
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(REPO_ROOT)/syn/hold_repair.tcl
 
