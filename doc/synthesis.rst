@@ -608,12 +608,14 @@ Notes on the units:
 
   Before the second run the RTL was changed without changing any cycle of the engine (see Background port in the microarchitecture document). The engine compares the announced access with the sub-array of each of the 16 rows of the held set, which it forms from the held state, by a sum compare without a carry chain. It builds the next request and reads its write data both for a free and for a met pick, and the access only selects between them. The unit's synthesis then met its layout estimate with 10 ps to spare and gave +25.2 ps in its report (105,191 cells against 101,419). Its latest path by the estimate starts at the resolution input (``res_res``), which decides a load of the port, and the announced access follows within 1 ps.
 
-  The second run still misses setup at WC. After the clock tree and its repair the worst slack was −89.5 ps on 518 ends, all of them ``bg_next_wdata``, on the path from ``engine_next_sub_base[2]`` to ``bg_next_wdata[43]``. Of its 840 ps, about 380 ps lie between the input buffer and the compare result, 260 ps in the gates and buffers that take the select to the write data of a bank, and 200 ps in four gates and the output buffer. After global routing and its repair the worst setup slack was −50.7 ps. Hold was met after the clock tree with +20.0 ps (1,849 hold buffers) and after global routing with +20.8 ps. The RTL change thus gained about 70 ps on the path in synthesis and 38 ps in the final layout, where the select must still reach 512 output bits across the unit. What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried in this round.
+  In the second run, after the clock tree and its repair, the worst setup slack at WC was −89.5 ps on 518 ends, all of them ``bg_next_wdata``, on the path from ``engine_next_sub_base[2]`` to ``bg_next_wdata[43]``. Of its 840 ps, about 380 ps lie between the input buffer and the compare result, 260 ps in the gates and buffers that take the select to the write data of a bank, and 200 ps in four gates and the output buffer. After global routing and its repair the worst setup slack was −50.7 ps. Hold was met after the clock tree with +20.0 ps (1,849 hold buffers) and after global routing with +20.8 ps.
 
-  The second run ended with −43.2 ps setup at WC, on the path from ``engine_next_start[1]`` to ``bg_next_wdata[233]`` (every one of the 300 ends in the report is a bit of ``bg_next_wdata``), and +4.6 ps hold at BC on ``engine_op_op[98]``, where routing took 15 ps of the margin. It routed clean and was proved equal, and ``make pnr-unit-coo_compactor`` failed on the setup slack only. The unit has 120,224 cells against 114,349 in its first run, in a core of 189 um x 189 um against 184 um x 184 um. The first run's other figures were +50.2 ps hold at WC, +314.2 ps setup at BC and 14,966 um² of cells. Both runs of the unit are used.
+  The run ended with −43.2 ps setup at WC, on the path from ``engine_next_start[1]`` to ``bg_next_wdata[233]`` (every one of the 300 ends in the report is a bit of ``bg_next_wdata``), and +4.6 ps hold at BC on ``engine_op_op[98]``, where routing took 15 ps of the margin. It routed clean and was proved equal, and ``make pnr-unit-coo_compactor`` failed on the setup slack only. The unit has 120,224 cells against 114,349 in its first run, in a core of 189 um x 189 um against 184 um x 184 um. The first run's other figures were +50.2 ps hold at WC, +314.2 ps setup at BC and 14,966 um² of cells. The RTL change thus gained about 70 ps on the path in synthesis and 38 ps in the final layout, where the select must still reach 512 output bits across the unit. What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried in this round. Both runs of the unit are used.
+
 * ``coo_frontend`` routed clean, met setup at both corners and was proved equal in its first run (220,023 cells), but missed hold at BC by 11.5 ps on the register-driven output ``merge_req_req[517]``. Its second run repairs hold to the margin of 20 ps. After the clock tree it had +311.5 ps setup and +20.0 ps hold, and after global routing +230.3 ps and +29.1 ps.
 
-  The second run routed clean and met setup at both corners (+265.0 ps at WC, +592.5 ps at BC), but missed hold at BC again, by 10.9 ps on the register-driven output ``commit_op_op[598]``, and every one of the 300 ends in the report is short. The failing paths carry no hold buffer (a register, an inverter and the output buffer), and the worst hold slack after global routing and its repair had been +29.1 ps, so the extracted layout lost about 40 ps on such short paths at BC, twice the margin. A margin for this unit would have to be about 50 ps, or hold would have to be repaired on the extracted layout. The first run's figures were 220,023 cells, 31,743 um², +251.7 ps setup and +73.2 ps hold at WC and +614.0 ps setup at BC. Both runs of the unit are used. The routed netlist was proved equal, and ``make pnr-unit-coo_frontend`` failed on the hold slack only.
+  The second run routed clean and met setup at both corners (+265.0 ps at WC, +592.5 ps at BC), but missed hold at BC again, by 10.9 ps on the register-driven output ``commit_op_op[598]``, and every one of the 300 ends in the report is short. The failing paths carry no hold buffer (a register, an inverter and the output buffer), and the worst hold slack after global routing and its repair had been +29.1 ps, so the extracted layout lost about 40 ps on such short paths at BC, twice the margin. A margin for this unit would have to be about 50 ps, or hold would have to be repaired on the extracted layout. The first run's figures were 220,023 cells, 31,743 um², +251.7 ps setup and +73.2 ps hold at WC and +614.0 ps setup at BC. The routed netlist was proved equal, and ``make pnr-unit-coo_frontend`` failed on the hold slack only. Both runs of the unit are used.
+
 * ``coo_data_ctrl`` has no final figures yet. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. Global routing then started from an overflow of 3,017,346 tracks and was down to 44,752 tracks on 35,224 gcell edges after 32 rounds, with setup at −13.7 ps on one end after the repairs. The run was still in global routing when these figures were written, and no routed netlist exists yet.
 
 The same pattern sets the tightest hold slack of every unit. ``clk_port`` has one latency at both corners, while a tree at BC reaches its registers in about half the time it takes at WC (177 ps against 370 ps in ``coo_axi_master``). A register-driven output therefore needs about 40 ps of added delay at BC to meet the 5% minimum budget (276 ps after the edge), which is pessimistic, because the neighbouring unit's tree would be faster at BC too. A latency per corner would remove that pessimism, and the one SDC gives none.
