@@ -247,7 +247,7 @@ Every test draws all its stimulus from the suite seed and prints the make comman
    * - Test
      - Checks
    * - test_repack_into_last_block_of_address_space
-     - The same as test_repack_into_block_below_the_address_top, with the class 3 block 0x7FFF_FFF8 that ends exactly at 2^40. Its first write makes the repack checker report the write-out at 0xFF_FFFF_F000 as outside the new block, although every port check and the image check pass. The failure is listed in the known issues
+     - The same as test_repack_into_block_below_the_address_top, with the class 3 block 0x7FFF_FFF8 that ends exactly at 2^40. Its first write made the repack checker report the write-out at 0xFF_FFFF_F000 as outside the new block, although every port check and the image check passed, because the checker's end of the block wrapped at 2^40. The checker now adds in one bit more, and the test passes
 
 Random runs
 ~~~~~~~~~~~
@@ -300,7 +300,7 @@ We ran ``mcc_random`` beyond the CI's seeds 1 to 3, and ``mcc_stress`` with othe
 
 A longer run of ``mcc_random`` looks like ``make VENV=<venv> test-mcc_random RANDOM_SEEDS=11 RANDOM_REQUESTS=15000 SUITE_TIMEOUT=7200``, and one of ``mcc_stress`` like ``make VENV=<venv> test-mcc_stress SEED=12 STRESS_SCALE=3 SUITE_TIMEOUT=3600``.
 
-With ``STRESS_SCALE=4`` and ``SEED=11``, test_high_addresses took the class 3 block that ends at 2^40 and the simulator exited 1 on the repack checker's report, while every test passed its own checks. test_repack_into_last_block_of_address_space in ``mcc_address_top`` repeats this with one write, and the known issues list it. Until the checker is fixed, longer runs can leave test_high_addresses out with ``TEST_FILTER='\.test_(?!high_addresses)'``, because the filter is searched in the test's full name.
+With ``STRESS_SCALE=4`` and ``SEED=11``, test_high_addresses took the class 3 block that ends at 2^40 and the simulator exited 1 on the repack checker's report, while every test passed its own checks. test_repack_into_last_block_of_address_space in ``mcc_address_top`` repeats this with one write. The report came from the checker's end of the block, which wrapped at 2^40, and it passes since the checker was widened by one bit. The scale 4 run of seed 11 was not repeated after the fix.
 
 .. list-table:: mcc_plan
    :header-rows: 1

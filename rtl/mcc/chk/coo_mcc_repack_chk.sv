@@ -49,7 +49,7 @@ module coo_mcc_repack_chk
   logic                      cmd_fire;
   mem_addr_t                 new_base;
   mem_addr_t                 old_base;
-  mem_addr_t                 cmd_end;
+  logic      [MEM_ADDR_W:0]  cmd_end;  // one bit wider, as a block may end at the top of memory
 
   default clocking @(posedge clk);
   endclocking
@@ -58,7 +58,7 @@ module coo_mcc_repack_chk
   assign cmd_fire = cmd_valid && cmd_ready;
   assign new_base = {new_block_q, {BLOCK_SHIFT{1'b0}}};
   assign old_base = {old_block, {BLOCK_SHIFT{1'b0}}};
-  assign cmd_end  = cmd.addr + MEM_ADDR_W'({cmd.size, 4'b0000});
+  assign cmd_end  = {1'b0, cmd.addr} + (MEM_ADDR_W + 1)'({cmd.size, 4'b0000});
 
   // REPACK PROGRESS
   always_ff @(posedge clk) begin
@@ -193,13 +193,13 @@ module coo_mcc_repack_chk
 
   // ADDRESSES INSIDE THE BLOCKS
   a_write_in_new_block :
-  assert property (cmd_valid && cmd.write |-> cmd.addr >= new_base && cmd_end <= new_base + MEM_ADDR_W'(class_bytes(
+  assert property (cmd_valid && cmd.write |-> cmd.addr >= new_base && cmd_end <= {1'b0, new_base} + (MEM_ADDR_W + 1)'(class_bytes(
       new_class_q
   )))
   else $error("write-out at %h outside the new block", cmd.addr);
 
   a_gather_in_old_block :
-  assert property (cmd_valid && !cmd.write |-> old_mapped && cmd.addr >= old_base && cmd_end <= old_base + MEM_ADDR_W'(class_bytes(
+  assert property (cmd_valid && !cmd.write |-> old_mapped && cmd.addr >= old_base && cmd_end <= {1'b0, old_base} + (MEM_ADDR_W + 1)'(class_bytes(
       old_class
   )))
   else $error("gather at %h outside the old block", cmd.addr);
