@@ -120,17 +120,17 @@ module coo_mcc_alloc_chk
   else $error("W dropped or changed before ready");
 
   a_one_beat :
-  assert property ((ar_valid |-> ar_len == '0 && ar_addr[4:0] == '0) and (aw_valid |-> aw_len == '0 && aw_addr[4:0] == '0)
-      and (w_valid |-> w_last))
+  assert property ((!ar_valid || ar_len == '0 && ar_addr[4:0] == '0) && (!aw_valid || aw_len == '0 && aw_addr[4:0] == '0)
+      && (!w_valid || w_last))
   else $error("free-list transfer of more than one aligned beat");
 
   a_known_ids :
-  assert property ((ar_valid |-> ar_id < DN_ID_W'(CLASSES)) and (aw_valid |-> aw_id < DN_ID_W'(CLASSES)))
+  assert property ((!ar_valid || ar_id < DN_ID_W'(CLASSES)) && (!aw_valid || aw_id < DN_ID_W'(CLASSES)))
   else $error("free-list transfer with an unknown ID");
 
   a_one_transfer_per_list :
-  assert property ((ar_fire |-> !reading_q[ar_id[1:0]] && !writing_q[ar_id[1:0]])
-      and (aw_fire |-> !reading_q[aw_id[1:0]] && !writing_q[aw_id[1:0]]))
+  assert property ((!ar_fire || !reading_q[ar_id[1:0]] && !writing_q[ar_id[1:0]])
+      && (!aw_fire || !reading_q[aw_id[1:0]] && !writing_q[aw_id[1:0]]))
   else $error("second transfer of one list in flight");
 
   a_words_strobed :

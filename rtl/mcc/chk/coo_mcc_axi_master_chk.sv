@@ -94,13 +94,12 @@ module coo_mcc_axi_master_chk
   else $error("AR burst of %0d beats at %h", m_axi_arlen + 1, m_axi_araddr);
 
   a_no_4k_cross :
-  assert property ((m_axi_arvalid |-> int'(m_axi_araddr[11:5]) + int'(m_axi_arlen) < 128) and
-      (m_axi_awvalid |-> int'(m_axi_awaddr[11:5]) + int'(m_axi_awlen) < 128))
+  assert property ((!m_axi_arvalid || int'(m_axi_araddr[11:5]) + int'(m_axi_arlen) < 128) &&
+      (!m_axi_awvalid || int'(m_axi_awaddr[11:5]) + int'(m_axi_awlen) < 128))
   else $error("burst crosses a 4 KiB boundary");
 
   a_client_ids :
-  assert property ((m_axi_arvalid |-> m_axi_arid[5:4] != 2'd3) and
-      (m_axi_awvalid |-> m_axi_awid[5:4] != 2'd3))
+  assert property ((!m_axi_arvalid || m_axi_arid[5:4] != 2'd3) && (!m_axi_awvalid || m_axi_awid[5:4] != 2'd3))
   else $error("request with an unknown client field");
 
   // ALWAYS ACCEPTED

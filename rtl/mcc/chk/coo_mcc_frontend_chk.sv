@@ -287,7 +287,7 @@ module coo_mcc_frontend_chk
 
   a_line_index :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (byp_valid |-> !byp_idx[TAG_ID_W-1]) and (full_valid |-> !full_idx[TAG_ID_W-1]));
+      (!byp_valid || !byp_idx[TAG_ID_W-1]) && (!full_valid || !full_idx[TAG_ID_W-1]));
 
   a_byp_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -145,7 +145,7 @@ module coo_mcc_repack_chk
   else $error("metadata operation dropped or changed before ready");
 
   a_no_stray_response :
-  assert property ((gather_valid |-> gathers_q != '0) and(wdone_valid |-> writes_q != '0))
+  assert property ((!gather_valid || gathers_q != '0) && (!wdone_valid || writes_q != '0))
   else $error("data path response with nothing in flight");
 
   // ORDER OF THE STEPS
