@@ -106,7 +106,7 @@ help:
 	@echo "  make pnr-unit-NAME    layout and equivalence of one unit ($(PNR_UNITS))"
 	@echo "  make test             every suite of both blocks in parallel (JOBS=$(JOBS)), with a summary"
 	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
-	@echo "  make coverage         the slice's suites under Verilator, merged line, branch and cover-point coverage"
+	@echo "  make coverage         every suite under Verilator, line, branch and cover-point coverage of each block (BLOCK=NAME for one)"
 	@echo "  make mutants          run every row of dv/mutants/mutants.tsv against its suite"
 	@echo "  make ci               lint, test, elab, coverage, formal and mutants, stopping at the first failure"
 	@echo "  make model            protocol models (not part of ci)"
@@ -115,7 +115,6 @@ help:
 	@echo "  make versions         versions of the team tools"
 	@echo "  make clean            remove $(BUILD)/ but the Python environment"
 	@echo "Suites: $(or $(SUITES),none found)"
-	@echo "Controller suites (mcc_*), not yet in make coverage: $(or $(MCC_SUITES),none found)"
 
 # UNITS OF A BLOCK
 # A block whose top names units (UNITS) is checked whole only when every unit is defined in its product
@@ -415,26 +414,42 @@ endif
 endif
 
 # COVERAGE
-# The top-level model is built first with every job, and the suites then share it. Only the slice's
-# suites are measured, because the controller's coverage plan does not exist yet.
+# Each block has its own suites, top-level model, measured folder, exclusions and cover-point plan, and
+# is judged alone, so the slice's figures do not take in the controller's runs of the shared codec and
+# RAM wrappers. BLOCK=llc or BLOCK=mcc measures one block. Both top-level models are built first with
+# every job, and the suites then share them.
 COVERAGE_DIR := $(BUILD)/cov
-COVERAGE_SUITES := $(filter $(LLC_SUITES),$(ORDERED_SUITES))
-COVERAGE_MODEL_SUITE := $(firstword $(filter top_%,$(LLC_SUITES)))
+COVERAGE_BLOCKS := $(or $(BLOCK),$(BLOCKS))
+llc_COVERAGE_SUITES := $(filter $(LLC_SUITES),$(ORDERED_SUITES))
+llc_COVERAGE_MODEL_SUITE := $(firstword $(filter top_%,$(LLC_SUITES)))
+llc_COVERAGE_OPTIONS := --scope rtl/ --outside rtl/mcc/ --exclusions dv/coverage/exclusions.txt \
+	--plan doc/verification.rst --cover-prefix top --out $(COVERAGE_DIR)
+mcc_COVERAGE_SUITES := $(filter $(MCC_SUITES),$(ORDERED_SUITES))
+mcc_COVERAGE_MODEL_SUITE := $(firstword $(filter $(MCC_SUITES),$(TOP_SUITES)))
+mcc_COVERAGE_OPTIONS := --scope rtl/mcc/ --exclusions dv/coverage/mcc_exclusions.txt \
+	--plan doc/mcc/verification.rst --cover-prefix mcc --out $(COVERAGE_DIR)/mcc
+# The controller's longest suites start with the slice's, ahead of the other suites of both blocks.
+MCC_LONG_SUITES := mcc_meta mcc_random mcc_perf
+COVERAGE_ALL := $(foreach block,$(COVERAGE_BLOCKS),$($(block)_COVERAGE_SUITES))
+COVERAGE_SUITES := $(filter $(LONG_SUITES) $(MCC_LONG_SUITES),$(COVERAGE_ALL)) \
+	$(filter-out $(LONG_SUITES) $(MCC_LONG_SUITES),$(COVERAGE_ALL))
+COVERAGE_MODEL_SUITES := $(strip $(foreach block,$(COVERAGE_BLOCKS),$($(block)_COVERAGE_MODEL_SUITE)))
 
 coverage:
 	@test -n "$(CI_SUITES)" || { echo "coverage: no suite.mk found under $(SUITE_ROOTS)"; exit 1; }
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
 	@rm -rf $(COVERAGE_DIR)
 	@start=$$(date +%s); \
-		$(if $(COVERAGE_MODEL_SUITE),$(MAKE) -j$(JOBS) --no-print-directory BUILD=$(COVERAGE_DIR) VENV=$(VENV) \
-		SIM=verilator MODEL_ONLY=1 test-$(COVERAGE_MODEL_SUITE) || exit 1; \
-		echo "coverage: top-level model ready after $$(( $$(date +%s) - start )) s";) \
+		$(if $(COVERAGE_MODEL_SUITES),$(MAKE) -j$(JOBS) --no-print-directory BUILD=$(COVERAGE_DIR) VENV=$(VENV) \
+		SIM=verilator MODEL_ONLY=1 $(addprefix test-,$(COVERAGE_MODEL_SUITES)) || exit 1; \
+		echo "coverage: top-level models ready after $$(( $$(date +%s) - start )) s";) \
 		$(MAKE) -k -j$(JOBS) -Otarget --no-print-directory BUILD=$(COVERAGE_DIR) VENV=$(VENV) SIM=verilator \
 		$(addprefix test-,$(COVERAGE_SUITES)); \
 		echo "coverage: suites ran in $$(( $$(date +%s) - start )) s"
 	@$(CHECK_RESULTS) --dir $(COVERAGE_DIR)/test --subdir verilator --summary $(COVERAGE_SUITES) || true
-	$(PYTHON) dv/scripts/coverage.py --runs $(COVERAGE_DIR)/test --out $(COVERAGE_DIR) \
-		--exclusions dv/coverage/exclusions.txt --plan doc/verification.rst --suites $(COVERAGE_SUITES)
+	@rc=0; $(foreach block,$(COVERAGE_BLOCKS),echo "== coverage of $($(block)_TOP)"; \
+		$(PYTHON) dv/scripts/coverage.py --runs $(COVERAGE_DIR)/test $($(block)_COVERAGE_OPTIONS) \
+		--suites $($(block)_COVERAGE_SUITES) || rc=1;) exit $$rc
 
 # MUTANTS
 mutants:

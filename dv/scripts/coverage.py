@@ -13,7 +13,7 @@ import yaml
 KEY_SEPARATOR = "\x01"
 VALUE_SEPARATOR = "\x02"
 BRANCH_CASE = "case"  # case items are line points in Verilator, but each one is also a branch
-SKIPPED_FOLDERS = ("rtl/chk/", "rtl/ram/models/")
+SKIPPED_FOLDERS = ("rtl/chk/", "rtl/ram/models/", "rtl/mcc/chk/")
 PASSING_OUTCOMES = ("pass",)
 
 
@@ -88,8 +88,8 @@ def span_lines(span, line):
     return lines or {line}
 
 
-def read_points(merged, root):
-    """Return {(file, line, column, type, kind): [count, lines]} with instances summed, RTL files only."""
+def read_points(merged, root, scope, outside):
+    """Return {(file, line, column, type, kind): [count, lines]} with instances summed, files of the scope only."""
     points = {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     for number, raw in enumerate(merged.read_text(errors="replace").splitlines(), 1):
@@ -109,7 +109,7 @@ def read_points(merged, root):
             relative = path.relative_to(root).as_posix()
         except ValueError:
             continue
-        if not relative.startswith("rtl/") or relative.startswith(SKIPPED_FOLDERS):
+        if not relative.startswith(scope) or relative.startswith(SKIPPED_FOLDERS + tuple(outside)):
             continue
         if kind_type not in ("line", "branch"):
             continue
@@ -150,12 +150,13 @@ def read_exclusions(path, root):
 
 
 # LINE AND BRANCH FIGURES
-def unit_of(file_name):
-    parts = file_name.split("/")
-    return parts[1] if len(parts) > 2 else "rtl"
+def unit_of(file_name, scope):
+    """The folder of the file under the scope, or the scope's own name for a file directly in it."""
+    folder, _, _ = file_name[len(scope):].rpartition("/")
+    return folder.split("/")[0] if folder else scope.rstrip("/").split("/")[-1]
 
 
-def measure(points, exclusions):
+def measure(points, exclusions, scope):
     excluded_lines = {(item["file"], item["line"]): item for item in exclusions if "line" in item["metrics"]}
     excluded_branches = {(item["file"], item["line"]): item for item in exclusions if "branch" in item["metrics"]}
     problems = []
@@ -184,7 +185,7 @@ def measure(points, exclusions):
             if count:
                 problems.append(f"{item['where']}: excluded line {file_name}:{line} was run {count} times")
             continue
-        unit = units[unit_of(file_name)]
+        unit = units[unit_of(file_name, scope)]
         unit["lines"] += 1
         unit["lines_hit"] += bool(count)
         if not count:
@@ -196,7 +197,7 @@ def measure(points, exclusions):
             if count:
                 problems.append(f"{item['where']}: excluded branch {file_name}:{line} ({kind}) was taken {count} times")
             continue
-        unit = units[unit_of(file_name)]
+        unit = units[unit_of(file_name, scope)]
         unit["branches"] += 1
         unit["branches_hit"] += bool(count)
         if not count:
@@ -212,8 +213,8 @@ def percent(hit, total):
 
 
 # COVER POINTS
-def required_cover_points(plan):
-    """Names in the first column of the list-table under the heading Cover points."""
+def required_cover_points(plan, prefix):
+    """Names with the prefix in the first column of the list-table under the heading Cover points."""
     text = plan.read_text().splitlines()
     names = []
     inside = False
@@ -222,7 +223,7 @@ def required_cover_points(plan):
             inside = line.strip() == "Cover points"
             continue
         if inside:
-            match = re.match(r"^\s*\* - (top\.[\w.]+)\s*$", line)
+            match = re.match(r"^\s*\* - (" + re.escape(prefix) + r"\.[\w.]+)\s*$", line)
             if match:
                 names.append(match.group(1))
     return names
@@ -252,6 +253,9 @@ def main():
     parser.add_argument("--out", required=True, help="folder for the merged data and the reports")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True, help="verification notes holding the cover-point table")
+    parser.add_argument("--cover-prefix", default="top", help="first part of the names of the plan's cover points")
+    parser.add_argument("--scope", default="rtl/", help="folder whose files are measured, each subfolder a unit")
+    parser.add_argument("--outside", nargs="*", default=[], help="folders of the scope left out")
     parser.add_argument("--minimum", type=float, default=90.0, help="lowest total line and branch coverage, percent")
     parser.add_argument("--suites", nargs="+", required=True)
     args = parser.parse_args()
@@ -269,12 +273,12 @@ def main():
 
     try:
         merged = merge(data_files, out_dir)
-        points = read_points(merged, root)
+        points = read_points(merged, root, args.scope, args.outside)
     except CoverageError as error:
         failures.append(str(error))
         return report_failures(failures)
     if not points:
-        failures.append(f"{merged} holds no line or branch point of the RTL")
+        failures.append(f"{merged} holds no line or branch point under {args.scope}")
         return report_failures(failures)
 
     # A source edited during the runs leaves points on lines that no longer match.
@@ -284,7 +288,7 @@ def main():
 
     exclusions, problems = read_exclusions(Path(args.exclusions), root)
     failures += problems
-    units, missed_lines, missed_branches, problems = measure(points, exclusions)
+    units, missed_lines, missed_branches, problems = measure(points, exclusions, args.scope)
     failures += problems
 
     # PER UNIT
@@ -324,7 +328,7 @@ def main():
     print(f"{len(missed_lines)} lines and {len(missed_branches)} branches not covered, listed in {missed}")
 
     # TEST PLAN COVER POINTS
-    required = required_cover_points(Path(args.plan))
+    required = required_cover_points(Path(args.plan), args.cover_prefix)
     if not required:
         failures.append(f"no cover point found in the Cover points table of {args.plan}")
     if not cover_files:
