@@ -13,7 +13,7 @@ from cocotbext.axi import AxiBus, AxiRam
 
 from coo_model import Scoreboard
 from coo_model import mcc
-from coo_model.axi import BEAT_BYTES, INCR, LINE_BYTES, Burst, lane_strobes
+from coo_model.axi import BEAT_BYTES, INCR, LINE_BYTES, OKAY, Burst, lane_strobes
 from coo_model.llc import full_line_write
 from coo_model.mcc import (CLASSES, CMD_FLUSH, CMD_FORMAT, COMP_EN, ENABLE, ENTRY_BYTES, ERR_VALID,
                            OFFSET, STATUS_BUSY, MccModel, class_register)
@@ -72,6 +72,9 @@ class McAgent(UpstreamAgent):
         self.pending.discard(transaction)
         self.env.completed.append(transaction)
         mcc_cover.sample_transaction(transaction, getattr(transaction, "full", None))
+        cause = getattr(transaction, "cause", None)
+        if cause is not None and transaction.resp and transaction.resp[-1] != OKAY:
+            mcc_cover.sample_error_response(transaction.kind, cause)
         if transaction.on_done is not None:
             transaction.on_done.set()
 
@@ -310,6 +313,7 @@ class MccEnv(EnvBase):
         self.ram.read_if._read = failing(self.ram.read_if._read, self, "read")
         self.ram.write_if._write = failing(self.ram.write_if._write, self, "write")
         self.downstream = DownstreamMonitor(self)
+        self.queue_probe = mcc_cover.QueueProbe(dut, sample)
         self.apb_bus = ApbBus.from_prefix(dut, "s_apb")
         self._apb_master = None
         self.apb_idle()
@@ -331,12 +335,18 @@ class MccEnv(EnvBase):
             transaction.full = full_line_write(request, [strobe for _, strobe in transaction.beats]) \
                 if len(transaction.beats) == request.beats else None
             mcc_cover.sample_write_case(case)
+            mcc_cover.sample_placement(mcc_cover.placement(self.model, request, case))
             if case in ("repack_first", "repack", "repack_class_change"):
                 mcc_cover.sample_repack(*self.model.last_repack)
+            if case == "pool_empty":
+                mcc_cover.sample_queue("pool_empty")
         elif self.model.enabled and self.model.in_range(request.addr):
             page, line = mcc.split(request.addr)
             entry = self.model.entry(page)
             mcc_cover.sample_read_stored(entry.stored[line] if entry.mapped else "unmapped")
+        transaction.cause = mcc_cover.error_cause(self.model, transaction)
+        if sum(other.handshake_cycle is not None for other in self.upstream.pending) >= mcc_cover.REQUEST_ENTRIES:
+            mcc_cover.sample_queue("request_table")
         if self.extra_handshake is not None:
             self.extra_handshake(transaction)
 
@@ -373,6 +383,7 @@ class MccEnv(EnvBase):
             if self.pending_writes:
                 self._apply_write(cycle)
             self.downstream.step(cycle)
+            self.queue_probe.step()
             self._watch(cycle)
 
     def _apply_write(self, cycle):
@@ -572,6 +583,8 @@ class MccEnv(EnvBase):
                 result = (sample(dut.s_apb_prdata), sample(dut.s_apb_pslverr), waited)
                 self.apb_idle()
                 mcc_cover.sample_apb(write, result[1])
+                if result[1] and addr not in mcc.BY_OFFSET:
+                    mcc_cover.sample_apb_error(mcc_cover.apb_error_cause(self.model, addr, write))
                 return result
         self.apb_idle()
         self.error(f"APB access to {addr:#x} got no PREADY in {limit} cycles")
@@ -598,6 +611,7 @@ class MccEnv(EnvBase):
         """Register write, with PSLVERR as the model predicts. apply=False leaves the model alone."""
         offset = self._offset(name_or_offset)
         expected_error = self.model.access_error(offset, True)
+        cause = mcc_cover.apb_error_cause(self.model, offset, True)
         if offset in (OFFSET["CMD"], OFFSET["CTRL"]) and not expected_error:
             # A command or new enables take effect in the model at the edge that completes the write, after
             # the upstream handshakes of that edge, in the clock loop.
@@ -611,6 +625,8 @@ class MccEnv(EnvBase):
             await Timer(1, unit="ps")
         if error != int(expected_error):
             self.error(f"APB write of {value:#x} to {offset:#x} PSLVERR {error}, expected {int(expected_error)}")
+        if error and offset in mcc.BY_OFFSET:
+            mcc_cover.sample_apb_error(cause)
         return error, cycles
 
     async def wait_idle(self, limit=200000):
