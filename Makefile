@@ -428,11 +428,13 @@ mcc_COVERAGE_SUITES := $(filter $(MCC_SUITES),$(ORDERED_SUITES))
 mcc_COVERAGE_MODEL_SUITE := $(firstword $(filter $(MCC_SUITES),$(TOP_SUITES)))
 mcc_COVERAGE_OPTIONS := --scope rtl/mcc/ --exclusions dv/coverage/mcc_exclusions.txt \
 	--plan doc/mcc/verification.rst --cover-prefix mcc --out $(COVERAGE_DIR)/mcc
-# The controller's longest suites start with the slice's, ahead of the other suites of both blocks.
+# The longest top-level suites of both blocks start first and the unit suites next, because each unit
+# suite builds its own model. The short top-level suites fill the end of the run.
 MCC_LONG_SUITES := mcc_meta mcc_random mcc_perf
 COVERAGE_ALL := $(foreach block,$(COVERAGE_BLOCKS),$($(block)_COVERAGE_SUITES))
-COVERAGE_SUITES := $(filter $(LONG_SUITES) $(MCC_LONG_SUITES),$(COVERAGE_ALL)) \
-	$(filter-out $(LONG_SUITES) $(MCC_LONG_SUITES),$(COVERAGE_ALL))
+COVERAGE_FIRST := $(filter $(LONG_SUITES) $(MCC_LONG_SUITES),$(COVERAGE_ALL)) \
+	$(filter-out $(TOP_SUITES),$(COVERAGE_ALL))
+COVERAGE_SUITES := $(COVERAGE_FIRST) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_ALL))
 COVERAGE_MODEL_SUITES := $(strip $(foreach block,$(COVERAGE_BLOCKS),$($(block)_COVERAGE_MODEL_SUITE)))
 
 coverage:
