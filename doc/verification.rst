@@ -581,7 +581,7 @@ Coverage
 
 ``make coverage`` runs every suite of the slice under Verilator in parallel, merges the coverage data of all runs with ``verilator_coverage`` and reports line and branch coverage for each unit (one folder under ``rtl/``) and in total. The checker modules and the RAM models are left out. The merged data, an annotated copy of the sources and the list of uncovered lines and branches (``uncovered.txt``) are written to ``build/cov/``.
 
-The compression controller's suites (named ``mcc_``) run in ``make test`` but not yet in ``make coverage``, because the controller has no coverage plan yet, so the Makefile names the slice's suites and its model suite for coverage.
+The compression controller is measured in the same run and judged on its own. Every suite named ``mcc_`` joins by its name, and the top-level ones share one Verilator model of ``coo_mcc``, built beside the slice's model before the suites start. The controller's data are merged apart from the slice's and counted over the folders under ``rtl/mcc/`` but ``rtl/mcc/chk``, so the codec, package and RAM wrappers that the controller reuses are counted from the slice's own suites only. Its exclusions are listed in ``dv/coverage/mcc_exclusions.txt`` and its cover points in the Cooma-MCC verification notes, section Cover points, and its report goes to ``build/cov/mcc/``. The rules below apply to each block alone, and ``make coverage BLOCK=llc`` or ``BLOCK=mcc`` measures one of them.
 
 We count as follows:
 
@@ -636,6 +636,42 @@ Verilator records no hit for a ``case`` or ``if`` item that ends in ``return`` i
      - 871/902 (96.6%)
 
 Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. The rest of the uncovered code is a few single branches and the replay of a partial write on a locked set in the tag pipeline's decision.
+
+.. list-table:: Coverage of the controller after exclusions (``make coverage``)
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - alloc
+     - 119/119 (100%)
+     - 78/78 (100%)
+   * - axi
+     - 29/29 (100%)
+     - 32/32 (100%)
+   * - datapath
+     - 86/86 (100%)
+     - 82/82 (100%)
+   * - frontend
+     - 223/223 (100%)
+     - 169/172 (98.3%)
+   * - mcc (package)
+     - 4/4 (100%)
+     - none
+   * - meta
+     - 385/385 (100%)
+     - 228/228 (100%)
+   * - regs
+     - 143/143 (100%)
+     - 115/115 (100%)
+   * - repack
+     - 73/73 (100%)
+     - 93/93 (100%)
+   * - total
+     - 1062/1062 (100%)
+     - 797/800 (99.6%)
+
+The controller's figures are from one ``make coverage JOBS=4`` run on this RTL, in which the slice's figures were 98.6% of lines (1,442 of 1,462) and 96.6% of branches (881 of 912), the same as in the run on the final RTL that the section Continuous integration gives. Every bin of the controller's cover points is hit, and 13 exclusions apply. The three uncovered branches are function returns that Verilator does not record, as the Cooma-MCC verification notes explain in their section Coverage, together with the exclusions and the run time of the controller's part.
 
 Suites with the same top level and the same sources share one Verilator model. ``dv/scripts/verilator_model.sh`` builds it under ``build/verilator/`` in a folder named by a hash of the options and of every source file, and a later run or another suite reuses it until a source changes. ``make coverage`` builds the top-level model first with every job and then runs all suites, the longest first. The times of the whole run are in the section Continuous integration.
 

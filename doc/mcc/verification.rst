@@ -206,43 +206,85 @@ Every test fails on any scoreboard, monitor, watchdog or register mismatch. Most
    * - test_random_seeds
      - Per seed, a footprint of pages, IDs, write and full-line shares, unsupported and out-of-range requests, compression and back-pressure, and 1,500 random requests in three parts, each followed by a register check and an image check. A failing seed prints the make command that repeats it
 
+.. list-table:: mcc_cover
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_class_zero_falls_back_to_three
+     - With one block of class 0, none of classes 1 and 2 and four of class 3, page 0 grows by lines of 4 segments until it leaves class 0, and its repack takes a class 3 block. Later writes of sizes 0 to 4 take the in-place case of a class 3 page
+   * - test_class_zero_falls_back_to_two
+     - The same growth with one block of class 2 and none of class 1 repacks the page from class 0 into class 2
+   * - test_class_one_falls_back_to_three
+     - The same growth with one block each of classes 0 and 1 and none of class 2 repacks the page from class 0 into class 1 and then from class 1 into class 3
+   * - test_class_two_shrinks_to_one
+     - 64 lines of 2 segments fill a class 2 page with no room for an inflation slot, 40 of them are written as zero lines in place, and a line growing to 4 segments repacks the page into class 1
+   * - test_eighth_inflation_slot
+     - 64 lines of 1 segment fill class 1, the first line growing to 4 segments moves the page to class 2, the next eight take inflation slots 0 to 7, and a ninth repacks within class 2
+   * - test_write_queue_full_behind_held_aw
+     - With AR, AW and W held downstream, 8 reads fill the read queue so that lookups stop, and 16 in-place writes to cached pages are compressed and wait. AR is released after 200 cycles, the writes then issue one per cycle and fill the write queue, and AW and W are released 200 cycles later. Every request completes and every line reads back
+
 Cover points
 ------------
 
-Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`` in each run folder.
+Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`` in each run folder. ``make coverage`` reads the names in the table below and fails when a bin of one of them stays empty over all controller suites. Most points are sampled from what the testbench sees at the ports: the requests and their responses, the case the model gives each write at its handshake, register accesses and the downstream bursts. The full levels of the MSHRs, the write-back buffer, the data path's queues and the AXI master's W order queue, and the replays of a lookup, show only inside the controller, so ``QueueProbe`` in ``dv/tests/common/mcc_cover.py`` reads them from hierarchical signals every cycle until each bin has been hit.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Bins
+     - Sampled from
    * - mcc.request.form
      - read and write of every supported and unsupported shape
+     - ports
    * - mcc.request.response
      - OKAY, SLVERR and DECERR, for reads and writes
+     - ports
    * - mcc.request.partial_write
      - full-line and partial writes
+     - ports
    * - mcc.write.case
      - every placement case, POOL_EMPTY, each error case, refused and DECERR writes
+     - ports and model
+   * - mcc.write.placement
+     - zero write to an unmapped page, first nonzero write to an unmapped page, in place (nonzero, zero line, line holding an inflation slot, class 3 page), inflation (slots 0 to 6, and the eighth slot), repack keeping or changing the class, repack falling back to a larger class than needed, POOL_EMPTY
+     - ports and model
    * - mcc.repack.classes
      - old class (unmapped, 0, 1 or 2, since a class 3 page never repacks) and new class of every repack
+     - ports and model
    * - mcc.read.stored
      - reads of unmapped pages and of lines of each stored size
+     - ports and model
    * - mcc.error.logged
-     - every kind of logged error
+     - every kind of logged error (ERR_INFO.CODE 1 to 9)
+     - register reads
+   * - mcc.error.response
+     - each cause of SLVERR or DECERR in the section Errors of the interface specification: for reads unsupported, ENABLE 0, page out of range, metadata fill and line read; for writes the same first four, merge read, line write, repack gather, repack write-out and POOL_EMPTY
+     - ports and model
+   * - mcc.apb.error
+     - PSLVERR on a read and a write of an unmapped address, a set-up write while ENABLE or BUSY is 1, CMD while BUSY is 1, a refused FL_PUSH
+     - ports
+   * - mcc.queue.full
+     - request table (32 requests open), all 8 MSHRs busy, write-back buffer full, data path read and write queues full, W order queue full, replays for repack busy, page locked and refill in flight, POOL_EMPTY
+     - ports for the request table and POOL_EMPTY, hierarchical signals for the rest
    * - mcc.free_list.transfer
      - spill and refill of each class
+     - ports
    * - mcc.command
      - FORMAT and FLUSH, with and without traffic
+     - ports
    * - mcc.apb.access
      - read and write, with and without PSLVERR
+     - ports
    * - mcc.reset.traffic
      - reset when idle, with upstream requests open, with downstream bursts open
+     - ports
 
 Running
 -------
 
-Each suite runs with ``make VENV=<venv> test-mcc_basic`` (likewise ``mcc_place``, ``mcc_meta``, ``mcc_pool``, ``mcc_errors``, ``mcc_cmd``, ``mcc_reset``, ``mcc_perf`` and ``mcc_random``). ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` set the seeds and length of ``mcc_random``, and a failing seed prints its own command line. ``COO_TRACE_LINES`` logs every request and response of the listed upstream line addresses.
+Each suite runs with ``make VENV=<venv> test-mcc_basic`` (likewise ``mcc_place``, ``mcc_meta``, ``mcc_pool``, ``mcc_errors``, ``mcc_cmd``, ``mcc_reset``, ``mcc_perf``, ``mcc_random`` and ``mcc_cover``). ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` set the seeds and length of ``mcc_random``, and a failing seed prints its own command line. ``COO_TRACE_LINES`` logs every request and response of the listed upstream line addresses.
 
 Measured figures are printed as ``RESULT name value unit`` lines in ``build/test/<suite>/sim.log``:
 
@@ -269,7 +311,7 @@ Limits
 Results
 -------
 
-The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite was run on the integrated RTL with its own seed, and all 53 tests pass. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. On the latest build it passed seeds 28 to 35 with 2,000 requests each. The times are the simulation times of one make run on one core.
+The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the slice's included). Every suite was run on the integrated RTL with its own seed, and all 53 tests pass. The suite mcc_cover came later, and its 6 tests pass as well. On earlier builds of the integrated RTL, before the latest changes to the metadata pipeline, every suite also passed with ``SEED=7`` and ``SEED=23``, and ``mcc_random`` passed seeds 4 to 27 with 2,000 requests each. On the latest build it passed seeds 28 to 35 with 2,000 requests each. The times are the simulation times of one make run on one core.
 
 .. list-table::
    :header-rows: 1
@@ -314,6 +356,10 @@ The model self-checks pass (84 tests, ``python -m pytest dv/model/tests``, the s
      - 1
      - pass
      - 56
+   * - mcc_cover
+     - 6
+     - pass
+     - 18
 
 The measured figures against the specification's limits:
 
@@ -353,7 +399,22 @@ With AW held, the fill of a page whose metadata write-back had not sent its AW w
 
 Other seeds run as, for example, ``make test-mcc_random RANDOM_SEEDS="4 5 6 7 8 9" RANDOM_REQUESTS=2000``.
 
-Not run: the suites under Verilator (``SIM=verilator``) for line, branch and cover-point coverage, and mutants against these suites.
+Coverage
+--------
+
+``make coverage`` runs every controller suite under Verilator (``SIM=verilator``, built with ``--assert --timing --coverage-line --coverage-user``) beside the slice's suites, and judges the controller on its own by the rules of the Cooma-LLC verification notes, section Coverage, which also holds the figures of each unit. Every suite named ``mcc_`` takes part by its name, so a new one needs no change to the Makefile. The units are the folders under ``rtl/mcc/``, and ``coo_mcc_pkg`` is counted as ``mcc``. The checkers under ``rtl/mcc/chk`` are left out, and so are the slice's codec, package and RAM wrappers, which the slice's own figures count.
+
+Code that cannot be reached is excluded in ``dv/coverage/mcc_exclusions.txt``, each entry with its reason:
+
+- the default items of the state machines of a free list's transfers and of the register block's FL_PUSH and command sequences, which no state reaches;
+- the branch of the repack engine's INSTALL state that takes a done in the cycle the operation is offered, because the pipeline takes the operation at once and answers at least five cycles later;
+- ``addr_page_line`` and ``class_for_segments`` in ``coo_mcc_pkg``, which no module calls.
+
+Three branches stay uncovered although the suites take them, because Verilator records no hit for an ``if`` that ends in ``return`` inside a function: both checks of ``check_resp`` in ``coo_mcc_fe_intake`` and the first line of ``beat_mask`` in ``coo_mcc_fe_table``. They are not excluded.
+
+Before the controller ran under Verilator, seven checker properties were written as the ``and`` of several implications. Verilator 5.052 can report such a property once more for each further part that fails in a cycle, and these extra reports ignore ``disable iff``. From a random initial state, four suites therefore stopped at the first clock edge of reset. All seven are now written as one boolean expression of the same terms, which checks the same.
+
+The holes left by the suites of the test plan were the repacks from class 0 to classes 2 and 3, from class 1 to class 3 and from class 2 to class 1, a repack that falls back to a larger class from a mapped page, and a full write queue of the data path. The suite mcc_cover closes them with directed tests, and no exclusion was needed for a cover point.
 
 Formal proofs
 -------------

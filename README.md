@@ -199,6 +199,7 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 | Setup slack at 533 MHz, slow corner, full size | at least 0 | +400.9 ps in the report, 1,104 ps period by the layout estimate; 374,792 cells with 4 + 34 + 12 macros, 69,533 registers | `make synth BLOCK=mcc` |
 | Protocol models | no error, deadlock or failed property | pass, 4.76 million states and 251 states | `make model` |
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
+| Line and branch coverage of the controller | at least 90% | 100% lines, 99.6% branches (797 of 800), every cover point hit | `make coverage` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
 
 ### Known issues
@@ -207,7 +208,7 @@ The top level is `coo_mcc` in `rtl/mcc/top/coo_mcc.sv`, with flat ports. `doc/mc
 |---|---|
 | Review tests to be settled | Two directed tests of the design review stay in the known issues (`dv/known_issues.txt`). One expects the free count after a failed refill from the reference model's own list order, which is not the order the controller refills in, and the other gives a class more blocks than FL_CAP, which the specification now forbids. Both are test and model work, with no RTL fault shown |
 | Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
-| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only), the layout of the controller, the netlist test, and the release as 1.0 |
+| Not yet done | The layout of the controller, the netlist test, and the release as 1.0 |
 
 ## Getting started
 
@@ -238,9 +239,9 @@ The testbenches are written in cocotb from the interface specification, and expe
 - The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`.
 - `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, the compaction layout over all 4 line entries of an 8-segment set and on four of the shipped 32 at a time, and one whole compaction pass (layout, set buffer and pointer update) at 8 segments in a bounded proof of depth 16. For the controller it proves the locate and placement logic at 8 lines per page and one free list at a small size.
 - `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`), and two of the controller's page, repack and free-list protocol (`doc/mcc/models.rst`).
-- `make coverage` runs the slice's suites under Verilator for line, branch and cover-point coverage. The controller's coverage is not measured yet.
+- `make coverage` runs the suites of both blocks under Verilator for line, branch and cover-point coverage, and judges each block on its own (`BLOCK=llc` or `BLOCK=mcc` for one). Each block must reach 90% of its lines and branches after exclusions and hit every bin of its test plan's cover points.
 - `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
-- 10 top-level suites (`dv/tests/mcc_*`) run the whole controller against its own reference model (`dv/model/coo_model/mcc.py`), which also walks the memory image after FLUSH and checks block ownership, slot placement and every line (`doc/mcc/verification.rst`). 6 unit suites (`dv/unit/mcc_*`) test the front end, the metadata pipeline, the data path with the AXI master, the repack engine, the allocator and the register block on their own.
+- 11 top-level suites (`dv/tests/mcc_*`) run the whole controller against its own reference model (`dv/model/coo_model/mcc.py`), which also walks the memory image after FLUSH and checks block ownership, slot placement and every line (`doc/mcc/verification.rst`). 6 unit suites (`dv/unit/mcc_*`) test the front end, the metadata pipeline, the data path with the AXI master, the repack engine, the allocator and the register block on their own.
 - Tests that fail on a known issue are listed in `dv/known_issues.txt` and are reported, not counted as failures.
 
 ## Documents
