@@ -414,7 +414,7 @@ Three branches stay uncovered although the suites take them, because Verilator r
 
 Before the controller ran under Verilator, seven checker properties were written as the ``and`` of several implications. Verilator 5.052 can report such a property once more for each further part that fails in a cycle, and these extra reports ignore ``disable iff``. From a random initial state, four suites therefore stopped at the first clock edge of reset. All seven are now written as one boolean expression of the same terms, which checks the same.
 
-We timed ``make coverage JOBS=4`` from an empty model cache on the 8-core build machine, while other jobs kept its load average between 16 and 19. Both blocks together took 2,765 s, with the two top-level models ready after 533 s and the unit suites still started after the short top-level suites, and the controller's suites used 2,988 of the 8,561 job-seconds that the suites spent building and running (1,220 s of unit model builds, 1,768 s of simulation). ``make coverage BLOCK=mcc JOBS=4`` took 928 s alone, with the model of ``coo_mcc`` ready after 160 s, and the six unit models, of which the front end's is the longest at about 6 minutes, took 1,362 job-seconds. The longest controller suites under Verilator were mcc_meta (407 s), mcc_perf (244 s) and mcc_random (220 s), all at their ``make test`` settings. No run on an idle machine or on 2 cores has been timed, and the slice alone was not timed on this machine state, so the time the controller adds on 8 idle cores is not measured.
+We timed ``make coverage JOBS=4`` from an empty model cache on the 8-core build machine, while other jobs kept its load average between 16 and 19. Both blocks together took 2,765 s, with the two top-level models ready after 533 s and the unit suites still started after the short top-level suites, and the controller's suites used 2,988 of the 8,561 job-seconds that the suites spent building and running (1,220 s of unit model builds, 1,768 s of simulation). ``make coverage BLOCK=mcc JOBS=4`` took 928 s alone, with the model of ``coo_mcc`` ready after 160 s, and the six unit models, of which the front end's is the longest at about 6 minutes, took 1,362 job-seconds. The longest controller suites under Verilator were mcc_meta (407 s), mcc_perf (244 s) and mcc_random (220 s), all at their ``make test`` settings. ``make coverage BLOCK=llc JOBS=4`` took 1,188 s in a later run, while the load average fell from 18 to 10, so its difference to the run of both blocks mixes the controller's share with the change in load. No run on an idle machine or on 2 cores has been timed, so the time the controller adds on 8 idle cores is not measured.
 
 The holes left by the suites of the test plan were the repacks from class 0 to classes 2 and 3, from class 1 to class 3 and from class 2 to class 1, a repack that falls back to a larger class from a mapped page, and a full write queue of the data path. The suite mcc_cover closes them with directed tests, and no exclusion was needed for a cover point.
 
