@@ -206,6 +206,7 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Setup slack at 533 MHz, slow corner, full size | at least 0 | +419.1 ps in the report, 1,106 ps period by the layout estimate; 375,694 cells with 4 + 34 + 12 macros, 69,533 registers | `make synth BLOCK=mcc` |
 | Protocol models | no error, deadlock or failed property | pass, 4.76 million states and 251 states | `make model` |
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
+| Line and branch coverage of the controller | at least 90% | 100% lines, 99.6% branches (797 of 800), every cover point hit | `make coverage` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
 
 ### Known issues
@@ -215,7 +216,7 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Old block pushed onto a full list | When software gives a class more blocks than FL_CAP, which the specification forbids, a repack that frees an old block of that class keeps it in the list's cache instead of dropping it and logging PUSH_REFUSED. The allocator compares FL_CAP with the stack in memory only when it spills, while FL_PUSH counts the cached numbers too (`mcc_plan::test_old_block_dropped_on_full_list`, in `dv/known_issues.txt`) |
 | FL_COUNT written as a spill starts | With ENABLE 0, an FL_COUNT write that completes one to three cycles before a spill's first AWVALID drops the numbers of that spill without an error, because the spill has already started inside the controller. The specification tells software to clear ENABLE and run FLUSH before it writes FL_COUNT, which avoids it (`mcc_review::test_fl_count_written_as_spill_starts`, in `dv/known_issues.txt`) |
 | Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
-| Not yet done | Line and branch coverage of the controller (`make coverage` measures the slice only) and the layout of the controller |
+| Not yet done | The layout of the controller |
 
 ## Getting started
 
@@ -246,7 +247,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 - The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`. `gl_mcc_smoke` runs the controller's netlist at full size from unknown values, with `make test-gl_mcc_smoke` after `make pnr-synth BLOCK=mcc` (Cooma-MCC verification, Netlist simulation).
 - `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, the compaction layout over all 4 line entries of an 8-segment set and on four of the shipped 32 at a time, and one whole compaction pass (layout, set buffer and pointer update) at 8 segments in a bounded proof of depth 16. For the controller it proves the locate and placement logic at 8 lines per page and one free list at a small size.
 - `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`), and two of the controller's page, repack and free-list protocol (`doc/mcc/models.rst`).
-- `make coverage` runs the slice's suites under Verilator for line, branch and cover-point coverage. The controller's coverage is not measured yet.
+- `make coverage` runs the suites of both blocks under Verilator for line, branch and cover-point coverage, and judges each block on its own (`BLOCK=llc` or `BLOCK=mcc` for one). Each block must reach 90% of its lines and branches after exclusions and hit every bin of its test plan's cover points.
 - `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
 - 11 top-level suites (`dv/tests/mcc_*`) run the whole controller against its own reference model (`dv/model/coo_model/mcc.py`), which also walks the memory image after FLUSH and checks block ownership, slot placement and every line (`doc/mcc/verification.rst`). 6 unit suites (`dv/unit/mcc_*`) test the front end, the metadata pipeline, the data path with the AXI master, the repack engine, the allocator and the register block on their own.
 - Tests that fail on a known issue are listed in `dv/known_issues.txt` and are reported, not counted as failures.
