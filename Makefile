@@ -228,28 +228,39 @@ synth:
 	$(PYTHON) syn/check_timing.py $(SYNTH_DIR)/$(TOP).rpt $(addprefix --macro ,$(basename $(notdir $(SYNTH_MACRO_LIBS))))
 
 # LAYOUT UNIT BY UNIT
-# Every unit of coo_llc is laid out on its own behind a flat-port wrapper in syn/units, from the one
-# syn/config.mk and the same constraints as make synth (doc/synthesis.rst). Units listed in
-# PNR_REDUCED_UNITS are laid out at 512 sets. The netlist suites run on the whole slice at 512 sets.
-PNR_UNITS := coo_data_ctrl coo_tag_pipe coo_frontend coo_mshr coo_compactor coo_wb_buf \
+# Every unit of a block is laid out on its own behind a flat-port wrapper in syn/units, from the one
+# syn/config.mk and the same constraints as make synth (doc/synthesis.rst). BLOCK picks the units of
+# make pnr, and make pnr-unit-NAME finds the block of its unit. Units listed in PNR_REDUCED_UNITS are
+# laid out at 512 sets. The slice's netlist suites run on the whole slice at 512 sets.
+llc_PNR_UNITS := coo_data_ctrl coo_tag_pipe coo_frontend coo_mshr coo_compactor coo_wb_buf \
 	coo_compress_unit coo_decompressor coo_axi_master coo_regs
+llc_PNR_UNIT_LIST := syn/units/units.f
+llc_NETLIST_SUITES := $(filter-out gl_mcc_%,$(filter gl_%,$(SUITES)))
+mcc_PNR_UNITS := coo_mcc_meta coo_mcc_frontend coo_mcc_repack coo_mcc_datapath coo_mcc_alloc \
+	coo_compressor coo_decompressor coo_mcc_axi_master coo_mcc_regs
+mcc_PNR_UNIT_LIST := syn/units/coo_mcc_units.f
+mcc_NETLIST_SUITES := $(filter gl_mcc_%,$(SUITES))
+PNR_UNITS := $($(BUILD_BLOCK)_PNR_UNITS)
 PNR_REDUCED_UNITS := coo_tag_pipe
 PNR_SET_W := 9
 PNR_DEFINES := COO_SET_W=$(PNR_SET_W)
-PNR_UNIT_LIST := syn/units/units.f
 PNR_DIR := $(BUILD)/pnr
 PNR_SYNTH_DIR := $(PNR_DIR)/synth
 PNR_NETLIST := $(PNR_SYNTH_DIR)/$(TOP).v
 PNR_CORES ?= 4
 PNR_UNIT_CORES ?= 2
 PNR_EQ_SECONDS ?= 1800
-NETLIST_SUITES := $(filter gl_%,$(SUITES))
+NETLIST_SUITES := $($(BUILD_BLOCK)_NETLIST_SUITES)
 
-# $(1) unit: its folders and the reduced-size definition where it applies
+# $(1) unit: its folders, its block (the one of BLOCK where both have it), its sources and the
+# reduced-size definition where it applies
 pnr_unit_dir = $(PNR_DIR)/$(1)
 pnr_flow = $(abspath $(PNR_DIR)/$(1)/flow)
 pnr_results = $(call pnr_flow,$(1))/results/asap7/$(1)/base
 pnr_reports = $(call pnr_flow,$(1))/reports/asap7/$(1)/base
+pnr_block = $(firstword $(foreach block,$(BUILD_BLOCK) $(BLOCKS),$(if $(filter $(1),$($(block)_PNR_UNITS)),$(block))))
+pnr_unit_list = $($(call pnr_block,$(1))_PNR_UNIT_LIST)
+pnr_product_list = $($(call pnr_block,$(1))_PRODUCT_LIST)
 pnr_defines = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),$(PNR_DEFINES))
 
 .PHONY: pnr pnr-synth pnr-units pnr-unit-% pnr-synth-% pnr-layout-% pnr-report-% pnr-eq-%
@@ -260,7 +271,7 @@ pnr:
 		pnr-units || rc=1; \
 		$(MAKE) --no-print-directory pnr-synth || rc=1; \
 		for suite in $(NETLIST_SUITES); do $(MAKE) --no-print-directory test-$$suite || rc=1; done; \
-		test -n "$(NETLIST_SUITES)" || { echo "pnr: no netlist suite (gl_*) found"; rc=1; }; \
+		test -n "$(NETLIST_SUITES)" || { echo "pnr: no netlist suite ($(if $(filter mcc,$(BUILD_BLOCK)),gl_mcc_*,gl_*)) found"; rc=1; }; \
 		echo "== units"; for unit in $(PNR_UNITS); do \
 		echo "$$unit: $$(cat $(PNR_DIR)/$$unit/result 2>/dev/null || echo 'no result')"; \
 		grep -qx passed $(PNR_DIR)/$$unit/result 2>/dev/null || rc=1; done; \
@@ -286,9 +297,10 @@ pnr-unit-%:
 pnr-synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
 	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "pnr: missing $$lib"; exit 1; }; done
-	@grep -q "/$*_flat.sv$$" $(PNR_UNIT_LIST) || { echo "pnr: $* has no wrapper in $(PNR_UNIT_LIST)"; exit 1; }
+	@test -n "$(call pnr_block,$*)" || { echo "pnr: $* is no unit of $(BLOCKS)"; exit 1; }
+	@grep -q "/$*_flat.sv$$" $(call pnr_unit_list,$*) || { echo "pnr: $* has no wrapper in $(call pnr_unit_list,$*)"; exit 1; }
 	@rm -rf $(call pnr_unit_dir,$*)/synth && mkdir -p $(call pnr_unit_dir,$*)/synth
-	$(call synth_run,$*_flat,$(PRODUCT_LIST) $(PNR_UNIT_LIST),$(SYNTH_SDC),$(call pnr_unit_dir,$*)/synth,$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(PNR_UNIT_CORES),rst_n,$(call pnr_defines,$*),$(abspath $(call pnr_unit_dir,$*)/synth/stages))
+	$(call synth_run,$*_flat,$(call pnr_product_list,$*) $(call pnr_unit_list,$*),$(SYNTH_SDC),$(call pnr_unit_dir,$*)/synth,$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(PNR_UNIT_CORES),rst_n,$(call pnr_defines,$*),$(abspath $(call pnr_unit_dir,$*)/synth/stages))
 	@$(call synth_summary,$*_flat,$(call pnr_unit_dir,$*)/synth)
 
 # The flow starts from the netlist of pnr-synth-UNIT, which stands in for its own synthesis step.
@@ -298,7 +310,7 @@ pnr-layout-%:
 	cp $(call pnr_unit_dir,$*)/synth/$*_flat.v $(call pnr_results,$*)/1_2_yosys.v
 	cp $(SYNTH_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
 	nice $(call layout_run,$(abspath syn/config.mk),$(call pnr_flow,$*),$(PNR_UNIT_CORES),\
-		PNR_UNIT=$* -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish) \
+		PNR_UNIT=$* PNR_PRODUCT_LIST=$(call pnr_product_list,$*) -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish) \
 		> $(call pnr_unit_dir,$*)/flow.log 2>&1 \
 		|| { tail -n 30 $(call pnr_unit_dir,$*)/flow.log; echo "pnr: the layout flow of $* failed, see $(call pnr_unit_dir,$*)/flow.log"; exit 1; }
 
@@ -311,7 +323,7 @@ pnr-eq-%:
 	@rm -rf $(call pnr_unit_dir,$*)/eq && mkdir -p $(call pnr_unit_dir,$*)/eq/in
 	cp $(call pnr_results,$*)/6_final.v $(call pnr_unit_dir,$*)/eq/in/routed.v
 	cp -r $(call pnr_unit_dir,$*)/synth/stages $(call pnr_unit_dir,$*)/eq/in/stages
-	$(call eq_reference,$*_flat,$(PRODUCT_LIST) $(PNR_UNIT_LIST),$(call pnr_defines,$*),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(call pnr_unit_dir,$*)/eq/in/reference.v) \
+	$(call eq_reference,$*_flat,$(call pnr_product_list,$*) $(call pnr_unit_list,$*),$(call pnr_defines,$*),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(call pnr_unit_dir,$*)/eq/in/reference.v) \
 		> $(call pnr_unit_dir,$*)/eq/reference.log 2>&1 || { tail -n 20 $(call pnr_unit_dir,$*)/eq/reference.log; echo "pnr: no reference for $*"; exit 1; }
 	@$(call eq_job,$(call pnr_unit_dir,$*)/eq/job.yaml,$*_flat,in/reference.v,in/routed.v,$(CELL_LIBS) $(SYNTH_MACRO_LIBS),in/stages,clk,$(PNR_EQ_SECONDS),$(PNR_UNIT_CORES),rst_n)
 	@( $(call eq_run,$$(realpath $(call pnr_unit_dir,$*)/eq),job.yaml) ) > $(call pnr_unit_dir,$*)/eq/check.log 2>&1; rc=$$?; \

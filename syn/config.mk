@@ -11,8 +11,9 @@ export PLATFORM = asap7
 
 # SOURCES
 # Layout starts from the netlist of make pnr, so the RTL list is given for reference runs only.
+PNR_PRODUCT_LIST ?= rtl/coo_llc.f
 export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell sed -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
-	$(REPO_ROOT)/rtl/coo_llc.f) syn/units/$(PNR_UNIT)_flat.sv)
+	$(REPO_ROOT)/$(PNR_PRODUCT_LIST)) syn/units/$(PNR_UNIT)_flat.sv)
 export SYNTH_NETLIST_FILES = $(REPO_ROOT)/build/pnr/$(PNR_UNIT)/synth/$(PNR_UNIT)_flat.v
 export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc
 
@@ -66,6 +67,15 @@ export PLACE_PINS_ARGS = -exclude left:*
 export PLACE_DENSITY = 0.45
 else ifeq ($(PNR_UNIT),coo_frontend)
 export CORE_UTILIZATION = 35
+else ifeq ($(PNR_UNIT),coo_mcc_meta)
+# The macros stand in a band at the bottom of the core, 113 um high, so no port is placed on
+# that edge or beside the band.
+export DIE_AREA = 0 0 250 250
+export CORE_AREA = 2 2 248 248
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/columns.tcl
+export PNR_MACRO_ROWS = 3
+export PNR_MACRO_COUNT = 34
+export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-120 -exclude right:0-120
 else
 export CORE_UTILIZATION ?= 40
 endif

@@ -1,0 +1,1 @@
+syn/units/coo_mcc_meta_flat.sv
