@@ -76,6 +76,15 @@ export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/columns.tcl
 export PNR_MACRO_ROWS = 3
 export PNR_MACRO_COUNT = 34
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-120 -exclude right:0-120
+else ifeq ($(PNR_UNIT),coo_mcc_frontend)
+# The macros stand in a band of 100 um x 46 um at the bottom left of the core, with no port
+# beside it.
+export DIE_AREA = 0 0 290 290
+export CORE_AREA = 2 2 288 288
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/columns.tcl
+export PNR_MACRO_ROWS = 2
+export PNR_MACRO_COUNT = 12
+export PLACE_PINS_ARGS = -exclude bottom:0-115 -exclude left:0-55
 else
 export CORE_UTILIZATION ?= 40
 endif

@@ -1,1 +1,2 @@
 syn/units/coo_mcc_meta_flat.sv
+syn/units/coo_mcc_frontend_flat.sv
