@@ -85,6 +85,15 @@ export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/columns.tcl
 export PNR_MACRO_ROWS = 2
 export PNR_MACRO_COUNT = 12
 export PLACE_PINS_ARGS = -exclude bottom:0-115 -exclude left:0-55
+else ifeq ($(PNR_UNIT),coo_mcc_repack)
+# The page buffer stands in a band of 113 um x 96 um at the bottom left of the core, with no
+# port beside it. The core is set by the pins that are left.
+export DIE_AREA = 0 0 160 160
+export CORE_AREA = 2 2 158 158
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/columns.tcl
+export PNR_MACRO_ROWS = 1
+export PNR_MACRO_COUNT = 4
+export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-105
 else
 export CORE_UTILIZATION ?= 40
 endif

@@ -1,2 +1,3 @@
 syn/units/coo_mcc_meta_flat.sv
 syn/units/coo_mcc_frontend_flat.sv
+syn/units/coo_mcc_repack_flat.sv
