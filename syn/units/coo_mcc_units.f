@@ -1,3 +1,4 @@
 syn/units/coo_mcc_meta_flat.sv
 syn/units/coo_mcc_frontend_flat.sv
 syn/units/coo_mcc_repack_flat.sv
+syn/units/coo_mcc_datapath_flat.sv
