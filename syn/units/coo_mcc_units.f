@@ -2,3 +2,4 @@ syn/units/coo_mcc_meta_flat.sv
 syn/units/coo_mcc_frontend_flat.sv
 syn/units/coo_mcc_repack_flat.sv
 syn/units/coo_mcc_datapath_flat.sv
+syn/units/coo_mcc_alloc_flat.sv
