@@ -94,6 +94,10 @@ export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/columns.tcl
 export PNR_MACRO_ROWS = 1
 export PNR_MACRO_COUNT = 4
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-105
+else ifeq ($(PNR_UNIT),coo_mcc_axi_master)
+# Three client ports and the AXI port come to 2,682 port bits.
+export DIE_AREA = 0 0 76 76
+export CORE_AREA = 2 2 74 74
 else
 export CORE_UTILIZATION ?= 40
 endif
