@@ -4,3 +4,4 @@ syn/units/coo_mcc_repack_flat.sv
 syn/units/coo_mcc_datapath_flat.sv
 syn/units/coo_mcc_alloc_flat.sv
 syn/units/coo_mcc_axi_master_flat.sv
+syn/units/coo_mcc_regs_flat.sv
