@@ -5,3 +5,5 @@ syn/units/coo_mcc_datapath_flat.sv
 syn/units/coo_mcc_alloc_flat.sv
 syn/units/coo_mcc_axi_master_flat.sv
 syn/units/coo_mcc_regs_flat.sv
+syn/units/coo_compressor_flat.sv
+syn/units/coo_decompressor_flat.sv
