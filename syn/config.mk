@@ -40,6 +40,12 @@ export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 # HOLD
 export POST_CTS_TCL = $(REPO_ROOT)/syn/hold_repair.tcl
 
+# The controller's units are repaired to 40 ps of hold slack. Its front end met hold after global
+# routing but missed it at BC by 24.7 ps on a register-driven output after detailed routing.
+ifneq ($(filter coo_mcc_% coo_compressor,$(PNR_UNIT)),)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl
 

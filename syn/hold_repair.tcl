@@ -1,6 +1,11 @@
 # The port budgets run on a clock 370 ps late, so a unit with a shorter tree needs long delays
 # behind its register-driven outputs to meet hold. Repair hold again after the flow's own repair
 # with a higher buffer cap, because the flow stops at 20% of the instances and leaves them open.
-repair_timing -hold -hold_margin 0 -max_buffer_percent 60
+# The margin is the config's HOLD_SLACK_MARGIN where it sets one.
+set hold_margin 0
+if {[info exists ::env(HOLD_SLACK_MARGIN)] && $::env(HOLD_SLACK_MARGIN) ne ""} {
+  set hold_margin $::env(HOLD_SLACK_MARGIN)
+}
+repair_timing -hold -hold_margin $hold_margin -max_buffer_percent 60
 detailed_placement
 check_placement
