@@ -763,3 +763,248 @@ The table gives the worst path from a register or macro into each unit. We timed
 Synthesis warns once on the controller, on the word select of the allocator's refill install (``coo_mcc_al_list``). Its index passes the end of ``beat_data_q`` only for a transfer of more than eight words, which the 4-bit word count can hold, and in the netlist such a read takes any value where simulation gives X. A refill sets the count to at most eight (``refill_words``).
 
 The controller's read latencies were not changed. ``make test-mcc_perf`` measures 7 cycles on a zero line, 12 added cycles on stored lines of 1 to 3 segments and 10 on raw lines of 4, against the specification's limits of 10 and 14.
+
+Controller layout
+~~~~~~~~~~~~~~~~~
+
+``make pnr BLOCK=mcc`` lays the controller out unit by unit, as ``make pnr`` does for the slice. The controller has about 375,000 cells at full size, far past the 40,000 cells above which a block is laid out unit by unit, so every unit that ``coo_mcc`` instantiates is synthesized, placed and routed on its own and its routed netlist is checked against its RTL. The controller has no size define, so every unit is laid out at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout top
+     - Cells after synthesis
+     - Macros
+   * - ``coo_mcc_meta``
+     - ``coo_mcc_meta_flat``
+     - 69,991
+     - 34 ``fakeregfile_128x64``
+   * - ``coo_mcc_frontend``
+     - ``coo_mcc_frontend_flat``
+     - 158,608
+     - 12 ``fakeregfile_32x46``
+   * - ``coo_mcc_repack``
+     - ``coo_mcc_repack_flat``
+     - 7,925
+     - 4 ``fakeram_256x128``
+   * - ``coo_mcc_datapath``
+     - ``coo_mcc_datapath_flat``
+     - 72,678
+     - none
+   * - ``coo_mcc_alloc``
+     - ``coo_mcc_alloc_flat``
+     - 35,106
+     - none
+   * - ``coo_compressor``
+     - ``coo_compressor_flat``
+     - 13,823
+     - none
+   * - ``coo_decompressor``
+     - ``coo_decompressor_flat``
+     - 17,698
+     - none
+   * - ``coo_mcc_axi_master``
+     - ``coo_mcc_axi_master_flat``
+     - 3,371
+     - none
+   * - ``coo_mcc_regs``
+     - ``coo_mcc_regs_flat``
+     - 5,787
+     - none
+
+The cells after synthesis (macros included) are those of ``make pnr-synth-<unit> BLOCK=mcc``, and the macro counts were read from the same netlists. They match the controller's synthesis: 34 ``fakeregfile_128x64`` in the metadata pipeline (8 for each way and 2 for the tags), 12 ``fakeregfile_32x46`` in the front end and 4 ``fakeram_256x128`` in the repack engine.
+
+The wrappers follow the slice's (see Flat-port wrappers) and are listed in ``syn/units/coo_mcc_units.f``, apart from the slice's list, because each list is read with its own block's sources. The control interface (``coo_mcc_ctl_if``) has a driver in five units, so each wrapper brings out only the signals of its own unit's modport. Two units are shared with the slice:
+
+* The controller instantiates ``coo_compressor`` directly, while the slice lays out ``coo_compress_unit``, which puts its three-way request arbiter in front of the compressor. The two layout tops differ in their logic and ports, so the compressor is laid out again behind ``coo_compressor_flat``.
+* The decompressor is the same module in both blocks, it has no parameters, and the controller connects the same interfaces. It keeps the slice's wrapper ``coo_decompressor_flat``, and ``make pnr BLOCK=mcc`` synthesizes it from the controller's sources. Its figures below were measured on the controller as for every other unit, and they are the same as the slice's.
+
+Floorplan
+^^^^^^^^^
+
+The three units with macros place them with ``syn/place/columns.tcl``. It puts the macros in a band along the bottom of the core, 10 um from its lower left corner, in columns of ``PNR_MACRO_ROWS`` in the order of their instance names, so that the macros of one array stay together. The columns are paired pins to pins around a channel of 18 um for their buses and stand back to back between channels, as in the slice's tag pipeline. The script refuses a macro count other than ``PNR_MACRO_COUNT`` and a band of mixed masters. No port is placed on the bottom edge under the band or on the side edges beside it (``PLACE_PINS_ARGS``), so no port net has to cross a column, which is what made the tag pipeline's second run fail in global routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Core
+     - Macro band
+     - Ports kept off
+   * - ``coo_mcc_meta``
+     - 246 um x 246 um
+     - 12 columns of 3, 208 um x 101 um
+     - bottom edge, left and right edges up to 120 um
+   * - ``coo_mcc_frontend``
+     - 286 um x 286 um
+     - 6 columns of 2, 90 um x 34 um
+     - bottom edge up to 115 um, left edge up to 55 um
+   * - ``coo_mcc_repack``
+     - 156 um x 156 um
+     - 4 columns of 1, 103 um x 84 um
+     - bottom edge, left edge up to 105 um
+   * - ``coo_mcc_axi_master``
+     - 72 um x 72 um, set by its 2,682 port bits
+     - none
+     - none
+   * - Other units
+     - ``CORE_UTILIZATION`` 40
+     - none
+     - none
+
+``make pnr BLOCK=mcc`` runs ``make pnr-unit-<unit>`` for every controller unit, several at once within ``PNR_CORES``, then ``make pnr-synth`` and the controller's netlist suites (``gl_mcc_*``), and fails if any of them failed. The slice's ``make pnr`` runs every suite named ``gl_*`` except ``gl_mcc_*``. Until the controller's netlist test is joined, ``make pnr-synth`` refuses the controller and no ``gl_mcc_*`` suite exists, so ``make pnr BLOCK=mcc`` fails after its units. ``make pnr-unit-<unit>`` finds the block of its unit, so it needs ``BLOCK`` only for the decompressor, which takes the slice's sources without it. A controller unit is added with a wrapper, its line in ``syn/units/coo_mcc_units.f`` and its name in ``mcc_PNR_UNITS`` of the Makefile.
+
+Results
+^^^^^^^
+
+Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the RTL of this branch, and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Where a unit had two runs, the table gives the later one and the notes give the other. A unit that did not finish is marked as such, with the step it reached in the notes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Standard cells
+     - Macros
+     - Area (um²)
+     - Core (um)
+     - Utilization
+   * - ``coo_mcc_meta``
+     - not finished
+     - 34
+     - not finished
+     - 246 x 246
+     - not finished
+   * - ``coo_mcc_frontend``
+     - 176,166
+     - 12
+     - 24,660.2
+     - 285.9 x 285.7
+     - 30.2%
+   * - ``coo_mcc_repack``
+     - 12,867
+     - 4
+     - 7,009.4
+     - 155.9 x 155.8
+     - 28.9%
+   * - ``coo_mcc_datapath``
+     - 82,633
+     - 0
+     - 11,467.6
+     - 163.9 x 163.9
+     - 42.7%
+   * - ``coo_mcc_alloc``
+     - 38,830
+     - 0
+     - 4,862.1
+     - 108.1 x 108.0
+     - 41.7%
+   * - ``coo_compressor``
+     - 17,859
+     - 0
+     - 2,239.2
+     - 69.7 x 69.4
+     - 46.3%
+   * - ``coo_decompressor``
+     - 20,976
+     - 0
+     - 2,539.1
+     - 76.2 x 76.1
+     - 43.7%
+   * - ``coo_mcc_axi_master``
+     - 9,702
+     - 0
+     - 931.7
+     - 71.9 x 71.8
+     - 18.0%
+   * - ``coo_mcc_regs``
+     - 9,833
+     - 0
+     - 1,046.6
+     - 42.9 x 42.7
+     - 57.1%
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC violations
+     - Equivalence
+   * - ``coo_mcc_meta``
+     - +374.0 after global routing (first run)
+     - not reached
+     - not reached
+     - +17.4 after global routing (first run)
+     - 348 after detailed routing (first run), 7,929 after the second iteration (second run)
+     - equal (first run, routed with the violations)
+   * - ``coo_mcc_frontend``
+     - +190.4
+     - +86.2
+     - +584.2
+     - +0.8
+     - 0
+     - equal
+   * - ``coo_mcc_repack``
+     - +718.0
+     - +85.6
+     - +838.7
+     - +15.7
+     - 0
+     - equal
+   * - ``coo_mcc_datapath``
+     - +226.1
+     - +86.7
+     - +491.7
+     - +17.0
+     - 0
+     - equal
+   * - ``coo_mcc_alloc``
+     - +314.8
+     - +87.7
+     - +539.2
+     - +22.9
+     - 0
+     - equal
+   * - ``coo_compressor``
+     - +714.7
+     - +86.8
+     - +1,088.0
+     - +29.5
+     - 0
+     - equal
+   * - ``coo_decompressor``
+     - +617.8
+     - +54.6
+     - +683.9
+     - +4.8
+     - 0
+     - equal
+   * - ``coo_mcc_axi_master``
+     - +539.8
+     - +90.0
+     - +651.3
+     - +21.8
+     - 0
+     - equal
+   * - ``coo_mcc_regs``
+     - +478.5
+     - +88.3
+     - +622.4
+     - +32.5
+     - 0
+     - equal
+
+Notes on the units:
+
+* ``coo_mcc_meta`` did not finish. Both runs stopped in detailed routing with violations at the pin edges of the macro columns, so neither has final figures. The first run met timing after global routing (+374.0 ps setup at WC and +17.4 ps hold at BC) with 426 tracks of overflow left, most of them on M6 over the band and the worst at the top of a channel. Detailed routing gave up after its seventh optimization iteration with 348 violations, nearly all on M4 along the pin edges of three columns, which the router reported as pins hemmed in by obstructions or supply wires (169 metal spacing, 133 end-of-line, 20 corner spacing, 11 cut spacing and 15 shorts). The final report then refused to extract the layout because of its shorts. Its routed netlist was proved equal to the RTL. The second run started the pin strip of every column on the 144 nm grid where the M3 and M5 tracks meet, and met timing after global routing again (+369.7 ps, no hold violation), but had 7,929 violations after its second optimization iteration against 2,701 in the first run, again along the pin edges. It was stopped during the next iteration to free its layout slot for units that had not run, and the grid was taken out of the script again. The likely cause lies in the macro itself. The M4 supply stripes of ``fakeregfile_128x64`` start 48 nm inside its edge, while its M4 obstruction starts at 100 nm, so every pin at that edge has supply metal next to its access path. In ``fakeregfile_32x46``, which routes clean in the front end, the stripes start at 96 nm. The slice's tag pipeline showed the same pattern with the same macro (see Unit results). A third run would need routing blockages along the pin edges or a macro whose supply pins stay inside the obstruction, and neither was tried.
+* ``coo_mcc_frontend`` meets every check in its second run. Its first run routed clean and was proved equal (174,212 cells, +119.8 ps setup at WC) but missed hold at BC by 24.7 ps on the register-driven output ``lookup_op[530]``. Hold had been met after global routing and was lost with the parasitics of detailed routing. Before the second run, every controller unit but the shared decompressor was given a hold margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, which ``syn/hold_repair.tcl`` also takes), and the second run met hold at BC with +0.8 ps on ``s_axi_wready``. Its worst setup path at WC runs from the decompressor's line (``full_line_line``) into the R burst registers.
+* ``coo_mcc_repack`` meets every check in its second run. Its first run, made before the hold margin, routed clean and was proved equal but missed hold at BC by 3.0 ps on the register-driven output ``event_out_count[7]``, and the second run met it with +15.7 ps on ``rp_dp_cmd[555]``.
+* ``coo_mcc_datapath``, ``coo_mcc_alloc``, ``coo_compressor``, ``coo_mcc_axi_master`` and ``coo_mcc_regs`` meet every check in their first runs, all made with the hold margin. Their tightest hold slacks (+17.0 ps to +32.5 ps at BC) are on register-driven outputs, as in the slice. The register block's utilization rose to 57.1% with the hold buffers, against 40% when its core was set.
+* Four units have paths from an input to an output, which keep 750 ps for their logic (see Timing at the unit boundaries). The data path's drain check (``rp_dp_drain_page`` to ``rp_dp_drain_busy``) meets with +226.1 ps at WC, the allocator's push ready (``fl_regs_cfg`` to ``pool_push_ready``) with +314.8 ps, the register block's count write (``s_apb_pstrb`` to ``fl_regs_count_wr_valid``) with +478.5 ps and the AXI master's W ready (``m_axi_wready`` to ``data_dn_w_ready``) with +539.8 ps.
+* ``coo_decompressor`` meets every check without the hold margin, with the same figures as in the slice's layout (+4.8 ps hold at BC on ``full_out_line[62]``).
+
+No RTL was changed for the controller's layout.
