@@ -11,8 +11,9 @@ export PLATFORM = asap7
 
 # SOURCES
 # Layout starts from the netlist of make pnr, so the RTL list is given for reference runs only.
+PNR_PRODUCT_LIST ?= rtl/coo_llc.f
 export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell sed -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
-	$(REPO_ROOT)/rtl/coo_llc.f) syn/units/$(PNR_UNIT)_flat.sv)
+	$(REPO_ROOT)/$(PNR_PRODUCT_LIST)) syn/units/$(PNR_UNIT)_flat.sv)
 export SYNTH_NETLIST_FILES = $(REPO_ROOT)/build/pnr/$(PNR_UNIT)/synth/$(PNR_UNIT)_flat.v
 export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc
 
@@ -43,6 +44,12 @@ export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(REPO_ROOT)/syn/hold_repair.tcl
 
+# The controller's units are repaired to 40 ps of hold slack. Its front end met hold after global
+# routing but missed it at BC by 24.7 ps on a register-driven output after detailed routing.
+ifneq ($(filter coo_mcc_% coo_compressor,$(PNR_UNIT)),)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl
 
@@ -70,6 +77,37 @@ export PLACE_PINS_ARGS = -exclude left:*
 export PLACE_DENSITY = 0.45
 else ifeq ($(PNR_UNIT),coo_frontend)
 export CORE_UTILIZATION = 35
+else ifeq ($(PNR_UNIT),coo_mcc_meta)
+# The macros stand in a band at the bottom of the core, 113 um high, so no port is placed on
+# that edge or beside the band.
+export DIE_AREA = 0 0 250 250
+export CORE_AREA = 2 2 248 248
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/columns.tcl
+export PNR_MACRO_ROWS = 3
+export PNR_MACRO_COUNT = 34
+export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-120 -exclude right:0-120
+else ifeq ($(PNR_UNIT),coo_mcc_frontend)
+# The macros stand in a band of 100 um x 46 um at the bottom left of the core, with no port
+# beside it.
+export DIE_AREA = 0 0 290 290
+export CORE_AREA = 2 2 288 288
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/columns.tcl
+export PNR_MACRO_ROWS = 2
+export PNR_MACRO_COUNT = 12
+export PLACE_PINS_ARGS = -exclude bottom:0-115 -exclude left:0-55
+else ifeq ($(PNR_UNIT),coo_mcc_repack)
+# The page buffer stands in a band of 113 um x 96 um at the bottom left of the core, with no
+# port beside it. The core is set by the pins that are left.
+export DIE_AREA = 0 0 160 160
+export CORE_AREA = 2 2 158 158
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/columns.tcl
+export PNR_MACRO_ROWS = 1
+export PNR_MACRO_COUNT = 4
+export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-105
+else ifeq ($(PNR_UNIT),coo_mcc_axi_master)
+# Three client ports and the AXI port come to 2,682 port bits.
+export DIE_AREA = 0 0 76 76
+export CORE_AREA = 2 2 74 74
 else
 export CORE_UTILIZATION ?= 40
 endif
