@@ -23,6 +23,7 @@ module coo_mcc_alloc_flat
     input  logic                              fl_regs_count_wr_valid,
     input  class_t                            fl_regs_count_wr_class,
     input  logic       [          31:0]       fl_regs_count_wr_value,
+    input  logic       [   CLASSES-1:0]       fl_regs_setup_wr,
     input  logic                              fl_regs_push_valid,
     output logic                              fl_regs_push_ready,
     output logic                              fl_regs_push_ok,
@@ -31,6 +32,7 @@ module coo_mcc_alloc_flat
     output logic       [   CLASSES-1:0][31:0] fl_regs_mem_count,
     output logic       [   CLASSES-1:0][ 4:0] fl_regs_cached_count,
     output logic       [   CLASSES-1:0]       fl_regs_below_low,
+    output logic       [   CLASSES-1:0]       fl_regs_xfer_busy,
     output logic                              dn_ar_valid,
     input  logic                              dn_ar_ready,
     output logic       [   DN_ID_W-1:0]       dn_ar_id,
@@ -86,6 +88,7 @@ module coo_mcc_alloc_flat
   assign fl_regs.count_wr_valid = fl_regs_count_wr_valid;
   assign fl_regs.count_wr_class = fl_regs_count_wr_class;
   assign fl_regs.count_wr_value = fl_regs_count_wr_value;
+  assign fl_regs.setup_wr = fl_regs_setup_wr;
   assign fl_regs.push_valid = fl_regs_push_valid;
   assign fl_regs_push_ready = fl_regs.push_ready;
   assign fl_regs_push_ok = fl_regs.push_ok;
@@ -94,6 +97,7 @@ module coo_mcc_alloc_flat
   assign fl_regs_mem_count = fl_regs.mem_count;
   assign fl_regs_cached_count = fl_regs.cached_count;
   assign fl_regs_below_low = fl_regs.below_low;
+  assign fl_regs_xfer_busy = fl_regs.xfer_busy;
 
   assign dn_ar_valid = dn.ar_valid;
   assign dn.ar_ready = dn_ar_ready;

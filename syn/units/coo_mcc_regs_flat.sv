@@ -30,6 +30,7 @@ module coo_mcc_regs_flat
     output logic                              fl_regs_count_wr_valid,
     output class_t                            fl_regs_count_wr_class,
     output logic       [          31:0]       fl_regs_count_wr_value,
+    output logic       [   CLASSES-1:0]       fl_regs_setup_wr,
     output logic                              fl_regs_push_valid,
     input  logic                              fl_regs_push_ready,
     input  logic                              fl_regs_push_ok,
@@ -38,6 +39,7 @@ module coo_mcc_regs_flat
     input  logic       [   CLASSES-1:0][31:0] fl_regs_mem_count,
     input  logic       [   CLASSES-1:0][ 4:0] fl_regs_cached_count,
     input  logic       [   CLASSES-1:0]       fl_regs_below_low,
+    input  logic       [   CLASSES-1:0]       fl_regs_xfer_busy,
     input  mcc_err_t                          meta_event_err,
     input  mcc_count_t                        meta_event_count,
     input  mcc_err_t                          data_event_err,
@@ -70,6 +72,7 @@ module coo_mcc_regs_flat
   assign fl_regs_count_wr_valid = fl_regs.count_wr_valid;
   assign fl_regs_count_wr_class = fl_regs.count_wr_class;
   assign fl_regs_count_wr_value = fl_regs.count_wr_value;
+  assign fl_regs_setup_wr = fl_regs.setup_wr;
   assign fl_regs_push_valid = fl_regs.push_valid;
   assign fl_regs.push_ready = fl_regs_push_ready;
   assign fl_regs.push_ok = fl_regs_push_ok;
@@ -78,6 +81,7 @@ module coo_mcc_regs_flat
   assign fl_regs.mem_count = fl_regs_mem_count;
   assign fl_regs.cached_count = fl_regs_cached_count;
   assign fl_regs.below_low = fl_regs_below_low;
+  assign fl_regs.xfer_busy = fl_regs_xfer_busy;
 
   assign meta_event.err = meta_event_err;
   assign meta_event.count = meta_event_count;
