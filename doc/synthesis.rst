@@ -616,7 +616,7 @@ Notes on the units:
 
   The second run routed clean and met setup at both corners (+265.0 ps at WC, +592.5 ps at BC), but missed hold at BC again, by 10.9 ps on the register-driven output ``commit_op_op[598]``, and every one of the 300 ends in the report is short. The failing paths carry no hold buffer (a register, an inverter and the output buffer), and the worst hold slack after global routing and its repair had been +29.1 ps, so the extracted layout lost about 40 ps on such short paths at BC, twice the margin. A margin for this unit would have to be about 50 ps, or hold would have to be repaired on the extracted layout. The first run's figures were 220,023 cells, 31,743 um², +251.7 ps setup and +73.2 ps hold at WC and +614.0 ps setup at BC. The routed netlist was proved equal, and ``make pnr-unit-coo_frontend`` failed on the hold slack only. Both runs of the unit are used.
 
-* ``coo_data_ctrl`` has no final figures yet. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. Global routing then started from an overflow of 3,017,346 tracks and was down to 44,752 tracks on 35,224 gcell edges after 32 rounds, with setup at −13.7 ps on one end after the repairs. The run was still in global routing when these figures were written, and no routed netlist exists yet.
+* ``coo_data_ctrl`` has no final figures, and both of its runs are used. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. Global routing then started from an overflow of 3,017,346 tracks and was down to 44,752 tracks on 35,224 gcell edges after 32 rounds, with setup at −13.7 ps on one end after the repairs. The run was stopped in global routing when its session of work ended, so no routed netlist exists and no equivalence check ran. The overflow fell by about two orders of magnitude over the 32 rounds but had not reached zero, and a third run would need a wider channel between the macro columns or fewer bank buses in each channel. The unit is listed as a miss with these figures.
 
 The same pattern sets the tightest hold slack of every unit. ``clk_port`` has one latency at both corners, while a tree at BC reaches its registers in about half the time it takes at WC (177 ps against 370 ps in ``coo_axi_master``). A register-driven output therefore needs about 40 ps of added delay at BC to meet the 5% minimum budget (276 ps after the edge), which is pessimistic, because the neighbouring unit's tree would be faster at BC too. A latency per corner would remove that pessimism, and the one SDC gives none.
 
@@ -867,12 +867,12 @@ The three units with macros place them with ``syn/place/columns.tcl``. It puts t
      - none
      - none
 
-``make pnr BLOCK=mcc`` runs ``make pnr-unit-<unit>`` for every controller unit, several at once within ``PNR_CORES``, then ``make pnr-synth`` and the controller's netlist suites (``gl_mcc_*``), and fails if any of them failed. The slice's ``make pnr`` runs every suite named ``gl_*`` except ``gl_mcc_*``. Until the controller's netlist test is joined, ``make pnr-synth`` refuses the controller and no ``gl_mcc_*`` suite exists, so ``make pnr BLOCK=mcc`` fails after its units. ``make pnr-unit-<unit>`` finds the block of its unit, so it needs ``BLOCK`` only for the decompressor, which takes the slice's sources without it. A controller unit is added with a wrapper, its line in ``syn/units/coo_mcc_units.f`` and its name in ``mcc_PNR_UNITS`` of the Makefile.
+``make pnr BLOCK=mcc`` runs ``make pnr-unit-<unit>`` for every controller unit, several at once within ``PNR_CORES``, then ``make pnr-synth`` and the controller's netlist suites (``gl_mcc_*``), and fails if any of them failed. The slice's ``make pnr`` runs every suite named ``gl_*`` except ``gl_mcc_*``. ``make pnr-synth BLOCK=mcc`` synthesizes the whole controller at full size for its netlist suite ``gl_mcc_smoke`` (Cooma-MCC verification, Netlist simulation). ``make pnr-unit-<unit>`` finds the block of its unit, so it needs ``BLOCK`` only for the decompressor, which takes the slice's sources without it. A controller unit is added with a wrapper, its line in ``syn/units/coo_mcc_units.f`` and its name in ``mcc_PNR_UNITS`` of the Makefile.
 
 Results
 ^^^^^^^
 
-Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the RTL of this branch, and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Where a unit had two runs, the table gives the later one and the notes give the other. A unit that did not finish is marked as such, with the step it reached in the notes.
+Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Four units changed after their first layouts: the allocator and the register block with the free-list rules (one capacity rule for every push, set-up writes refused during a transfer), and the front end and the AXI master with the reset of their ID, response and LAST output registers. The allocator, the register block and the AXI master were laid out again on the final RTL, and the table gives those runs. The other units were laid out on RTL that has not changed since. Where a unit had two runs, the table gives the later one and the notes give the other. A unit that did not finish is marked as such, with the step it reached in the notes.
 
 .. list-table::
    :header-rows: 1
@@ -908,11 +908,11 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the RTL
      - 163.9 x 163.9
      - 42.7%
    * - ``coo_mcc_alloc``
-     - 38,830
+     - 39,053
      - 0
-     - 4,862.1
-     - 108.1 x 108.0
-     - 41.7%
+     - 4,849.7
+     - 108.3 x 108.0
+     - 41.5%
    * - ``coo_compressor``
      - 17,859
      - 0
@@ -926,17 +926,17 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the RTL
      - 76.2 x 76.1
      - 43.7%
    * - ``coo_mcc_axi_master``
-     - 9,702
+     - 9,694
      - 0
-     - 931.7
+     - 936.3
      - 71.9 x 71.8
-     - 18.0%
+     - 18.1%
    * - ``coo_mcc_regs``
-     - 9,833
+     - 9,965
      - 0
-     - 1,046.6
-     - 42.9 x 42.7
-     - 57.1%
+     - 1,065.3
+     - 43.3 x 43.2
+     - 57.0%
 
 .. list-table::
    :header-rows: 1
@@ -977,10 +977,10 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the RTL
      - 0
      - equal
    * - ``coo_mcc_alloc``
-     - +314.8
-     - +87.7
-     - +539.2
-     - +22.9
+     - +303.8
+     - +85.8
+     - +532.1
+     - +28.7
      - 0
      - equal
    * - ``coo_compressor``
@@ -998,17 +998,17 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the RTL
      - 0
      - equal
    * - ``coo_mcc_axi_master``
-     - +539.8
-     - +90.0
-     - +651.3
-     - +21.8
+     - +511.2
+     - +89.8
+     - +638.2
+     - +24.3
      - 0
      - equal
    * - ``coo_mcc_regs``
-     - +478.5
-     - +88.3
-     - +622.4
-     - +32.5
+     - +548.0
+     - +88.4
+     - +649.6
+     - +34.3
      - 0
      - equal
 
@@ -1017,8 +1017,8 @@ Notes on the units:
 * ``coo_mcc_meta`` did not finish. Both runs stopped in detailed routing with violations at the pin edges of the macro columns, so neither has final figures. The first run met timing after global routing (+374.0 ps setup at WC and +17.4 ps hold at BC) with 426 tracks of overflow left, most of them on M6 over the band and the worst at the top of a channel. Detailed routing gave up after its seventh optimization iteration with 348 violations, nearly all on M4 along the pin edges of three columns, which the router reported as pins hemmed in by obstructions or supply wires (169 metal spacing, 133 end-of-line, 20 corner spacing, 11 cut spacing and 15 shorts). The final report then refused to extract the layout because of its shorts. Its routed netlist was proved equal to the RTL. The second run started the pin strip of every column on the 144 nm grid where the M3 and M5 tracks meet, and met timing after global routing again (+369.7 ps, no hold violation), but had 7,929 violations after its second optimization iteration against 2,701 in the first run, again along the pin edges. It was stopped during the next iteration to free its layout slot for units that had not run, and the grid was taken out of the script again. The likely cause lies in the macro itself. The M4 supply stripes of ``fakeregfile_128x64`` start 48 nm inside its edge, while its M4 obstruction starts at 100 nm, so every pin at that edge has supply metal next to its access path. In ``fakeregfile_32x46``, which routes clean in the front end, the stripes start at 96 nm. The slice's tag pipeline showed the same pattern with the same macro (see Unit results). A third run would need routing blockages along the pin edges or a macro whose supply pins stay inside the obstruction, and neither was tried.
 * ``coo_mcc_frontend`` meets every check in its second run. Its first run routed clean and was proved equal (174,212 cells, +119.8 ps setup at WC) but missed hold at BC by 24.7 ps on the register-driven output ``lookup_op[530]``. Hold had been met after global routing and was lost with the parasitics of detailed routing. Before the second run, every controller unit but the shared decompressor was given a hold margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, which ``syn/hold_repair.tcl`` also takes), and the second run met hold at BC with +0.8 ps on ``s_axi_wready``. Its worst setup path at WC runs from the decompressor's line (``full_line_line``) into the R burst registers.
 * ``coo_mcc_repack`` meets every check in its second run. Its first run, made before the hold margin, routed clean and was proved equal but missed hold at BC by 3.0 ps on the register-driven output ``event_out_count[7]``, and the second run met it with +15.7 ps on ``rp_dp_cmd[555]``.
-* ``coo_mcc_datapath``, ``coo_mcc_alloc``, ``coo_compressor``, ``coo_mcc_axi_master`` and ``coo_mcc_regs`` meet every check in their first runs, all made with the hold margin. Their tightest hold slacks (+17.0 ps to +32.5 ps at BC) are on register-driven outputs, as in the slice. The register block's utilization rose to 57.1% with the hold buffers, against 40% when its core was set.
-* Four units have paths from an input to an output, which keep 750 ps for their logic (see Timing at the unit boundaries). The data path's drain check (``rp_dp_drain_page`` to ``rp_dp_drain_busy``) meets with +226.1 ps at WC, the allocator's push ready (``fl_regs_cfg`` to ``pool_push_ready``) with +314.8 ps, the register block's count write (``s_apb_pstrb`` to ``fl_regs_count_wr_valid``) with +478.5 ps and the AXI master's W ready (``m_axi_wready`` to ``data_dn_w_ready``) with +539.8 ps.
+* ``coo_mcc_datapath`` and ``coo_compressor`` meet every check in their first runs, made with the hold margin. ``coo_mcc_alloc``, ``coo_mcc_axi_master`` and ``coo_mcc_regs`` met every check in their first runs too, and again in their runs on the final RTL, which the table gives. Their tightest hold slacks (+17.0 ps to +34.3 ps at BC) are on register-driven outputs, as in the slice. The register block's utilization rose to 57.0% with the hold buffers, against 40% when its core was set. The first runs gave +314.8 ps setup at WC and +22.9 ps hold at BC for the allocator (38,830 cells), +539.8 ps and +21.8 ps for the AXI master before its output registers were reset, and +478.5 ps and +32.5 ps for the register block. One more run of the AXI master on the final RTL, made by mistake without the hold margin, met every check as well.
+* Four units have paths from an input to an output, which keep 750 ps for their logic (see Timing at the unit boundaries). The data path's drain check (``rp_dp_drain_page`` to ``rp_dp_drain_busy``) meets with +226.1 ps at WC, the allocator's push ready (``fl_regs_cfg`` to ``pool_push_ready``) with +303.8 ps, the register block's count write (``s_apb_pstrb`` to ``fl_regs_count_wr_value``) with +548.0 ps and the AXI master's W ready (``m_axi_wready`` to ``data_dn_w_ready``) with +511.2 ps.
 * ``coo_decompressor`` meets every check without the hold margin, with the same figures as in the slice's layout (+4.8 ps hold at BC on ``full_out_line[62]``).
 
-No RTL was changed for the controller's layout.
+No RTL was changed for the controller's layout. The metadata pipeline's miss stands after its two runs.
