@@ -872,7 +872,7 @@ The three units with macros place them with ``syn/place/columns.tcl``. It puts t
 Results
 ^^^^^^^
 
-Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Four units changed after their first layouts: the allocator and the register block with the free-list rules (one capacity rule for every push, set-up writes refused during a transfer), and the front end and the AXI master with the reset of their ID, response and LAST output registers. The allocator, the register block and the AXI master were laid out again on the final RTL, and the table gives those runs. The other units were laid out on RTL that has not changed since. Where a unit had two runs, the table gives the later one and the notes give the other. A unit that did not finish is marked as such, with the step it reached in the notes.
+Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Four units changed after their first layouts: the allocator and the register block with the free-list rules (one capacity rule for every push, set-up writes refused during a transfer), and the front end and the AXI master with the reset of their ID, response and LAST output registers. Those four were laid out again on the final RTL, and the table gives those runs. The other units were laid out on RTL that has not changed since. Where a unit had two runs, the table gives the later one and the notes give the other. A unit that did not finish is marked as such, with the step it reached in the notes.
 
 .. list-table::
    :header-rows: 1
@@ -890,11 +890,11 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is cou
      - 246 x 246
      - not finished
    * - ``coo_mcc_frontend``
-     - 176,166
+     - 177,333
      - 12
-     - 24,660.2
+     - 24,624.0
      - 285.9 x 285.7
-     - 30.2%
+     - 30.1%
    * - ``coo_mcc_repack``
      - 12,867
      - 4
@@ -956,10 +956,10 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is cou
      - 348 after detailed routing (first run), 7,929 after the second iteration (second run)
      - equal (first run, routed with the violations)
    * - ``coo_mcc_frontend``
-     - +190.4
-     - +86.2
-     - +584.2
-     - +0.8
+     - +218.8
+     - +81.2
+     - +596.4
+     - +2.6
      - 0
      - equal
    * - ``coo_mcc_repack``
@@ -1015,7 +1015,7 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is cou
 Notes on the units:
 
 * ``coo_mcc_meta`` did not finish. Both runs stopped in detailed routing with violations at the pin edges of the macro columns, so neither has final figures. The first run met timing after global routing (+374.0 ps setup at WC and +17.4 ps hold at BC) with 426 tracks of overflow left, most of them on M6 over the band and the worst at the top of a channel. Detailed routing gave up after its seventh optimization iteration with 348 violations, nearly all on M4 along the pin edges of three columns, which the router reported as pins hemmed in by obstructions or supply wires (169 metal spacing, 133 end-of-line, 20 corner spacing, 11 cut spacing and 15 shorts). The final report then refused to extract the layout because of its shorts. Its routed netlist was proved equal to the RTL. The second run started the pin strip of every column on the 144 nm grid where the M3 and M5 tracks meet, and met timing after global routing again (+369.7 ps, no hold violation), but had 7,929 violations after its second optimization iteration against 2,701 in the first run, again along the pin edges. It was stopped during the next iteration to free its layout slot for units that had not run, and the grid was taken out of the script again. The likely cause lies in the macro itself. The M4 supply stripes of ``fakeregfile_128x64`` start 48 nm inside its edge, while its M4 obstruction starts at 100 nm, so every pin at that edge has supply metal next to its access path. In ``fakeregfile_32x46``, which routes clean in the front end, the stripes start at 96 nm. The slice's tag pipeline showed the same pattern with the same macro (see Unit results). A third run would need routing blockages along the pin edges or a macro whose supply pins stay inside the obstruction, and neither was tried.
-* ``coo_mcc_frontend`` meets every check in its second run. Its first run routed clean and was proved equal (174,212 cells, +119.8 ps setup at WC) but missed hold at BC by 24.7 ps on the register-driven output ``lookup_op[530]``. Hold had been met after global routing and was lost with the parasitics of detailed routing. Before the second run, every controller unit but the shared decompressor was given a hold margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, which ``syn/hold_repair.tcl`` also takes), and the second run met hold at BC with +0.8 ps on ``s_axi_wready``. Its worst setup path at WC runs from the decompressor's line (``full_line_line``) into the R burst registers.
+* ``coo_mcc_frontend`` meets every check on the final RTL (+2.6 ps hold at BC on the register-driven output ``lookup_op[514]``, +218.8 ps setup at WC from the decompressor's raw line ``byp_line_line`` into the R data register), and its routed netlist is proved equal. Before its output registers were reset it had two runs. The first routed clean and was proved equal (174,212 cells, +119.8 ps setup at WC) but missed hold at BC by 24.7 ps on the register-driven output ``lookup_op[530]``. Hold had been met after global routing and was lost with the parasitics of detailed routing. Before the second run, every controller unit but the shared decompressor was given a hold margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, which ``syn/hold_repair.tcl`` also takes), and the second run met every check, with 176,166 cells, +190.4 ps setup at WC and +0.8 ps hold at BC on ``s_axi_wready``. The run on the final RTL is a third run of the unit, made because its RTL changed, with the config of the second.
 * ``coo_mcc_repack`` meets every check in its second run. Its first run, made before the hold margin, routed clean and was proved equal but missed hold at BC by 3.0 ps on the register-driven output ``event_out_count[7]``, and the second run met it with +15.7 ps on ``rp_dp_cmd[555]``.
 * ``coo_mcc_datapath`` and ``coo_compressor`` meet every check in their first runs, made with the hold margin. ``coo_mcc_alloc``, ``coo_mcc_axi_master`` and ``coo_mcc_regs`` met every check in their first runs too, and again in their runs on the final RTL, which the table gives. Their tightest hold slacks (+17.0 ps to +34.3 ps at BC) are on register-driven outputs, as in the slice. The register block's utilization rose to 57.0% with the hold buffers, against 40% when its core was set. The first runs gave +314.8 ps setup at WC and +22.9 ps hold at BC for the allocator (38,830 cells), +539.8 ps and +21.8 ps for the AXI master before its output registers were reset, and +478.5 ps and +32.5 ps for the register block. One more run of the AXI master on the final RTL, made by mistake without the hold margin, met every check as well.
 * Four units have paths from an input to an output, which keep 750 ps for their logic (see Timing at the unit boundaries). The data path's drain check (``rp_dp_drain_page`` to ``rp_dp_drain_busy``) meets with +226.1 ps at WC, the allocator's push ready (``fl_regs_cfg`` to ``pool_push_ready``) with +303.8 ps, the register block's count write (``s_apb_pstrb`` to ``fl_regs_count_wr_value``) with +548.0 ps and the AXI master's W ready (``m_axi_wready`` to ``data_dn_w_ready``) with +511.2 ps.

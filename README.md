@@ -100,8 +100,8 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner, full size | at least 0 | +103.2 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
 | Cells, full size | none | 491,179 with 256 + 80 + 84 macros, 67,093 registers | `make synth` |
-| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 5 of the 10 units meet every check: the register block, decompressor, compressor, write-back buffer and MSHR file. The front end (−11.5 ps hold at BC), the compaction engine (−81.0 ps setup at WC, −4.2 ps hold at BC) and the AXI master (−40.4 ps hold at BC) route clean and miss timing. The tag pipeline did not route in two runs. The data controller's second run had not finished. | `make pnr` |
-| Routed netlist of each unit against its RTL | proved equal | proved equal for the register block, decompressor, compressor, write-back buffer, MSHR file, AXI master, compaction engine and front end; the tag pipeline has no routed netlist, and the data controller's had not been written | `make pnr` |
+| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 5 of the 10 units meet every check: the register block, decompressor, compressor, write-back buffer and MSHR file. The front end (−10.9 ps hold at BC in its second run), the compaction engine (−81.0 ps setup at WC and −4.2 ps hold at BC on the shipped RTL) and the AXI master (−40.4 ps hold at BC) route clean and miss timing. The tag pipeline did not route in two runs, and neither run of the data controller finished. Every unit has had its two runs. | `make pnr` |
+| Routed netlist of each unit against its RTL | proved equal | proved equal for the register block, decompressor, compressor, write-back buffer, MSHR file, AXI master, compaction engine and front end; neither the tag pipeline nor the data controller has a routed netlist | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 489,593 cells synthesized with the port clock | `make pnr` (`make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.6% lines, 96.6% branches, every cover point hit | `make coverage` |
 | Planted faults in the slice (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
@@ -112,9 +112,9 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Item | Reason |
 |---|---|
 | Tag pipeline layout not routed | Both runs of `make pnr-unit-coo_tag_pipe` failed to route. At full size, with 80 macros placed by the flow's macro placer, detailed routing stopped with 11,904 violations, nearly all on M4 at the edges of the `fakeregfile_128x64` macros, whose supply pins reach past their M4 obstruction. At 512 sets, with the 40 macros in columns at the left of the core, global routing failed, because 4,099 nets, most of them port nets from the top and bottom edges above the columns, had to cross the columns on 3,101 M6 tracks. There is no routed netlist to prove. doc/synthesis.rst (Unit results) gives the figures of both runs |
-| Compaction steering misses its port budgets | In the unit layout of the compaction engine, the path from the foreground access that the tag pipeline announces (`engine_next_sub_base`, `engine_next_start`) through the row steering of `coo_compact_port` to `bg_next_wdata` runs from input to output and has 750 ps for its logic. It misses by 81.0 ps at WC. The fix is an RTL change that moves the background port by a cycle, and it was not made |
-| Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay, and three units stay short: the front end by 11.5 ps (`merge_req_req`), the compaction engine by 4.2 ps (`engine_op_op`) and the AXI master by 40.4 ps (`m_axi_wdata`, whose run came before the hold repair with the higher buffer cap) |
-| Data controller layout not finished | The second run of `make pnr-unit-coo_data_ctrl` had not finished routing when these results were written. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. doc/synthesis.rst (Unit results) gives the figures reached |
+| Compaction steering misses its port budgets | In the unit layout of the compaction engine, the path from the foreground access that the tag pipeline announces (`engine_next_sub_base`, `engine_next_start`) through the row steering of `coo_compact_port` to `bg_next_wdata` runs from input to output and has 750 ps for its logic. It misses by 81.0 ps at WC. A second run with a late select of the background request, which keeps every cycle of the engine, missed by 43.2 ps, and the change was left out of the product because `make synth` of the whole slice failed by 12.8 ps with it, on a front end path it does not touch. What remains is to move the background port by a cycle, which touches the neighbouring units and the hit latencies, and was not tried |
+| Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay, and three units stay short: the front end by 10.9 ps in its second run with a 20 ps repair margin (`commit_op_op`, 11.5 ps in its first run), the compaction engine by 4.2 ps (`engine_op_op`) and the AXI master by 40.4 ps (`m_axi_wdata`, whose run came before the hold repair with the higher buffer cap) |
+| Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. doc/synthesis.rst (Unit results) gives the figures reached |
 | Compaction limits with requests in flight at the LOCK | With hits offered at one per cycle to the sets that share a sub-array with the compacting set and requests to that set in flight when its LOCK is decided, hits to other sets take up to 7 cycles more than the same stream without compaction (limit 2) and a write to the set waits 50 cycles (limit 48). A full-rate stream never gets back a lost pipeline slot, and the compaction takes the LOCK's and the CCOMMIT's slots, a forced row of the write pass and two cycles of T1 wait of the set's request behind the handed-off operation. The sums of parts are in doc/microarchitecture.rst (Hits in other sets, Own set) (`top_bounds::test_lock_stream_with_own_set_in_flight`) |
 
 ## Cooma-MCC
@@ -203,20 +203,23 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Lookups with cached metadata | one per cycle | 1.000 per cycle | `make test-mcc_perf` |
 | One-beat line reads sent downstream with cached metadata | one per cycle | 0.993 per cycle over a stream of 1,024 reads, counted from the first request to the last beat | `make test-mcc_perf` |
 | Memory in use on the generated page mix | at most 1/1.7 of uncompressed | 1/2.87 (42,880 bytes for 30 pages, 20 blocks of 2 KiB) | `make test-mcc_perf` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +419.1 ps in the report, 1,106 ps period by the layout estimate; 375,694 cells with 4 + 34 + 12 macros, 69,533 registers | `make synth BLOCK=mcc` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +383.3 ps in the report on the final RTL, 1,104 ps period by the layout estimate; 375,909 cells with 4 + 34 + 12 macros, 69,546 registers | `make pnr-synth BLOCK=mcc`, the same synthesis as `make synth BLOCK=mcc` |
 | Protocol models | no error, deadlock or failed property | pass, 4.76 million states and 251 states | `make model` |
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
 | Line and branch coverage of the controller | at least 90% | 100% lines, 99.6% branches (797 of 800), every cover point hit | `make coverage` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
+| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 8 of the 9 units meet every check on the final RTL: the front end, data path, repack engine, allocator, compressor, decompressor, AXI master and register block, the tightest being the front end's +2.6 ps hold at BC. The metadata pipeline did not route in two runs | `make pnr BLOCK=mcc` (`make pnr-unit-<unit>`) |
+| Routed netlist of each unit against its RTL | proved equal | proved equal for every unit that routed, and for the metadata pipeline's first run, routed with its violations | `make pnr BLOCK=mcc` |
+| Synthesized netlist at full size from X, one top-level test | passes, every control output known after reset | passes, every VALID, READY, ID, RESP, LAST, APB output and `irq` known from the first edge after reset | `make pnr BLOCK=mcc` (`make test-gl_mcc_smoke`) |
 
 ### Known issues
 
 | Item | Reason |
 |---|---|
-| Old block pushed onto a full list | When software gives a class more blocks than FL_CAP, which the specification forbids, a repack that frees an old block of that class keeps it in the list's cache instead of dropping it and logging PUSH_REFUSED. The allocator compares FL_CAP with the stack in memory only when it spills, while FL_PUSH counts the cached numbers too (`mcc_plan::test_old_block_dropped_on_full_list`, in `dv/known_issues.txt`) |
-| FL_COUNT written as a spill starts | With ENABLE 0, an FL_COUNT write that completes one to three cycles before a spill's first AWVALID drops the numbers of that spill without an error, because the spill has already started inside the controller. The specification tells software to clear ENABLE and run FLUSH before it writes FL_COUNT, which avoids it (`mcc_review::test_fl_count_written_as_spill_starts`, in `dv/known_issues.txt`) |
 | Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
-| Not yet done | The layout of the controller |
+| Metadata pipeline layout not routed | Both runs of `make pnr-unit-coo_mcc_meta` stopped in detailed routing with violations on M4 along the pin edges of the `fakeregfile_128x64` columns (348 in the first run, 7,929 after two iterations of the second), after meeting timing in global routing (+374.0 ps setup at WC, +17.4 ps hold at BC). The macro's M4 supply stripes reach closer to its edge than its obstruction, as in the slice's tag pipeline. The first run's routed netlist, with the violations, was proved equal. doc/synthesis.rst (Controller layout) gives the figures |
+| Thin hold slack at BC | The port clock has one latency at both corners, so register-driven outputs need added delay at BC. The controller's units are repaired to a 40 ps margin and meet hold, the front end by +2.6 ps on the final RTL |
+| Error log and a clear in the same cycle | Where an error of a kind that is already waiting is dropped (the metadata pipeline and the data path hold one event of each kind), a software clear of the log in exactly that cycle can miss OVERFLOW. Found by reading, not simulated |
 
 ## Getting started
 
@@ -236,7 +239,7 @@ make formal
 
 `make lint`, `make elab` and `make test` cover both blocks, and `BLOCK=llc` or `BLOCK=mcc` takes one of them for lint, elab and synth. `make test` runs every suite but the netlist suites. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
 
-`make pnr` lays the slice out unit by unit, because the whole slice has about 490,000 cells and 420 macros, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. `make pnr` then runs the netlist test on the whole slice synthesized at 512 sets. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout) gives the floorplans, the figures of every unit and those of the whole-slice rounds.
+`make pnr` lays the slice out unit by unit, because the whole slice has about 490,000 cells and 420 macros, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. `make pnr` then runs the netlist test on the whole slice synthesized at 512 sets. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout) gives the floorplans, the figures of every unit and those of the whole-slice rounds. `make pnr BLOCK=mcc` lays the controller out the same way, from the same config and constraints, and then runs its netlist test on the whole controller synthesized at full size (`doc/synthesis.rst`, Controller layout).
 
 ## Verification
 
