@@ -644,17 +644,17 @@ Every bin of every cover point in the section Cover points is hit. test_sixteen_
      - Lines
      - Branches
    * - alloc
-     - 119/119 (100%)
-     - 78/78 (100%)
+     - 123/123 (100%)
+     - 80/80 (100%)
    * - axi
-     - 29/29 (100%)
-     - 32/32 (100%)
+     - 38/38 (100%)
+     - 38/38 (100%)
    * - datapath
      - 86/86 (100%)
      - 82/82 (100%)
    * - frontend
-     - 223/223 (100%)
-     - 169/172 (98.3%)
+     - 233/233 (100%)
+     - 173/176 (98.3%)
    * - mcc (package)
      - 4/4 (100%)
      - none
@@ -662,16 +662,16 @@ Every bin of every cover point in the section Cover points is hit. test_sixteen_
      - 385/385 (100%)
      - 228/228 (100%)
    * - regs
-     - 143/143 (100%)
-     - 115/115 (100%)
+     - 151/151 (100%)
+     - 117/117 (100%)
    * - repack
      - 73/73 (100%)
      - 93/93 (100%)
    * - total
-     - 1062/1062 (100%)
-     - 797/800 (99.6%)
+     - 1093/1093 (100%)
+     - 811/814 (99.6%)
 
-The controller's figures are from one ``make coverage JOBS=4`` run on this RTL, in which the slice's figures were 98.6% of lines (1,442 of 1,462) and 96.6% of branches (881 of 912), the same as in the run on the final RTL that the section Continuous integration gives. Every bin of the controller's cover points is hit, and 13 exclusions apply. The three uncovered branches are function returns that Verilator does not record, as the Cooma-MCC verification notes explain in their section Coverage, together with the exclusions and the run time of the controller's part.
+The controller's figures are from the ``make coverage`` run of the final rehearsal of ``.ci/run`` that the section Continuous integration gives, on the controller's final RTL, in which the slice's figures were 98.6% of lines (1,442 of 1,462) and 96.6% of branches (881 of 912), as before. Every bin of the controller's cover points is hit, and 13 exclusions apply. The three uncovered branches are function returns that Verilator does not record, as the Cooma-MCC verification notes explain in their section Coverage, together with the exclusions and the run time of the controller's part.
 
 Suites with the same top level and the same sources share one Verilator model. ``dv/scripts/verilator_model.sh`` builds it under ``build/verilator/`` in a folder named by a hash of the options and of every source file, and a later run or another suite reuses it until a source changes. ``make coverage`` builds the top-level model first with every job and then runs all suites, the longest first. The times of the whole run are in the section Continuous integration.
 
@@ -710,7 +710,7 @@ We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on 
 
 The mutants figures are for the slice's 31 rows. With the controller's 30 rows added, ``make mutants JOBS=2`` took 21.5 min on the shared build machine while other simulations ran beside it.
 
-The longest single jobs are the simulation of top_capacity (5.3 min under the simulator in this run) and the build of the top-level Verilator model (1.9 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a ``make coverage`` run on the release RTL. A run on the final RTL of the compaction and pool changes, on a fresh clone with an empty HOME, passed with 98.6% of lines (1,442 of 1,462) and 96.6% of branches (881 of 912) and every cover point, in 337 s on 8 cores. In that run ``make test`` took 562 s with the controller's suites, ``make lint`` 27 s, ``make elab`` 2 s, ``make formal`` 385 s with the controller's proofs, and ``make mutants`` 336 s for the 61 rows of both blocks (56 killed, 3 proved equivalent, 2 waived). The coverage step first failed on two exclusions whose compactor lines had moved, and passed once they were updated, so ``coverage``, ``formal`` and ``mutants`` were run again on that clone after the fix. No run on fewer cores has been timed.
+The longest single jobs are the simulation of top_capacity (5.3 min under the simulator in this run) and the build of the top-level Verilator model (1.9 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a ``make coverage`` run on the release RTL. A run on the final RTL of the compaction and pool changes, on a fresh clone with an empty HOME, passed with 98.6% of lines (1,442 of 1,462) and 96.6% of branches (881 of 912) and every cover point, in 337 s on 8 cores. In that run ``make test`` took 562 s with the controller's suites, ``make lint`` 27 s, ``make elab`` 2 s, ``make formal`` 385 s with the controller's proofs, and ``make mutants`` 336 s for the 61 rows of both blocks (56 killed, 3 proved equivalent, 2 waived). The coverage step first failed on two exclusions whose compactor lines had moved, and passed once they were updated, so ``coverage``, ``formal`` and ``mutants`` were run again on that clone after the fix. With the controller in ``make coverage`` and its new suites (mcc_plan, mcc_cover, mcc_stress, mcc_address_top), the final rehearsal of ``.ci/run`` on a fresh clone with an empty HOME on 8 cores passed in about 32 minutes from the package install: ``make lint`` 22 s, ``make test`` 516 s, ``make elab`` 2 s, ``make coverage`` 609 s for both blocks, ``make formal`` 375 s and ``make mutants`` 360 s for the 61 rows (56 killed, 3 proved equivalent, 2 waived). A rehearsal just before it had failed ``coverage`` on four controller exclusions whose lines had moved, and the final one was started afresh after the fix. No run on fewer cores has been timed.
 
 Netlist simulation
 ------------------

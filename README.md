@@ -206,7 +206,7 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Setup slack at 533 MHz, slow corner, full size | at least 0 | +383.3 ps in the report on the final RTL, 1,104 ps period by the layout estimate; 375,909 cells with 4 + 34 + 12 macros, 69,546 registers | `make pnr-synth BLOCK=mcc`, the same synthesis as `make synth BLOCK=mcc` |
 | Protocol models | no error, deadlock or failed property | pass, 4.76 million states and 251 states | `make model` |
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
-| Line and branch coverage of the controller | at least 90% | 100% lines, 99.6% branches (797 of 800), every cover point hit | `make coverage` |
+| Line and branch coverage of the controller | at least 90% | 100% lines (1,093), 99.6% branches (811 of 814), every cover point hit | `make coverage` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 8 of the 9 units meet every check on the final RTL: the front end, data path, repack engine, allocator, compressor, decompressor, AXI master and register block, the tightest being the front end's +2.6 ps hold at BC. The metadata pipeline did not route in two runs | `make pnr BLOCK=mcc` (`make pnr-unit-<unit>`) |
 | Routed netlist of each unit against its RTL | proved equal | proved equal for every unit that routed, and for the metadata pipeline's first run, routed with its violations | `make pnr BLOCK=mcc` |
