@@ -153,7 +153,7 @@ module coo_mcc_alloc_chk
 
   // The in-flight level covers every transfer that the port shows
   a_xfer_busy_covers :
-  assert property ((ar_valid |-> xfer_busy[ar_id[1:0]]) and (aw_valid |-> xfer_busy[aw_id[1:0]]))
+  assert property ((!ar_valid || xfer_busy[ar_id[1:0]]) && (!aw_valid || xfer_busy[aw_id[1:0]]))
   else $error("free-list transfer in flight without its busy level");
 
   for (genvar list = 0; list < CLASSES; list++) begin : g_busy
