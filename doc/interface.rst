@@ -49,7 +49,7 @@ Every address is cacheable, and main memory behind the downstream port holds unc
    * - [39:18]
      - tag (22 bits)
 
-Each set has 8 super-block tags and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16 raw lines. A line takes 0 to 4 segments depending on its encoding, and its segments form one contiguous run that never wraps. Replacement works on super-blocks with RRIP (2-bit re-reference values). A new super-block is inserted with value 2, a hit or a line fill sets 0, and the victim is the first way with value 3 after all ways are aged by the amount needed. A line can be filled into a resident super-block without evicting its tag. A line is placed in the lowest free run of its size (first fit). A line that grows may take a run that overlaps its own old run, which counts as free. When a line needs more segments than any free run offers and the set's free segments suffice, the set is compacted in place, which slides its live runs down and takes the line's run above them. When the free segments do not suffice, or compaction is disabled, other lines of the set are evicted first, whole super-blocks last. Evicted dirty lines are written back uncompressed. The data array holds row r (0 to 15, four segments each) of set s in sub-array (s + r) mod 64 of each bank, so two sets share sub-arrays when their indices differ by less than 16 modulo 64. This matters only for the timing of compaction.
+Each set has 8 super-block tags and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16 raw lines. A line takes 0 to 4 segments depending on its encoding, and its segments form one contiguous run that never wraps. Replacement works on super-blocks with RRIP (2-bit re-reference values). A new super-block takes the lowest way that holds no valid line and is inserted with value 2, and a hit or a line fill sets 0. A victim is chosen only when every way holds a valid line, and it is the first way with value 3 after all ways are aged by the amount needed. A line can be filled into a resident super-block without evicting its tag. A line is placed in the lowest free run of its size (first fit). A line that grows may take a run that overlaps its own old run, which counts as free. A write that does not grow its line keeps its start and frees the segments past its new size. When a line needs more segments than any free run offers and the set's free segments suffice, the set is compacted in place, which slides its live runs down and takes the line's run above them. When the free segments do not suffice, or compaction is disabled, other lines of the set are evicted first, whole super-blocks last. Evicted dirty lines are written back uncompressed. The data array holds row r (0 to 15, four segments each) of set s in sub-array (s + r) mod 64 of each bank, so two sets share sub-arrays when their indices differ by less than 16 modulo 64. This matters only for the timing of compaction.
 
 Upstream transfers
 ------------------
@@ -100,7 +100,7 @@ A request takes effect at its address handshake. The order of requests is the or
    * - Requests to the same set
      - No ordering beyond the line rules above. They compete for tags and segments, which only changes which lines stay cached
    * - Reads behind a miss
-     - A hit to any line is never held behind an older miss of another ID, and never behind an older miss of the same ID beyond the response order above
+     - A hit to any line is never held behind an older miss of another ID. A hit behind an older miss of the same ID gives its first R beat at most its class's hit latency limit (10 or 12 cycles) after the miss's last beat
 
 Responses carry the request's ID. The slice accepts up to 64 requests at once (reads and writes together) and up to 16 writes whose data it holds. Flow control is by the READY signals only.
 
@@ -149,17 +149,15 @@ These limits are measured by the tests. A hit's latency is counted from the cycl
    * - Read hit latency, compressed line (0 to 3 segments)
      - at most 12 cycles, identical on every compressed hit
    * - Request acceptance with hits
-     - one request per cycle, reads and full-line writes mixed
+     - one request per cycle, reads and full-line writes mixed, for hits of one latency class to lines with no older write in flight. R beats leave in request order, so a compressed hit behind a raw one leaves up to two R cycles empty, and a request behind an older write of its line waits in the request table
    * - Read hit bandwidth
      - one 64-byte line every two cycles
    * - Compaction, own set
-     - requests to the set wait at most 48 cycles
+     - requests to the set wait at most 48 cycles, counted from each request's address handshake, against the same stream without the compaction
    * - Compaction, other sets
      - at most 2 cycles added to a hit
    * - Capacity under the generated mix
      - at least 1.7 times the 16,384 lines of an uncompressed cache of the same data size
-
-A raw hit never returns ahead of an older compressed hit with the same ID.
 
 The two compaction limits apply to every traffic pattern, including hits at full rate to sets that share sub-arrays with the compacting set. One set is compacted or evicted for space at a time. A write or fill that needs this while another set is being handled waits its turn, and the waiting kinds of request (partial-write merges, fills, maintenance commands and full-line writes) are served in rotation. Such a request therefore waits for at most the set in progress and one set for each other kind. A turn that is not taken within 32 cycles passes to the next kind, which keeps the slice live but can cost a request one more round. Requests of one kind are served in the order that kind keeps.
 
@@ -301,7 +299,7 @@ Errors
    * - Unsupported upstream request
      - SLVERR as described under Upstream transfers, cache untouched
    * - Fill answered with SLVERR or DECERR
-     - Every read waiting for the line gets that response on all its beats, a partial write waiting for it gets BRESP SLVERR and is not applied, nothing is stored, and the error is logged when the fill's last beat arrives
+     - A fill fails when any of its beats carries SLVERR or DECERR. Every read waiting for the line gets the first such response on all its beats, with RDATA undefined, a partial write waiting for it gets BRESP SLVERR and is not applied, nothing is stored, and the error is logged when the fill's last beat arrives. A full-line write waiting for the line is then performed and answered OKAY
    * - Write-back answered with SLVERR or DECERR
      - The line's data are lost, so a later read returns memory's older data. The error is logged with the line address and raises the interrupt if enabled
    * - APB access to an unmapped address
@@ -411,7 +409,7 @@ Enables
 
 The enables can be changed while traffic runs. Lines already stored stay valid and are read as usual.
 
-- With ALLOC_EN at 0, hits are still served. A miss is served from the fill buffer and its line is not stored, so a written line goes back to memory as a write-back. Reads of an absent line share its fill as they do with ALLOC_EN at 1. After the fill's last beat the slice keeps the line for further reads until 15 cycles pass in which no read of it is taken on as a target of the fill, and for at most 255 cycles. A write to the line waits until then, and a read that comes later starts a new fill.
+- With ALLOC_EN at 0, hits are still served. A miss is served from the fill buffer and its line is not stored, so a written line goes back to memory as a write-back. Reads of an absent line share its fill as they do with ALLOC_EN at 1. With the slice otherwise idle, a read of the line whose AR handshake comes at most 16 cycles after the fill's last beat, or after the AR handshake of the last read that shared the fill, shares it too. No read whose AR handshake comes 255 or more cycles after the fill's last beat shares it. A write to the line waits until the slice lets the line go, and a read that comes later starts a new fill.
 - With COMP_EN at 0, every new line is stored raw (4 segments). Lines stored compressed before the change keep their encoding.
 - With COMPACT_EN at 0, the compaction engine evicts further lines until a run fits instead of compacting the set.
 

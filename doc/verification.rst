@@ -421,7 +421,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 Limits
 ------
 
-- The specification does not say where a run is placed. The compaction tests build their sets line by line from an empty set and predict the layout with first-fit placement, the lowest free run first, which is the allocator the requirements ask for. A test that needs a compaction checks that the prediction forces one whatever the placement of the growing line's own old run. Only test_compaction_counters fails on a count that differs from the prediction, and the other tests report it.
+- The compaction tests build their sets line by line from an empty set and predict the layout with the placement rules of the specification (section Organization). A test that needs a compaction checks that the prediction forces one whatever the placement of the growing line's own old run. Only test_compaction_counters fails on a count that differs from the prediction, and the other tests report it.
 - A hit's wait on a compacting set is counted from the first cycle its AR is offered, so a wait for ARREADY counts as well. In our runs a hit offered with the growing write or one cycle later reached the set before it was locked, so the followers every 3 cycles are what meet the lock.
 - test_compaction_under_hit_stream spreads its hits to other sets over many sets, the sets 64, 128, 256 and 512 apart from the compacting one included. The top_bounds lock tests aim at the sets whose rows share sub-arrays with the compacting set, as the section Organization of the specification gives them.
 - A stream of single-beat hits offered at one per cycle is accepted at that rate, but its latency grows by about one cycle every 8 hits without any compaction (15 cycles over unloaded after 92 hits). The specification bounds latency only for an otherwise idle slice, so the lock tests compare each hit to another set with its counterpart in the same stream with a write that needs no compaction, and report the latency over unloaded as well. Hits to the locked set are replayed and retried, and each retry takes a pipeline slot from the stream, which is part of what the comparison counts.
@@ -430,7 +430,7 @@ Limits
 - The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
 - Write-back data are compared as they leave the slice only in test_writeback_w_throttled, where no line is written again after it is stored. Elsewhere lost or stale write-backs show up in the read-back at the end of each test, and in the memory checks after a clean or flush.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.
-- The specification does not say which way a new super-block takes while several are free, or whether a clean changes a re-reference value. The replacement test learns the ways by cleaning each one once, and assumes that a clean leaves the values alone.
+- The specification does not say whether a clean changes a re-reference value. The replacement test learns the ways by cleaning each one once, and assumes that a clean leaves the values alone.
 - A write's W data are held from the acceptance of its last W beat until its B, as far as the port shows. The pool suite's test_line_buffers_full counts 16 such writes, but the specification does not say that a 17th must wait, so it is only reported.
 - When a no-allocate line is let go cannot be seen at the ports, and the specification gives no time for the release to take effect. test_review_release_under_read_stream takes a read as taken on between its AR handshake and its first R beat less the quickest latency of a merged read, counts the next read from its handshake, and allows 5 cycles either side of the 15-cycle bound and 10 either side of the 255-cycle bound. Inside those margins either outcome passes.
 - The case of test_review_lock_wait_with_commits_behind cannot place its read on the lock directly, because the lock is not visible at the ports. The test varies the read's offset from the first growing write instead.
