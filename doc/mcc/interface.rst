@@ -137,7 +137,7 @@ The free list of class c is a stack of 32-bit block numbers in memory at FL_BASE
 
 A block number N on the list of class c must be a multiple of 2^c and below 2^31. Which free block a repack takes is not specified.
 
-Software sets a list up while the controller is disabled, either by writing the numbers into the stack and then FL_COUNT, or by writing them one at a time to FL_PUSH at any time. Every push, from FL_PUSH or from a repack, follows one capacity rule: it is not taken when FL_COUNT[c] + FL_CACHED[c] is already FL_CAP[c] or more. A number written to FL_PUSH that is 2^31 or more, or not a multiple of 2^c, or that meets that rule, is refused: the APB write ends with PSLVERR and the error is logged (PUSH_REFUSED). An old block that a repack pushes onto a list whose FL_COUNT[c] + FL_CACHED[c] is FL_CAP[c] or more is dropped and logged as PUSH_REFUSED with the block number as address. Pushes therefore never take a list past FL_CAP[c], and FLUSH can always move every cached number to memory. Software must give a class no more blocks in all, counting those owned by pages, than FL_CAP[c]. An FL_PUSH write holds PREADY low until the number is taken or refused, which takes at least two cycles, and longer while the list's cache is full and its transfer to memory is in flight.
+Software sets a list up while the controller is disabled, either by writing the numbers into the stack and then FL_COUNT, or by writing them one at a time to FL_PUSH at any time. Every push, from FL_PUSH or from a repack, follows one capacity rule: it is not taken when FL_COUNT[c] + FL_CACHED[c] is already FL_CAP[c] or more. A number written to FL_PUSH that is 2^31 or more, or not a multiple of 2^c, or that meets that rule, is refused: the APB write ends with PSLVERR and the error is logged (PUSH_REFUSED, with the written number as address). An old block that a repack pushes onto a list whose FL_COUNT[c] + FL_CACHED[c] is FL_CAP[c] or more is dropped and logged as PUSH_REFUSED with the block number as address. Pushes therefore never take a list past FL_CAP[c], and FLUSH can always move every cached number to memory. Software must give a class no more blocks in all, counting those owned by pages, than FL_CAP[c]. An FL_PUSH write holds PREADY low until the number is taken or refused, which takes at least two cycles, and longer while the list's cache is full and its transfer to memory is in flight.
 
 A list can still move numbers to or from memory while ENABLE is 0. A spill starts when the old blocks of a repack that ends after ENABLE was cleared fill the cache, and a refill starts while a write waits for one. A transfer is in flight from its start, which can come some cycles before its AR or AW, until at most two cycles after its R or B, and STATUS.FL_BUSY is 1 while a transfer of any list is in flight. A write to FL_BASE_LO[c], FL_BASE_HI[c], FL_CAP[c] or FL_COUNT[c] that completes while a transfer of list c is in flight ends with PSLVERR and changes nothing, and is not logged. When such a write is taken, a transfer of the list that falls due in its cycle starts one cycle later, from the written values. Software that rewrites a stack in memory, or a list's set-up, therefore first clears ENABLE and then runs FLUSH, and repeats a set-up write that ends with PSLVERR. BUSY falls after every list transfer has its response, and the lists then stay still until FL_PUSH writes fill a cache.
 
@@ -404,17 +404,19 @@ The register block is an APB4 slave with a 12-bit address and 32-bit registers a
 Access rules
 ~~~~~~~~~~~~
 
-MD_BASE_LO, MD_BASE_HI, PAGE_COUNT, FL_BASE_LO, FL_BASE_HI, FL_CAP and FL_COUNT can be written only while ENABLE is 0 and BUSY is 0. FL_BASE_LO[c], FL_BASE_HI[c], FL_CAP[c] and FL_COUNT[c] also need no transfer of list c in flight in the cycle the write completes (see Free lists). A write to them at another time, and a write to CMD while BUSY is 1, ends with PSLVERR and changes nothing. An access to an offset not in the map ends with PSLVERR.
+MD_BASE_LO, MD_BASE_HI, PAGE_COUNT, FL_BASE_LO, FL_BASE_HI, FL_CAP and FL_COUNT can be written only while ENABLE is 0 and BUSY is 0. FL_BASE_LO[c], FL_BASE_HI[c], FL_CAP[c] and FL_COUNT[c] also need no transfer of list c in flight in the cycle the write completes (see Free lists). A write to them at another time, and a write to CMD while BUSY is 1, ends with PSLVERR and changes nothing. An access to an offset not in the map ends with PSLVERR. A write to an RO register ends without PSLVERR and changes nothing, and WO registers read as zero.
+
+Writes honour PSTRB per byte lane, so a lane whose strobe is low keeps its old bits. FL_PUSH has no old value and takes zeros on such a lane, and an FL_PUSH write with no strobe set pushes nothing.
 
 Commands
 ~~~~~~~~
 
-FORMAT writes every metadata entry of pages 0 to PAGE_COUNT-1 as an unmapped page, drops the cached entries, and clears CNT_MAPPED. It does not change the free lists. FLUSH writes every cached entry that differs from memory back to memory and moves every cached block number to its stack in memory, so that memory alone describes the compressed state and FL_CACHED reads 0. While a command runs, the upstream port accepts no new request, and the command starts once every request already accepted has its response. BUSY falls when the command has its last downstream response. FORMAT and FLUSH can be issued with ENABLE 0 or 1. While ENABLE is 1 the free-list caches refill as soon as FLUSH ends, so software that needs memory alone to describe the state (before a reset, for example) clears ENABLE before the FLUSH.
+FORMAT writes every metadata entry of pages 0 to PAGE_COUNT-1 as an unmapped page, drops the cached entries, and clears CNT_MAPPED. It does not change the free lists. FLUSH writes every cached entry that differs from memory back to memory and moves every cached block number to its stack in memory, so that memory alone describes the compressed state and FL_CACHED reads 0. While a command runs, the upstream port accepts no new request, and the command starts once every request already accepted has its response. BUSY falls when the command has its last downstream response. A write with both bits set formats the table and moves every cached block number to memory, and the cached entries are dropped without being written back. A write with neither bit set starts nothing. FORMAT and FLUSH can be issued with ENABLE 0 or 1. While ENABLE is 1 the free-list caches refill as soon as FLUSH ends, so software that needs memory alone to describe the state (before a reset, for example) clears ENABLE before the FLUSH.
 
 Counters
 ~~~~~~~~
 
-The counters count from 0 after reset and wrap at 2^32. CNT_MAPPED counts pages mapped since reset or the last FORMAT, so it gives the memory in use only when the controller was reset on a formatted table. A repack that changes a page's class counts the page out of the old class and into the new one.
+The counters count from 0 after reset and wrap at 2^32. A lookup is one pass of a request through the metadata pipeline, and a replayed request passes again. A request whose entry misses therefore counts a miss and then a hit on its replay, or only the hit when it waits on the MSHR of an earlier request, and a pass that finds every MSHR busy counts in neither. A partial write makes two lookups, one for the old line and one for the write. CNT_MAPPED counts pages mapped since reset or the last FORMAT, so it gives the memory in use only when the controller was reset on a formatted table. A repack that changes a page's class counts the page out of the old class and into the new one.
 
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
