@@ -426,7 +426,7 @@ A hit in another set is delayed by the pipeline slots that the compaction takes 
    * - Total
      - 5, or 6 when a stall moves the CCOMMIT's T4
 
-Without requests to the set in flight the sum is 3, and the stream of ``test_lock_shared_subarray_other_sets`` took 2 cycles more than without the compaction (``make test-top_bounds``). With requests to the set in every cycle up to the LOCK, ``test_lock_stream_with_own_set_in_flight`` measured 7 cycles, 2 more than the parts above account for, and the 2 were not traced. Both exceed the specification's 2 cycles, which is a known issue. Meeting the limit needs the LOCK to take no slot of its own (the handed-off operation could lock the set in its T4) and a cycle without foreground access for the write pass's forced row as well.
+Without requests to the set in flight the sum is 3, while the streams of ``test_lock_shared_subarray_other_sets`` and ``test_lock_with_shared_subarray_held`` took at most 2 cycles more than without the compaction (``make test-top_bounds``). With requests to the set in every cycle up to the LOCK, ``test_lock_stream_with_own_set_in_flight`` measured 7 cycles, 2 more than the parts above account for, and the 2 were not traced. The specification's limit of 2 cycles is therefore missed, because up to 3 cycles are added without requests to the set in flight and 7 with them, which is a known issue. Meeting the limit needs the LOCK to take no slot of its own (the handed-off operation could lock the set in its T4) and a cycle without foreground access for the write pass's forced row as well.
 
 Own set
 ~~~~~~~
