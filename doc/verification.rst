@@ -398,6 +398,8 @@ Running
 
 Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool`` and ``top_ports``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
+A suite passes when every test passes or fails only on a known issue. The environment fails a test with the number of its errors on the first line of the failure message and each error on a line of its own, at most 200 of them. A missed limit is one error that begins with ``limit missed:`` and gives the figure and the limit. ``dv/known_issues.txt`` lists each known issue as the test's name and its reason, followed by ``excuse:`` lines, each a regular expression that must match a whole error line. A listed test fails the suite when any of its errors matches no excuse, when its failure does not list its errors (an exception, or more than 200 errors) and when its entry has no excuse. A listed test that passes is reported by the suite and in the summary of ``make test``, so that its entry can be removed.
+
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
 - ``raw_hit_latency`` and ``compressed_hit_latency`` from test_raw_hit_latency
@@ -426,7 +428,6 @@ Limits
 - test_compaction_under_hit_stream spreads its hits to other sets over many sets, the sets 64, 128, 256 and 512 apart from the compacting one included. The top_bounds lock tests aim at the sets whose rows share sub-arrays with the compacting set, as the section Organization of the specification gives them.
 - A stream of single-beat hits offered at one per cycle is accepted at that rate, but its latency grows by about one cycle every 8 hits without any compaction (15 cycles over unloaded after 92 hits). The specification bounds latency only for an otherwise idle slice, so the lock tests compare each hit to another set with its counterpart in the same stream with a write that needs no compaction, and report the latency over unloaded as well. Hits to the locked set are replayed and retried, and each retry takes a pipeline slot from the stream, which is part of what the comparison counts.
 - The order of a fill error and a write-back error in the log is checked only when their responses are apart by more than the fill's two beats, because the specification does not say which beat of a fill carries its error. Inside that window either order is accepted.
-- Failing tests are listed with their reason in ``dv/known_issues.txt``.
 - The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
 - Write-back data are compared as they leave the slice only in test_writeback_w_throttled, where no line is written again after it is stored. Elsewhere lost or stale write-backs show up in the read-back at the end of each test, and in the memory checks after a clean or flush.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.

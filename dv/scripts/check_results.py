@@ -2,11 +2,14 @@
 """Judge one suite run from its results file and exit codes, or sum up several runs."""
 
 import argparse
+import re
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
 TIMEOUT_STATUS = 124  # exit code of coreutils timeout
+ERROR_COUNT = re.compile(r"(\d+) errors?")  # first line of a failure that lists its errors
+EXCUSE = "excuse:"
 
 
 def read_status(path):
@@ -19,35 +22,78 @@ def read_status(path):
         raise SystemExit(f"unparsable status file {path}: {text!r}")
 
 
+class Entry:
+    def __init__(self, reason):
+        self.reason = reason
+        self.excuses = []  # compiled patterns, each matched against a whole error line
+
+
 def read_known(path):
+    """Entries by suite::test. An entry's line gives its reason, and the indented excuse: lines under it
+    give the errors it excuses."""
     known = {}
     if path is None or not path.exists():
         return known
+    entry = None
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
+        if raw[0].isspace():
+            if entry is None or not line.startswith(EXCUSE):
+                raise SystemExit(f"{path}:{number}: expected '{EXCUSE} REGEX' under an entry, got {raw!r}")
+            pattern = line[len(EXCUSE):].strip()
+            try:
+                entry.excuses.append(re.compile(pattern))
+            except re.error as error:
+                raise SystemExit(f"{path}:{number}: bad pattern {pattern!r}: {error}")
+            continue
         parts = line.split(None, 1)
         if "::" not in parts[0] or len(parts) < 2:
             raise SystemExit(f"{path}:{number}: expected 'suite::test  reason', got {raw!r}")
-        known[parts[0]] = parts[1].strip()
+        if parts[0] in known:
+            raise SystemExit(f"{path}:{number}: second entry for {parts[0]}")
+        entry = known[parts[0]] = Entry(parts[1].strip())
     return known
 
 
 def read_tests(results):
-    """Return [(name, error text or None)]."""
+    """Return [(name, failure message or None)]. A failure without a message gets ''."""
     root = ET.parse(results).getroot()
     tests = []
     for case in root.iter("testcase"):
         name = case.get("name", "?")
-        problem = None
+        message = None
         for tag in ("failure", "error"):
             node = case.find(tag)
             if node is not None:
-                message = node.get("message") or (node.text or "").strip() or tag
-                problem = message.splitlines()[0] if message else tag
-        tests.append((name, problem))
+                message = node.get("message") or ""
+        tests.append((name, message))
     return tests
+
+
+def first_line(message):
+    lines = message.splitlines()
+    if len(lines) > 1 and ERROR_COUNT.fullmatch(lines[0]):
+        return f"{lines[0]}, first: {lines[1]}"
+    return lines[0] if lines else "failed without a message"
+
+
+def unexcused(entry, message):
+    """Why the entry does not excuse the failure, or None when it excuses every error of it."""
+    if not entry.excuses:
+        return f"its known-issue entry excuses no error: {first_line(message)}"
+    lines = message.splitlines()
+    count = ERROR_COUNT.fullmatch(lines[0]) if lines else None
+    if not count:
+        return f"the failure does not list its errors: {first_line(message)}"
+    errors = lines[1:]
+    if not errors or int(count.group(1)) != len(errors):
+        return f"the failure lists {len(errors)} of its {count.group(1)} errors: {first_line(message)}"
+    others = [error for error in errors if not any(excuse.fullmatch(error) for excuse in entry.excuses)]
+    if others:
+        return f"{len(others)} of {len(errors)} errors not excused, first: {others[0]}"
+    return None
 
 
 def judge(args):
@@ -91,15 +137,20 @@ def judge(args):
             if not tests:
                 outcome = "error"
                 notes.append("zero tests ran")
-            for name, problem in tests:
-                (failed.append((name, problem)) if problem else passed.append(name))
+            for name, message in tests:
+                (passed.append(name) if message is None else failed.append((name, message)))
             # A failed assertion or $error leaves the tests passing but the exit code set.
             if args.sim_status_counts and sim_status != 0:
                 failed.append(("simulator-exit", f"simulator exited {sim_status}, see {run_dir / 'sim.log'}"))
 
     # KNOWN ISSUES
-    known_failed = [(n, r) for n, r in failed if f"{suite}::{n}" in known]
-    new_failed = [(n, r) for n, r in failed if f"{suite}::{n}" not in known]
+    known_failed = []
+    new_failed = []
+    for name, message in failed:
+        entry = known.get(f"{suite}::{name}")
+        reason = unexcused(entry, message) if entry else first_line(message)
+        (new_failed.append((name, reason)) if reason else known_failed.append(name))
+    known_passed = [name for name in passed if f"{suite}::{name}" in known]
     if outcome is None:
         outcome = "fail" if new_failed else "pass"
 
@@ -107,12 +158,15 @@ def judge(args):
         print(f"{suite}: ERROR {note}")
     for name, reason in new_failed:
         print(f"{suite}: FAIL {suite}::{name}  {reason}")
-    for name, reason in known_failed:
-        print(f"{suite}: KNOWN ISSUE {suite}::{name}  {known[suite + '::' + name]}")
+    for name in known_failed:
+        print(f"{suite}: KNOWN ISSUE {suite}::{name}  {known[suite + '::' + name].reason}")
+    for name in known_passed:
+        print(f"{suite}: KNOWN ISSUE PASSED {suite}::{name}, remove its entry from {args.known}")
     line = f"{len(passed)} passed, {len(failed)} failed"
     (run_dir / "outcome.txt").write_text(
         f"{outcome}\n{len(passed)}\n{len(failed)}\n"
-        + "".join(f"known {suite}::{n}\n" for n, _ in known_failed)
+        + "".join(f"known {suite}::{n}\n" for n in known_failed)
+        + "".join(f"passed {suite}::{n}\n" for n in known_passed)
     )
     print(f"{suite}: {outcome}")
     print(line)
@@ -133,6 +187,7 @@ def summary(args):
     total_passed = total_failed = 0
     bad = []
     known = []
+    known_passed = []
     for name in args.suites:
         path = Path(args.dir) / name / args.subdir / "outcome.txt"
         if not path.exists():
@@ -147,11 +202,14 @@ def summary(args):
         total_passed += passed
         total_failed += failed
         known += [entry.split(None, 1)[1] for entry in lines[3:] if entry.startswith("known ")]
+        known_passed += [entry.split(None, 1)[1] for entry in lines[3:] if entry.startswith("passed ")]
         print(f"{name:24} {outcome:12} {passed} passed, {failed} failed{seconds_of(path.parent)}")
         if outcome != "pass":
             bad.append((name, outcome))
     for entry in known:
         print(f"known issue: {entry}")
+    for entry in known_passed:
+        print(f"known issue passed, remove its entry: {entry}")
     for name, reason in bad:
         print(f"suite {name} failed: {reason}")
     print(f"{total_passed} passed, {total_failed} failed")

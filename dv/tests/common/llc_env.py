@@ -27,6 +27,7 @@ DECERR_FLAG = 1 << 37  # a failing fill or write-back with this address bit set 
 FULL_STROBES = (1 << BEAT_BYTES) - 1
 UPSTREAM_CHANNELS = ("aw", "w", "ar", "r", "b")
 DOWNSTREAM_CHANNELS = ("aw", "w", "b", "ar", "r")
+LISTED_ERRORS = 200  # errors named in a failure message
 
 
 def sample(signal):
@@ -441,8 +442,12 @@ class EnvBase:
         print(f"RESULT {name} {value} {unit}", flush=True)
 
     def check(self):
+        """Fail with a count line and then one error per line, which the results check matches against
+        the known issues. A list cut short names fewer errors than the count."""
         if self.errors:
-            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
+            count = len(self.errors)
+            listed = [" ".join(error.splitlines()) for error in self.errors[:LISTED_ERRORS]]
+            raise TestFailure("\n".join([f"{count} error{'s' if count > 1 else ''}"] + listed))
 
     async def wait_ready(self):
         await self.ready_event.wait()

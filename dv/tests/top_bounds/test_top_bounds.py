@@ -395,8 +395,9 @@ async def test_lock_stream_with_own_set_in_flight(dut):
     await env.read_back(touched)
     late = [value for value in added if value > OTHER_SET_ADDED_LIMIT]
     if late:
-        env.error(f"with requests to set {set_index} in flight at its LOCK, {len(late)} hits to other sets took up"
-                  f" to {max(added)} cycles more than in the same stream without the compaction")
+        env.error(f"limit missed: hits to other sets, {max(added)} cycles added by the compaction of set {set_index}"
+                  f" (limit {OTHER_SET_ADDED_LIMIT}, {len(late)} hits over)")
     if max(own_waits) > OWN_SET_WAIT_LIMIT:
-        env.error(f"requests to set {set_index} waited up to {max(own_waits)} cycles beyond their unloaded latency")
+        env.error(f"limit missed: requests to set {set_index} while it compacts, {max(own_waits)} cycles beyond"
+                  f" unloaded (limit {OWN_SET_WAIT_LIMIT})")
     await finish(env)

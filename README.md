@@ -253,7 +253,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 - `make coverage` runs the suites of both blocks under Verilator for line, branch and cover-point coverage, and judges each block on its own (`BLOCK=llc` or `BLOCK=mcc` for one). Each block must reach 90% of its lines and branches after exclusions and hit every bin of its test plan's cover points.
 - `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
 - 11 top-level suites (`dv/tests/mcc_*`) run the whole controller against its own reference model (`dv/model/coo_model/mcc.py`), which also walks the memory image after FLUSH and checks block ownership, slot placement and every line (`doc/mcc/verification.rst`). 6 unit suites (`dv/unit/mcc_*`) test the front end, the metadata pipeline, the data path with the AXI master, the repack engine, the allocator and the register block on their own.
-- Tests that fail on a known issue are listed in `dv/known_issues.txt` and are reported, not counted as failures.
+- Tests that fail on a known issue are listed in `dv/known_issues.txt` with the errors that each entry excuses. Any other error of such a test fails the suite.
 
 ## Documents
 
