@@ -19,6 +19,7 @@ class      ``control`` (conditions and assignments of valid, ready, state
 old        text of the line before the change
 new        text of the line after the change
 suite      test suite that must catch the fault
+filter     tests of the suite to run (``TEST_FILTER``), empty for all
 =========  ==================================================================
 
 Drawing
@@ -238,3 +239,15 @@ test), and the row is killed by it.
 time on the shared build machine, with other simulations running beside
 it. It ended with 56 rows killed, 3 proved equivalent and the slice's 2
 waived rows.
+
+Known-issue row
+---------------
+
+m079 is written by hand, not drawn. It checks that a known issue excuses
+only the errors its entry names. The fault drops the data of every write
+that is stored in place, so the read-back of
+``top_bounds::test_lock_stream_with_own_set_in_flight`` finds stale data in
+the lines of the compacting set that were written while its requests were
+in flight at the LOCK. The row runs that test alone, and because the test
+is listed in ``dv/known_issues.txt`` for its two missed limits, the row is
+killed only when the stale data still fail the suite.

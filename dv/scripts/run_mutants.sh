@@ -17,15 +17,16 @@ block_of() { case $1 in rtl/mcc/*) echo mcc ;; *) echo llc ;; esac; }
 
 # ONE MUTANT
 run_one() {
-    local id=$1 copy=$out/$1 unit file line class old new suite verdict
-    IFS=$'\t' read -r _ unit file line class old new suite < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    local id=$1 copy=$out/$1 unit file line class old new suite filter verdict
+    IFS=$'\t' read -r _ unit file line class old new suite filter < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
     rm -rf "$copy" && mkdir -p "$copy"
     tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
     if ! python3 dv/scripts/mutants.py patch "$copy/$file" "$line" "$old" "$new" > "$out/$id.log" 2>&1; then
         verdict=not-applied
     else
-        make -C "$copy" --no-print-directory "test-$suite" VENV="$venv" >> "$out/$id.log" 2>&1 || true
+        make -C "$copy" --no-print-directory "test-$suite" VENV="$venv" ${filter:+TEST_FILTER="$filter"} \
+            >> "$out/$id.log" 2>&1 || true
         case $(head -n 1 "$copy/build/test/$suite/outcome.txt" 2>/dev/null || echo none) in
             fail) verdict=killed ;;
             pass)

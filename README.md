@@ -104,7 +104,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Routed netlist of each unit against its RTL | proved equal | proved equal for the register block, decompressor, compressor, write-back buffer, MSHR file, AXI master, compaction engine and front end; neither the tag pipeline nor the data controller has a routed netlist | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 489,593 cells synthesized with the port clock | `make pnr` (`make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.6% lines, 96.6% branches, every cover point hit | `make coverage` |
-| Planted faults in the slice (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Planted faults in the slice (32 rows) | every one killed, proved equivalent or waived, at most two waived | 27 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
 ### Known issues
 
