@@ -104,7 +104,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Routed netlist of each unit against its RTL | proved equal | proved equal for the register block, decompressor, compressor, write-back buffer, MSHR file, AXI master, compaction engine and front end; neither the tag pipeline nor the data controller has a routed netlist | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 489,593 cells synthesized with the port clock | `make pnr` (`make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.6% lines, 96.6% branches, every cover point hit | `make coverage` |
-| Planted faults in the slice (31 rows) | every one killed, proved equivalent or waived, at most two waived | 26 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Planted faults in the slice (32 rows) | every one killed, proved equivalent or waived, at most two waived | 27 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
 ### Known issues
 
@@ -253,7 +253,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 - `make coverage` runs the suites of both blocks under Verilator for line, branch and cover-point coverage, and judges each block on its own (`BLOCK=llc` or `BLOCK=mcc` for one). Each block must reach 90% of its lines and branches after exclusions and hit every bin of its test plan's cover points.
 - `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their suites (`doc/mutants.rst`).
 - 11 top-level suites (`dv/tests/mcc_*`) run the whole controller against its own reference model (`dv/model/coo_model/mcc.py`), which also walks the memory image after FLUSH and checks block ownership, slot placement and every line (`doc/mcc/verification.rst`). 6 unit suites (`dv/unit/mcc_*`) test the front end, the metadata pipeline, the data path with the AXI master, the repack engine, the allocator and the register block on their own.
-- Tests that fail on a known issue are listed in `dv/known_issues.txt` and are reported, not counted as failures.
+- Tests that fail on a known issue are listed in `dv/known_issues.txt` with the errors that each entry excuses. Any other error of such a test fails the suite.
 
 ## Documents
 
