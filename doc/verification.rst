@@ -114,8 +114,14 @@ Most tests end by reading back the lines they touched and comparing them with th
      - 3,000 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle with one ID, with 64 IDs, and with one ID on lines visited in turn so that no two requests of a pass meet on a line
    * - test_hit_every_two_cycles
      - 1,000 full-line read hits with RREADY high return one line every two cycles
+   * - test_single_beat_compressed_acceptance
+     - 16 lines stored in 1 to 3 segments (sizes from the model's encoder) are read in turn by 1,000 single-beat hits with one ID and ARVALID held. They must be accepted in 1,000 cycles, first to last AR handshake. It fails and is listed as a known issue
+   * - test_single_beat_raw_acceptance
+     - The same stream on raw lines, accepted in 1,000 cycles
+   * - test_two_beat_compressed_bandwidth
+     - The same stream with full-line reads, which R limits to one line every two cycles. The 1,000 lines must return in 2,000 cycles, first to last R beat
 
-We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
+We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured. The three streams with ARVALID held are counted from their first handshake or beat to their last, so they get no allowance. Single-beat reads use half of the R bandwidth, which leaves acceptance as the only limit.
 
 .. list-table:: top_regs
    :header-rows: 1
@@ -230,6 +236,8 @@ The capacity runs read their lines instead of writing them, and the run without 
      - The same stream sweeps the 16 sub-arrays of the compacting set's rows in ascending order from row 0 or 8, or descending from row 15. Hits to the compacting set may wait at most 48 cycles, and each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction
    * - test_lock_stream_with_own_set_in_flight
      - The stream of test_lock_shared_subarray_other_sets, with a request to the compacting set in every cycle from 8 to 18 after the growing write, reads and full-line writes that keep their size in turn, so that the pipeline and the issue register hold requests to the set when the engine decides on the LOCK. Each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction, and each request to the set may wait at most 48 cycles beyond its unloaded latency. It fails both limits and is listed as a known issue
+   * - test_lock_woken_requests_of_every_kind
+     - A set holds 23 lines of 2 segments and 8 zero lines, written in order and then zeroed so that every free run has 2 segments. A full-line write grows a line with no free run beside it to 4 segments, which compacts the set, and 52 requests to the other lines of the set follow one per cycle from 8 cycles after its AW handshake: 21 single-beat and 21 two-beat reads, 5 full-line writes of 2-segment data and 5 two-beat writes that strobe 16 bytes and keep the line at 2 segments, with IDs 2 to 9. The same stream runs first on a set with the same contents whose growing write fits beside a hole. Each request's cycles from its address handshake to its last R beat or its B may exceed those in the stream without the compaction by at most 48. Sixteen trials draw the holes, lines, order and IDs from the seed, and only trials with exactly one compaction, read from CNT_COMPACTIONS, are compared. It fails and is listed as a known issue
 
 .. list-table:: top_buffers
    :header-rows: 1
@@ -405,6 +413,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``raw_hit_latency`` and ``compressed_hit_latency`` from test_raw_hit_latency
 - ``accepted_requests_per_cycle_one_id``, ``accepted_requests_per_cycle_many_ids`` and ``accepted_requests_per_cycle_one_id_distinct_lines`` from test_throughput_mixed_one_per_cycle
 - ``hit_lines_per_two_cycles_one_id`` and ``hit_lines_per_two_cycles_many_ids`` from test_hit_every_two_cycles
+- ``single_beat_compressed_acceptance_cycles``, ``single_beat_raw_acceptance_cycles`` and ``two_beat_compressed_bandwidth_cycles`` from the three tests of the same names
 - ``init_cycles`` after every reset, and the largest numbers of outstanding fills and write-backs from the stress tests
 - ``capacity_lines_compressed``, ``capacity_lines_raw`` and ``capacity_ratio`` from test_capacity_mix
 - ``occupancy_lines``, ``flush_under_miss_stream`` and ``review_grow_compactions`` from the register and review suites
@@ -415,6 +424,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
 - ``random_small_requests`` and ``random_wide_requests`` (requests answered and checked over all seeds) from the random suite, and ``rrip_checked_evictions`` from test_rrip_victim_order
 - ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding``, the cycles the misses took with the pool short, ``pool_install_wait_under_eviction_stream``, ``fill_reservation_wait_under_pool_stream``, ``no_allocate_merge_fills_held`` and ``no_allocate_merge_fills_slow`` (fills for 128 reads of four lines) and ``engine_wait_against_handoff_stream``, and from test_pool_waiters_against_repeated_compaction ``pool_chain_compactions``, ``pool_chain_turns_passed_on`` (turns that ended without a grant), ``pool_chain_waiter_answered_max`` (cycles from the AW release to the last waiting write's B) and ``pool_chain_waiter_full_cycles_max``, from the pool suite
+- ``lock_woken_added`` (the largest latency added by the compaction to a request of the stream) and ``lock_woken_trials_compared`` from test_lock_woken_requests_of_every_kind
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 - ``writebacks_outstanding_with_b_held`` from test_sixteen_writebacks_slow_b and ``engine_busy_follower_response`` from test_grow_waits_for_busy_engine
 - ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, ``lock_held_subarray_one_set_added`` from test_lock_shared_subarray_other_sets, the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed, and ``lock_in_flight_other_set_added`` and ``lock_in_flight_own_set_wait`` from test_lock_stream_with_own_set_in_flight. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction
