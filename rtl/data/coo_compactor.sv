@@ -131,6 +131,8 @@ module coo_compactor
   logic [SOURCES-1:0] claim_pool_q;  // the claimed operation waits for the eviction pool
   logic [SRC_W-1:0] turn_from_q;  // rotation restarts here
   logic [HOLD_W-1:0] hold_q;
+  logic commit_wait_q;  // the source claims and the turn is another's
+  logic front_wait_q;
   logic turn_valid;
   logic [SRC_W-1:0] turn;
   logic accept;
@@ -531,8 +533,8 @@ module coo_compactor
   // A source whose operation was replayed as engine busy holds a claim, and while claims are
   // held only the next claiming source in rotation may hand off. A claim survives replays that
   // never wait on the engine (busy, pool, set lock) and is dropped on any other result, because
-  // its operation may then wait for another one that needs the engine. Sources of the higher
-  // priorities at T0 retry only in their own turn, so they cannot keep the turn's source out.
+  // its operation may then wait for another one that needs the engine. A claiming source other
+  // than the engine retries only in its own turn, so no source can keep the turn's source out of T0.
   always_comb begin
     turn = turn_from_q;
     for (int step = SOURCES - 1; step >= 0; step--) begin
@@ -595,6 +597,19 @@ module coo_compactor
     end
   end
 
+  // The commit queue and the request table read the wait a cycle late, from a register, to keep the
+  // rotation off the front end's retry paths. A retry sent in the cycle a turn moves on may thus be
+  // refused once more.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_wait_q <= 1'b0;
+      front_wait_q  <= 1'b0;
+    end else begin
+      commit_wait_q <= claim_q[SRC_COMMIT] && turn != SRC_W'(SRC_COMMIT);
+      front_wait_q  <= claim_q[SRC_FRONT] && turn != SRC_W'(SRC_FRONT);
+    end
+  end
+
   // EVENTS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -620,6 +635,8 @@ module coo_compactor
   assign engine.turn_src = op_src_t'(turn);
   assign status_out.engine_hold_mshr = claim_q[SRC_MSHR] && turn != SRC_W'(SRC_MSHR);
   assign status_out.engine_hold_maint = claim_q[SRC_MAINT] && turn != SRC_W'(SRC_MAINT);
+  assign status_out.engine_hold_commit = commit_wait_q;
+  assign status_out.engine_hold_front = front_wait_q;
   assign engine_op.valid = op_valid_q;
   assign engine_op.op = op_q;
 

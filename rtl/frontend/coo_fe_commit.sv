@@ -201,15 +201,16 @@ module coo_fe_commit
   coo_fe_retry #(
       .ENTRIES(CQ_ENTRIES)
   ) u_retry (
-      .status   (status),
-      .set      (entry_set),
-      .reason   (reason),
-      .mshr_idx (mshr_idx),
-      .read     ('0),
-      .waiting  (entry_waiting),
-      .entry    (entry),
-      .clear    (retry_clear),
-      .lock_wait(lock_wait_next)
+      .status     (status),
+      .engine_hold(status.engine_hold_commit),
+      .set        (entry_set),
+      .reason     (reason),
+      .mshr_idx   (mshr_idx),
+      .read       ('0),
+      .waiting    (entry_waiting),
+      .entry      (entry),
+      .clear      (retry_clear),
+      .lock_wait  (lock_wait_next)
   );
 
   always_ff @(posedge clk) begin

@@ -5,6 +5,7 @@ module coo_fe_retry
     parameter int unsigned ENTRIES = 64
 ) (
     coo_status_if.reader status,
+    input logic engine_hold,  // this source claims the engine and the turn is another's
     input set_idx_t [ENTRIES-1:0] set,
     input rsn_t [ENTRIES-1:0] reason,
     input logic [ENTRIES-1:0][MSHR_IDX_W-1:0] mshr_idx,
@@ -47,7 +48,7 @@ module coo_fe_retry
         RSN_MSHR_FULL:   condition = mshr_free;
         RSN_MSHR_BUSY:   condition = mshr_ready;
         RSN_WB_POOL:     condition = pool_front && status.pool_turn_tag == entry[i];
-        RSN_ENGINE_BUSY: condition = ~status.engine_busy;
+        RSN_ENGINE_BUSY: condition = ~status.engine_busy & ~engine_hold;
         default:         condition = 1'b1;
       endcase
     end

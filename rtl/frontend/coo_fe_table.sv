@@ -249,15 +249,16 @@ module coo_fe_table
   coo_fe_retry #(
       .ENTRIES(Entries + 2)
   ) u_retry (
-      .status   (status),
-      .set      ({addr_set(aw_line), addr_set(ar_line), entry_set}),
-      .reason   ({RSN_NONE, RSN_NONE, reason}),
-      .mshr_idx ({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
-      .read     ({2'b00, ~is_write}),
-      .waiting  ({2'b00, entry_waiting}),
-      .entry    ({RT_IDX_W'(0), RT_IDX_W'(0), entry_index}),
-      .clear    (retry_clear_next),
-      .lock_wait(lock_wait_next)
+      .status     (status),
+      .engine_hold(status.engine_hold_front),
+      .set        ({addr_set(aw_line), addr_set(ar_line), entry_set}),
+      .reason     ({RSN_NONE, RSN_NONE, reason}),
+      .mshr_idx   ({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
+      .read       ({2'b00, ~is_write}),
+      .waiting    ({2'b00, entry_waiting}),
+      .entry      ({RT_IDX_W'(0), RT_IDX_W'(0), entry_index}),
+      .clear      (retry_clear_next),
+      .lock_wait  (lock_wait_next)
   );
 
   always_ff @(posedge clk) begin

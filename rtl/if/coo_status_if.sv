@@ -9,6 +9,8 @@ interface coo_status_if;
   logic                    engine_busy;
   logic                    engine_hold_mshr;  // MSHRs hold an engine claim and it is not their turn
   logic                    engine_hold_maint;
+  logic                    engine_hold_commit;  // registered, one cycle behind the turn
+  logic                    engine_hold_front;
   logic                    pool_turn_valid;  // the eviction pool is kept for one waiter
   op_src_t                 pool_turn_src;
   logic     [TAG_ID_W-1:0] pool_turn_tag;
@@ -29,6 +31,8 @@ interface coo_status_if;
       output engine_busy,
       output engine_hold_mshr,
       output engine_hold_maint,
+      output engine_hold_commit,
+      output engine_hold_front,
       output lock_valid,
       output lock_set,
       output resv_valid,
@@ -42,6 +46,8 @@ interface coo_status_if;
       input engine_busy,
       input engine_hold_mshr,
       input engine_hold_maint,
+      input engine_hold_commit,
+      input engine_hold_front,
       input pool_turn_valid,
       input pool_turn_src,
       input pool_turn_tag,
