@@ -4,7 +4,8 @@ module coo_compactor_chk
 #(
     localparam int unsigned ENTRIES = WAYS * SB_LINES,
     localparam int unsigned COUNT_W = SEG_IDX_W + 1,
-    localparam int unsigned ROW_W   = $clog2(SEGS / BANKS)
+    localparam int unsigned ROW_W   = $clog2(SEGS / BANKS),
+    localparam int unsigned SOURCES = 2 ** $bits(op_src_t)
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -20,6 +21,9 @@ module coo_compactor_chk
     input logic                                   result_valid,
     input op_src_t                                result_src,
     input op_kind_t                               result_kind,
+    input logic      [ TAG_ID_W-1:0]              result_tag,
+    input logic                                   result_busy,       // replayed as engine busy
+    input logic      [  SOURCES-1:0]              claim,
     input logic                                   engine_busy,
     input logic                                   resv_valid,
     input set_idx_t                               resv_set,
@@ -188,6 +192,60 @@ module coo_compactor_chk
   assert property (handoff_valid && $past(turn_valid) |-> handoff_src == $past(turn_src))
   else
     $error("hand-off from source %0d while source %0d had the turn", handoff_src, $past(turn_src));
+
+  // RETRIES OUTSIDE THE TURN
+  // A claiming source retries an engine-busy replay only in its own turn. Once the turn, the
+  // source's claim or the engine state has changed, only the operations already on their way can
+  // be replayed as engine busy again: up to the T0 to T3 stages, the source's issue register and
+  // two cycles of registered status.
+  localparam int unsigned BUSY_RETRIES = 8;
+
+  logic [SOURCES-1:0][2**TAG_ID_W-1:0] busy_last;  // last resolution of the op was engine busy
+  logic [SOURCES-1:0][3:0] busy_retries;
+  logic [SOURCES-1:0] claim_q;
+  logic turn_valid_q;
+  op_src_t turn_src_q;
+  logic idle_q;
+  logic turn_changed;
+
+  always_ff @(posedge clk) begin
+    claim_q <= claim;
+    turn_valid_q <= turn_valid;
+    turn_src_q <= turn_src;
+    idle_q <= idle;
+  end
+
+  assign turn_changed = turn_valid != turn_valid_q || turn_src != turn_src_q || idle != idle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_last <= '0;
+    end else if (result_valid) begin
+      busy_last[result_src][result_tag] <= result_busy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_retries <= '0;
+    end else begin
+      for (int source = 0; source < SOURCES; source++) begin
+        if (turn_changed || claim[source] != claim_q[source]) begin
+          busy_retries[source] <= '0;
+        end else if (result_valid && result_busy && result_src == op_src_t'(source)
+            && result_src != SRC_ENGINE && busy_last[source][result_tag] && claim[source]
+            && turn_src != result_src && busy_retries[source] != '1) begin
+          busy_retries[source] <= busy_retries[source] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_busy_retries
+    a_retry_outside_turn :
+    assert property (busy_retries[source] <= 4'(BUSY_RETRIES))
+    else $error("source %0d retried engine-busy replays outside its turn", source);
+  end
 
   // LAYOUT INPUTS
   logic layout_pending;
@@ -436,6 +494,9 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .result_valid    (res.res.valid),
     .result_src      (res.res.src),
     .result_kind     (res.res.kind),
+    .result_tag      (res.res.tag_id),
+    .result_busy     (result_replay && res.res.reason == RSN_ENGINE_BUSY),
+    .claim           (claim_q),
     .engine_busy     (status_out.engine_busy),
     .resv_valid      (status_out.resv_valid),
     .resv_set        (status_out.resv_set),
