@@ -161,6 +161,8 @@ When no turn is held and some bit is set, the turn goes to the first waiting ide
 
 An MSHR, the maintenance port and a request table entry replayed for the pool retry only when the tag pipeline's status shows the turn as theirs and the pool count has reached 4, so waiting costs no pipeline slots. This relies on every source being able to present any of its waiting operations, which holds because the MSHR file, the commit queue and the request table each pick among their ready entries. A quiet waiter at the head of a source therefore never blocks the holder behind it. The engine retries on the pool count alone. Until the turn is its own, its EVICT is refused again, which costs a T0 slot every few cycles and nothing more.
 
+The holder must also get through T0, where it may rank below every other source. Every source ahead of it retries a pool replay only in its own turn of the pool and an engine-busy replay only in its own turn of the engine (section Hand-off order), and the engine's refused EVICT is the only retry that repeats while nothing else moves. No source can therefore keep the holder out of T0 for good. The turn's 64 cycles end a turn that is kept out for a while all the same, and the holder then waits for its next turn.
+
 A fill reservation is granted only while the pool keeps 4 entries beyond the claims in T3 and T4. Without more, pool users that take every entry as soon as it is freed keep the free count at that line, and a fill waits as long as they keep coming (P3). ``coo_wb_buf`` therefore closes the pool while a fill waits. When the MSHR file's request is refused for room with fewer than 12 reservations held, the refusal is registered, and from the next cycle the buffer shows a pool count of 0. The T3 check then refuses every need and no waiter retries, so the grant counts only the claim in T4. Entries freed by B responses go to the reservation. After every reservation one pool grant is let through before the pool can close again, and ``pool_grant`` from the tag pipeline ends that allowance, so a stream of fills cannot starve the pool either. Waiting MSHRs take reservations in round-robin order. ``coo_wb_buf_chk`` asserts that at most one pool grant passes a waiting fill between two reservations.
 
 The rotation cannot deadlock. A holder waits only for B responses of write-backs already allocated, and those need nothing from the pipeline. Reservations never take the entries a holder waits for. A closed pool adds only the wait for a reservation, which needs nothing but the same B responses and the T4 claim, and the pool opens again at 12 reservations. A holder that needs the engine, a set the engine has reserved, or an MSHR leaves the rotation at that replay, so the engine can always reach its own turn (R2). For that reason the request table and the commit queue, which otherwise hold back an entry while its set is locked or reserved, send the holder in while its set is only reserved. Held back, it would keep the turn that the engine needs to end the reservation, and both would wait for ever. ``coo_frontend_chk`` asserts that a front-end holder is free to retry once the pool count reaches 4, unless its set is locked. A reset clears the bits and the turn with the sources.
@@ -311,10 +313,12 @@ An operation that reaches T3 without a run while the engine is busy is replayed 
 - A source holds a claim from the first RSN_ENGINE_BUSY replay of one of its operations. The claim records that operation's ``tag_id``.
 - The claim ends when a hand-off from that source is accepted, or when the recorded operation resolves with anything other than a replay for RSN_ENGINE_BUSY, RSN_WB_POOL or RSN_SET_LOCKED. Those three never wait for the engine's turn, while any other replay (an MSHR or a same-ID wait, for example) may wait for an operation that itself needs the engine, so the claim is given up.
 - While claims are held, the turn belongs to the first claiming source at or after the rotation start (``turn_valid``, ``turn_src``), and T3 hands off only an operation of that source. Others are replayed as engine busy. An accepted hand-off moves the rotation start past its source.
-- MSHR INSTALLs and maintenance do not retry an engine-busy replay while their source holds a claim and the turn is another's (``engine_hold_mshr``, ``engine_hold_maint`` on the status interface), so the many MSHRs cannot fill T0 with refused retries ahead of the turn's source. A source without a claim retries as before, so an operation that waits while its source's claim ended another way still reaches T3 and claims again. The commit queue (4 entries, at least 5 cycles from one T0 pass to the next) leaves at least one T0 slot in five, and the front end has the lowest priority, so both keep the plain engine-idle condition.
+- No source retries an engine-busy replay while it holds a claim and the turn is another's. The status interface carries this condition for each source (``engine_hold_mshr``, ``engine_hold_maint``, ``engine_hold_commit``, ``engine_hold_front``). The MSHR and maintenance signals are formed from the claim and turn registers. The commit queue and the request table read registers of their own, one cycle behind the turn, so that no logic of the rotation lies on the front end's paths. An operation that retried before its source saw the wait is refused once more, which costs one T0 slot for each such operation. A source without a claim retries as before, so an operation that waits while its source's claim ended another way still reaches T3 and claims again.
 - If the turn is not taken within 32 idle cycles, the rotation start moves past that source and its claim stays. This keeps the engine live when the turn's source cannot reach T3 for reasons of its own. The count stops while the turn's operation was last replayed for the eviction pool, so that such an operation cannot lose the engine turn while it waits for the pool and the pool while it waits for the engine.
 
-Four sources can hand off (the commit queue, the MSHRs, maintenance and the front end), so a claiming source waits for at most the job in progress and one job of each of the other three, provided its retry reaches T3 within 32 cycles of its turn. A turn that waits for the pool is bounded by the pool's own order, not by the engine. The order among the operations of one source is that source's own. The engine has no first claim on the eviction pool. Its EVICTs wait in the pool's rotation like every other operation (section Eviction pool), and an engine claim survives a pool replay, so an INSTALL that needs both the pool and the engine cannot lose the turn it waits for to the pool.
+The rule holds for every source, because no source's share of T0 can be relied on to leave slots to the sources below it. T0 takes an operation only when T1 moves, and each commit to a set that allocates holds the next operation of that set in T1 for two cycles, so four commits retried whenever the engine is idle can take every slot. With the rule, the operations ahead of the turn's source at T0 are new requests, fills and operations retried on conditions other than the engine, and none of them repeats without some other progress. ``coo_compactor_chk`` asserts the rule as a bound (``a_retry_outside_turn``). After each change of the turn, of the source's claim or of the engine's idle state, at most 8 operations of a claiming source other than the turn's are replayed as engine busy for the second time in a row.
+
+Four sources can hand off (the commit queue, the MSHRs, maintenance and the front end), so a claiming source waits for at most the job in progress and one job of each of the other three, provided its retry reaches T3 within 32 cycles of its turn. A turn that waits for the pool is bounded by the pool's own order, not by the engine, because its holder can reach T0 in its own turn of the pool (section Eviction pool). The order among the operations of one source is that source's own. The engine has no first claim on the eviction pool. Its EVICTs wait in the pool's rotation like every other operation (section Eviction pool), and an engine claim survives a pool replay, so an INSTALL that needs both the pool and the engine cannot lose the turn it waits for to the pool.
 
 CCOMMIT operation
 ~~~~~~~~~~~~~~~~~
