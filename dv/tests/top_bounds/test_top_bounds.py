@@ -5,7 +5,7 @@ import random
 import cocotb
 
 import cover_points
-from coo_model.compression import RAW_SIZE
+from coo_model.compression import RAW_SIZE, compress
 from llc_env import LlcEnv
 from set_layout import FragmentedSet, fragmented_plan, grow_write, sized_line
 from traffic import SETS, address
@@ -400,3 +400,169 @@ async def test_lock_stream_with_own_set_in_flight(dut):
     if max(own_waits) > OWN_SET_WAIT_LIMIT:
         env.error(f"requests to set {set_index} waited up to {max(own_waits)} cycles beyond their unloaded latency")
     await finish(env)
+
+
+# REQUESTS OF EVERY KIND WOKEN BY ONE LOCK
+HOLED_LINES = 31  # 23 lines of 2 segments and 8 zero lines, the last line of super-block 7 absent
+HOLES = 8
+WOKEN_TRIALS = 16
+WOKEN_OFFSET = 8  # cycles from the growing write's AW handshake to the first request of the stream
+WOKEN_KINDS = ["single-beat read"] * 21 + ["two-beat read"] * 21 + ["full-line write"] * 5 + ["partial write"] * 5
+
+
+def holed_runs(rng):
+    """Runs of 2 segments to zero after the set is written in order, a run to grow with no free run beside
+    it and a run to grow beside a hole.
+
+    Run k lies in segments 2k and 2k+1. No two holes touch, and run 30 is kept so that no hole reaches the
+    free run at the top, so every free run has 2 segments.
+    """
+    while True:
+        holes = sorted(rng.sample(range(HOLED_LINES - 1), HOLES))
+        if all(second - first > 1 for first, second in zip(holes, holes[1:])):
+            break
+    free = set(holes) | {HOLED_LINES}
+    enclosed = [run for run in range(HOLED_LINES) if not {run - 1, run, run + 1} & free]
+    beside = [run for run in range(HOLED_LINES - 1) if run not in free and {run - 1, run + 1} & set(holes)]
+    return holes, rng.choice(enclosed), rng.choice(beside)
+
+
+async def holed_set(env, contents_seed, set_index, first_tag, holes):
+    """The set written in order with contents drawn from the seed, then the holes zeroed."""
+    lines = [address(first_tag + run // 4, set_index, run % 4) for run in range(HOLED_LINES)]
+    built = FragmentedSet(set_index, [(line, 2) for line in lines], [lines[run] for run in holes])
+    await built.build(env, random.Random(contents_seed))
+    return built
+
+
+def two_segment_partial(rng, current):
+    """Two beats that strobe one element in each half of the line and keep it at 2 segments."""
+    base = int.from_bytes(current[:8], "little")
+    while True:
+        elements = (rng.randrange(1, 4), rng.randrange(4, 8))
+        values = [(base + rng.randint(-100, 100)) % (1 << 64) for _ in elements]
+        merged = bytearray(current)
+        for element, value in zip(elements, values):
+            merged[8 * element:8 * element + 8] = value.to_bytes(8, "little")
+        if compress(bytes(merged))[0] == 2:
+            break
+    beats = []
+    for half, element, value in zip((0, 1), elements, values):
+        lane = 8 * element - 32 * half
+        beats.append((value << 8 * lane, 0xFF << lane))
+    return beats, bytes(merged)
+
+
+def woken_stream(rng, keys, contents):
+    """(kind, key, ID, payload) of the 52 requests, with the data of every write worked out from the
+    contents the line will hold at its handshake."""
+    contents = dict(contents)
+    kinds = list(WOKEN_KINDS)
+    rng.shuffle(kinds)
+    stream = []
+    for kind in kinds:
+        key = rng.choice(keys)
+        identifier = rng.randint(2, 9)
+        if kind == "single-beat read":
+            payload = 32 * rng.randrange(2)
+        elif kind == "two-beat read":
+            payload = None
+        elif kind == "full-line write":
+            payload = sized_line(rng, 2)
+            contents[key] = payload
+        else:
+            payload, contents[key] = two_segment_partial(rng, contents[key])
+        stream.append((kind, key, identifier, payload))
+    return stream
+
+
+async def run_woken_stream(env, rng, lines, grow, stream):
+    """The growing write, then the stream one request per cycle from 8 cycles after its AW handshake.
+
+    Returns each request's cycles from its address handshake to its last R beat or its B, and the
+    compactions counted over the run.
+    """
+    compactions = await env.reg_read("CNT_COMPACTIONS")
+    first = env.cycle + 4
+    write = env.write_line(grow, sized_line(rng, RAW_SIZE), identifier=1, delay=first - env.cycle)
+    requests = []
+    for index, (kind, key, identifier, payload) in enumerate(stream):
+        delay = first + WOKEN_OFFSET + index - env.cycle
+        line = lines[key]
+        if kind == "single-beat read":
+            requests.append(env.read(line + payload, identifier, length=0, delay=delay))
+        elif kind == "two-beat read":
+            requests.append(env.read(line, identifier, length=1, delay=delay))
+        elif kind == "full-line write":
+            requests.append(env.write_line(line, payload, identifier, delay=delay))
+        else:
+            requests.append(env.write(line, payload, identifier, delay=delay))
+    await env.wait(requests + [write])
+    await env.cycles(60)
+    if write.handshake_cycle != first:
+        env.error(f"the growing write to {grow:#x} was accepted in cycle {write.handshake_cycle}, offered in {first}")
+    counted = await env.reg_read("CNT_COMPACTIONS") - compactions
+    return [request.done_cycle - request.handshake_cycle for request in requests], counted
+
+
+@cocotb.test()
+async def test_lock_woken_requests_of_every_kind(dut):
+    """Requests of every kind to a compacting set, against the same stream where the set does not compact.
+
+    A set holds 23 lines of 2 segments and 8 zero lines whose free segments form runs of 2. A full-line
+    write grows a line with no free run beside it to 4 segments, which compacts the set, and 52 requests
+    to the other lines follow one per cycle from 8 cycles after its AW handshake: single-beat and
+    two-beat reads, full-line writes of 2-segment data and two-beat writes that strobe 16 bytes and
+    keep the line at 2 segments, with IDs 2 to 9. A second set with the same contents takes a growing
+    write beside a hole, which fits in place, and then the same stream. Each request's cycles from its
+    address handshake to its last R beat or its B may exceed those of its counterpart by at most 48.
+    Only trials where the first set compacts exactly once and the second never are compared, and each
+    trial draws its holes, lines, order and IDs from the seed.
+    """
+    env, rng = await start(dut, watchdog=4000)
+    added = []
+    compared = 0
+    for trial in range(WOKEN_TRIALS):
+        set_index = 2 + 64 * trial
+        holes, compacting_run, fitting_run = holed_runs(rng)
+        contents_seed = rng.getrandbits(32)
+        compacting = await holed_set(env, contents_seed, set_index, 0x200 + 16 * trial, holes)
+        fitting = await holed_set(env, contents_seed, set_index + 32, 0x200 + 16 * trial, holes)
+        if compacting.layout.store(compacting.lines[compacting_run], RAW_SIZE) != "compact":
+            raise AssertionError(f"growing run {compacting_run} of set {set_index} does not compact it")
+        if fitting.layout.store(fitting.lines[fitting_run], RAW_SIZE, own_free=True) != "fit":
+            raise AssertionError(f"growing run {fitting_run} of set {set_index + 32} does not fit in place")
+        keys = range(HOLED_LINES)
+        others = [key for key in keys if key not in (compacting_run, fitting_run)]
+        contents = {key: env.model.line(compacting.lines[key]) for key in keys}
+        if any(env.model.line(fitting.lines[key]) != contents[key] for key in keys):
+            raise AssertionError("the two sets of a trial do not hold the same contents")
+        stream = woken_stream(rng, others, contents)
+
+        fitting_cycles, fitting_count = await run_woken_stream(env, rng, fitting.lines, fitting.lines[fitting_run],
+                                                               stream)
+        compacting_cycles, compacting_count = await run_woken_stream(env, rng, compacting.lines,
+                                                                     compacting.lines[compacting_run], stream)
+        trial_added = [loaded - reference for loaded, reference in zip(compacting_cycles, fitting_cycles)]
+        worst = max(range(len(stream)), key=lambda index: trial_added[index])
+        kind, key, identifier, _ = stream[worst]
+        env.log.info("trial %d, sets %d and %d: %d and %d compactions, holes at runs %s, growing runs %d and %d,"
+                     " worst %s of run %d with ID %d, %d cycles against %d, added %d", trial, set_index,
+                     set_index + 32, compacting_count, fitting_count, holes, compacting_run, fitting_run, kind, key,
+                     identifier, compacting_cycles[worst], fitting_cycles[worst], trial_added[worst])
+        if compacting_count == 1 and fitting_count == 0:
+            compared += 1
+            added += trial_added
+        else:
+            env.log.warning("trial %d left out: %d compactions with the compacting write, %d without", trial,
+                            compacting_count, fitting_count)
+        await env.read_back(compacting.lines + fitting.lines)
+
+    if not compared:
+        env.error(f"none of {WOKEN_TRIALS} trials compacted exactly once, so no wait was measured")
+    await finish(env)
+    env.result("lock_woken_trials_compared", compared, "trials")
+    env.result("lock_woken_added", max(added), "cycles")
+    if max(added) > OWN_SET_WAIT_LIMIT:
+        raise AssertionError(f"limit missed: own-set wait {max(added)} cycles beyond the stream without the"
+                             f" compaction, limit {OWN_SET_WAIT_LIMIT}")
