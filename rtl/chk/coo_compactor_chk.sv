@@ -24,6 +24,7 @@ module coo_compactor_chk
     input logic                                   resv_valid,
     input set_idx_t                               resv_set,
     input logic                                   lock_valid,
+    input logic                                   lock_ending,
     input set_idx_t                               lock_set,
     input logic      [  BANKS-1:0]                bg_valid,
     input logic      [  BANKS-1:0]                bg_force,
@@ -156,6 +157,15 @@ module coo_compactor_chk
   a_lock_stable :
   assert property (lock_valid && $past(lock_valid) |-> $stable(lock_set))
   else $error("locked set changed during a lock");
+
+  // Requests the front end sends at the first cycle of lock_ending reach T2 four cycles later.
+  a_lock_ending :
+  assert property (lock_ending && !$past(lock_ending) |-> ##[1:4] !lock_valid)
+  else $error("lock held for more than four cycles after it was announced to end");
+
+  a_ending_locked :
+  assert property (lock_ending |-> lock_valid)
+  else $error("lock end announced outside a lock");
 
   a_done_pulse :
   assert property (done |-> !lock_valid && $past(lock_valid) && !$past(done))
@@ -440,6 +450,7 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .resv_valid      (status_out.resv_valid),
     .resv_set        (status_out.resv_set),
     .lock_valid      (status_out.lock_valid),
+    .lock_ending     (status_out.lock_ending),
     .lock_set        (status_out.lock_set),
     .bg_valid        (bg.valid),
     .bg_force        (bg.force_grant),

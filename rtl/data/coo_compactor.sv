@@ -66,6 +66,9 @@ module coo_compactor
   logic writing_q;
   logic pack_q;
   logic [$clog2(ROWS)-1:0] pack_row_q;
+  logic [$clog2(ROWS)-1:0] last_write_row;
+  logic [$clog2(ROWS)-1:0] last_write_row_q;
+  logic lock_ending_q;
 
   tag_t held_tag;
   logic [SB_LINE_W-1:0] held_line;
@@ -443,6 +446,32 @@ module coo_compactor
       .moved    (moved)
   );
 
+  // LOCK ENDING
+  // The last row requests come at most four cycles after the highest written row is packed, one
+  // of them for a row avoided during packing. From the cycle after that packing the front end may
+  // send the set's held requests again, because they reach T2 no earlier than four cycles later,
+  // after the lock has ended. One that came too early would be replayed by the lock.
+  always_comb begin
+    last_write_row = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      if (moved[row*BANKS+:BANKS] != '0) last_write_row = ROW_W'(row);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_pack) begin
+      last_write_row_q <= last_write_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || finish || !lock_q) begin
+      lock_ending_q <= 1'b0;
+    end else if (pack_q && pack_row_q == last_write_row_q) begin
+      lock_ending_q <= 1'b1;
+    end
+  end
+
   // BACKGROUND ROWS
   // Reads start as soon as the LOCK returns, and a failed check drops them by loading an empty pass.
   always_comb begin
@@ -627,6 +656,7 @@ module coo_compactor
   assign status_out.resv_valid = state != IDLE;
   assign status_out.resv_set = addr_set(held_op.addr);
   assign status_out.lock_valid = lock_q;
+  assign status_out.lock_ending = lock_ending_q;
   assign status_out.lock_set = addr_set(held_op.addr);
 
 endmodule

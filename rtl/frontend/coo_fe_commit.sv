@@ -160,35 +160,49 @@ module coo_fe_commit
   logic                        commit_open;
   logic     [         CqW-1:0] pick_idx;
 
+  // LOCK END
+  // A commit reaches T2 a cycle sooner than a request from the table, so it leaves the lock a
+  // cycle after the table does, to keep it clear of the lock's last cycle.
+  logic                        lock_ending_q;
+  logic                        lock_hold;
+  logic                        lock_hold_q;
+
+  assign lock_hold = status.lock_valid && !lock_ending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_ending_q <= 1'b0;
+      lock_hold_q   <= 1'b0;
+    end else begin
+      lock_ending_q <= status.lock_ending;
+      lock_hold_q   <= lock_hold;
+    end
+  end
+
   // READS FIRST AFTER AN UNLOCK
   // Commits of the set just unlocked wait while the request table still holds reads of it, for
   // at most READ_FIRST cycles. A read takes one pipeline slot, while a commit that allocates holds
   // the set's next operation in T1 for two more, so the reads' wait no longer grows with the
   // commits woken beside them.
-  logic                        lock_valid_q;
   logic     [READ_FIRST_W-1:0] read_first_q;
   logic                        read_first;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lock_valid_q <= 1'b0;
       read_first_q <= '0;
-    end else begin
-      lock_valid_q <= status.lock_valid;
-      if (lock_valid_q && !status.lock_valid) begin
-        read_first_q <= READ_FIRST_W'(READ_FIRST - 1);
-      end else if (read_first_q != '0) begin
-        read_first_q <= read_first_q - 1'b1;
-      end
+    end else if (lock_hold_q && !lock_hold) begin
+      read_first_q <= READ_FIRST_W'(READ_FIRST - 1);
+    end else if (read_first_q != '0) begin
+      read_first_q <= read_first_q - 1'b1;
     end
   end
 
-  assign read_first = (read_first_q != '0 || (lock_valid_q && !status.lock_valid)) && lock_set_read;
+  assign read_first = (read_first_q != '0 || (lock_hold_q && !lock_hold)) && lock_set_read;
 
   for (genvar c = 0; c < CQ_ENTRIES; c++) begin : gen_request
     assign entry_set[c] = addr_set(line[c]);
     assign request[c]   = state[c] == CQ_READY && retry_clear[c]
-        && !(read_first && entry_set[c] == status.lock_set);
+        && !((read_first || lock_hold) && entry_set[c] == status.lock_set);
   end
 
   logic [CQ_ENTRIES-1:0] entry_waiting;

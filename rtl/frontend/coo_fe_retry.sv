@@ -39,8 +39,8 @@ module coo_fe_retry
     // The pool turn holder is sent in although its set is reserved. The reservation then replays
     // it and takes it out of the rotation. Held here, it would keep the turn that the engine needs
     // to end the reservation, and neither would move again.
-    assign locked = set_locked || (status.resv_valid && status.resv_set == set[i]
-        && reason[i] != RSN_WB_POOL);
+    assign locked = !status.lock_ending && (set_locked || (status.resv_valid
+        && status.resv_set == set[i] && reason[i] != RSN_WB_POOL));
 
     always_comb begin
       case (reason[i])

@@ -13,6 +13,7 @@ interface coo_status_if;
   op_src_t                 pool_turn_src;
   logic     [TAG_ID_W-1:0] pool_turn_tag;
   logic                    lock_valid;
+  logic                    lock_ending;  // held requests of the set may be sent again
   set_idx_t                lock_set;
   logic                    resv_valid;
   set_idx_t                resv_set;
@@ -30,6 +31,7 @@ interface coo_status_if;
       output engine_hold_mshr,
       output engine_hold_maint,
       output lock_valid,
+      output lock_ending,
       output lock_set,
       output resv_valid,
       output resv_set
@@ -46,6 +48,7 @@ interface coo_status_if;
       input pool_turn_src,
       input pool_turn_tag,
       input lock_valid,
+      input lock_ending,
       input lock_set,
       input resv_valid,
       input resv_set
