@@ -25,6 +25,7 @@ module coo_compactor_chk
     input set_idx_t                               resv_set,
     input logic                                   lock_valid,
     input logic                                   lock_ending,
+    input logic                                   lock_open,
     input set_idx_t                               lock_set,
     input logic      [  BANKS-1:0]                bg_valid,
     input logic      [  BANKS-1:0]                bg_force,
@@ -158,14 +159,15 @@ module coo_compactor_chk
   assert property (lock_valid && $past(lock_valid) |-> $stable(lock_set))
   else $error("locked set changed during a lock");
 
-  // Requests the front end sends at the first cycle of lock_ending reach T2 four cycles later.
-  a_lock_ending :
-  assert property (lock_ending && !$past(lock_ending) |-> ##[1:4] !lock_valid)
-  else $error("lock held for more than four cycles after it was announced to end");
+  // An operation that passes T2 while the lock is open makes its data access two cycles later at
+  // the earliest, after every row request of the pass.
+  a_lock_open_rows :
+  assert property (lock_open |-> ##2 bg_valid == '0)
+  else $error("row request of the compaction after the tag pipeline stopped replaying its set");
 
-  a_ending_locked :
-  assert property (lock_ending |-> lock_valid)
-  else $error("lock end announced outside a lock");
+  a_lock_open_order :
+  assert property ((lock_open |-> lock_ending) and (lock_ending |-> lock_valid))
+  else $error("lock opened or announced to end outside its order");
 
   a_done_pulse :
   assert property (done |-> !lock_valid && $past(lock_valid) && !$past(done))
@@ -451,6 +453,7 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .resv_set        (status_out.resv_set),
     .lock_valid      (status_out.lock_valid),
     .lock_ending     (status_out.lock_ending),
+    .lock_open       (status_out.lock_open),
     .lock_set        (status_out.lock_set),
     .bg_valid        (bg.valid),
     .bg_force        (bg.force_grant),

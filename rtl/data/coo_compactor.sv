@@ -69,6 +69,8 @@ module coo_compactor
   logic [$clog2(ROWS)-1:0] last_write_row;
   logic [$clog2(ROWS)-1:0] last_write_row_q;
   logic lock_ending_q;
+  logic [1:0] ending_age_q;
+  logic lock_open_q;
 
   tag_t held_tag;
   logic [SB_LINE_W-1:0] held_line;
@@ -447,10 +449,12 @@ module coo_compactor
   );
 
   // LOCK ENDING
-  // The last row requests come at most four cycles after the highest written row is packed, one
-  // of them for a row avoided during packing. From the cycle after that packing the front end may
-  // send the set's held requests again, because they reach T2 no earlier than four cycles later,
-  // after the lock has ended. One that came too early would be replayed by the lock.
+  // The last row requests come at most four cycles after the highest written row is packed (P),
+  // one of them for a row avoided during packing, and reach the macros in their own cycle. An
+  // operation that passes T2 from P + 3 on therefore makes its data access after them. The front
+  // end is released at P - 1, so that its requests reach T2 at P + 3, and the tag pipeline stops
+  // replaying the set (lock_open) four cycles after that release. Nothing is released before the
+  // CCOMMIT has resolved, because the set's operations would then see the old layout.
   always_comb begin
     last_write_row = '0;
     for (int row = 0; row < ROWS; row++) begin
@@ -467,8 +471,19 @@ module coo_compactor
   always_ff @(posedge clk) begin
     if (!rst_n || finish || !lock_q) begin
       lock_ending_q <= 1'b0;
-    end else if (pack_q && pack_row_q == last_write_row_q) begin
-      lock_ending_q <= 1'b1;
+      ending_age_q  <= '0;
+      lock_open_q   <= 1'b0;
+    end else begin
+      if (commit_done_q && writing_q
+          && (!pack_q || {1'b0, pack_row_q} + (ROW_W + 1)'(2) >= {1'b0, last_write_row_q})) begin
+        lock_ending_q <= 1'b1;
+      end
+      if (lock_ending_q && ending_age_q != '1) begin
+        ending_age_q <= ending_age_q + 1'b1;
+      end
+      if (lock_ending_q && ending_age_q == '1) begin
+        lock_open_q <= 1'b1;
+      end
     end
   end
 
@@ -657,6 +672,7 @@ module coo_compactor
   assign status_out.resv_set = addr_set(held_op.addr);
   assign status_out.lock_valid = lock_q;
   assign status_out.lock_ending = lock_ending_q;
+  assign status_out.lock_open = lock_open_q;
   assign status_out.lock_set = addr_set(held_op.addr);
 
 endmodule

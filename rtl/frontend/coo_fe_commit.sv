@@ -161,8 +161,8 @@ module coo_fe_commit
   logic     [         CqW-1:0] pick_idx;
 
   // LOCK END
-  // A commit reaches T2 a cycle sooner than a request from the table, so it leaves the lock a
-  // cycle after the table does, to keep it clear of the lock's last cycle.
+  // A commit reaches T2 a cycle sooner than a request from the table, so it is released a cycle
+  // after the table, and both reach T2 when the tag pipeline stops replaying the set.
   logic                        lock_ending_q;
   logic                        lock_hold;
   logic                        lock_hold_q;

@@ -14,6 +14,7 @@ interface coo_status_if;
   logic     [TAG_ID_W-1:0] pool_turn_tag;
   logic                    lock_valid;
   logic                    lock_ending;  // held requests of the set may be sent again
+  logic                    lock_open;  // the tag pipeline no longer replays the set
   set_idx_t                lock_set;
   logic                    resv_valid;
   set_idx_t                resv_set;
@@ -32,6 +33,7 @@ interface coo_status_if;
       output engine_hold_maint,
       output lock_valid,
       output lock_ending,
+      output lock_open,
       output lock_set,
       output resv_valid,
       output resv_set
@@ -49,6 +51,7 @@ interface coo_status_if;
       input pool_turn_tag,
       input lock_valid,
       input lock_ending,
+      input lock_open,
       input lock_set,
       input resv_valid,
       input resv_set

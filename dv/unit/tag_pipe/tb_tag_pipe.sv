@@ -69,6 +69,8 @@ module tb_tag_pipe
   assign status.pool_avail = pool_avail;
   assign status.engine_busy = !engine_idle;
   assign status.lock_valid = lock_valid;
+  assign status.lock_ending = 1'b0;
+  assign status.lock_open = 1'b0;
   assign status.lock_set = lock_set;
   assign status.resv_valid = resv_valid;
   assign status.resv_set = resv_set;
