@@ -256,12 +256,12 @@ The limits that release 1.0 missed, the eviction pool's wait in cycles and the l
    * - W1
      - A read replayed on the lock waits 54 cycles, because the unlock wakes three growing COMMITs of the set first, each holding the next operation in T1 for two cycles behind its allocation, and a partial write that found the commit queue full
      - target missed
-     - Fixed for this case. For 4 cycles after an unlock the commit queue holds back commits of the set while the request table holds reads of it. The read waits 46 cycles
+     - Fixed for this case. For 4 cycles after the held requests are released the commit queue holds back commits of the set while the request table holds reads of it. The read waits 41 cycles
      - top_review::test_review_lock_wait_with_commits_behind
    * - W2
      - The lock wakes as many requests as the channels bring in its time: reads, full-line writes, growing partial writes and one that finds the commit queue full
      - target missed
-     - Measured at the limit: 48 cycles beyond the same stream on a packed set, for 52 requests. The sum of parts with the lock stretched by the worst traffic is 50 (Cooma-LLC microarchitecture, section Own set), so the limit is not met in every case
+     - Improved, open for some mixes. The held requests are released before the lock ends, so that they reach T2 as the tag pipeline stops replaying the set, and the worst of the 52 requests waits 44 cycles beyond the same stream on a packed set. The sum of parts (Cooma-LLC microarchitecture, section Own set) is 47 for a commit behind two woken operations that allocate and 49 behind three, so the limit is not met for every mix
      - top_review::test_review_lock_wait_woken_requests
    * - W3
      - Hits at one per cycle to the sets that share row 15's sub-array take 3 cycles more than without the compaction. The trace shows no replay of hits to the locked set. The stream loses the LOCK's and the CCOMMIT's slots and a forced row in each pass
@@ -271,7 +271,7 @@ The limits that release 1.0 missed, the eviction pool's wait in cycles and the l
    * - W4
      - The same stream with requests to the compacting set in flight when the LOCK is decided
      - target missed
-     - Open, a known issue. Hits to other sets take 7 cycles more and a write to the set waits 50 cycles. The request behind the handed-off operation waits 2 cycles in T1, and the LOCK, the CCOMMIT and the write pass's forced row each take a slot
+     - Open for other sets, a known issue. Hits to other sets take 7 cycles more, and a write to the set waits 46 cycles, within its limit. The request behind the handed-off operation waits 2 cycles in T1, and the LOCK, the CCOMMIT and the write pass's forced row each take a slot
      - top_bounds::test_lock_stream_with_own_set_in_flight
    * - W5
      - The pool turn holder keeps its turn while one compaction of its set follows another, so the other waiters get no entries in that time. The bound in grants holds, but none in cycles (P2)

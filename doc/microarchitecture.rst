@@ -375,13 +375,17 @@ Cycles are counted from the cycle in which the LOCK is granted in T0.
    * - 16
      - CCOMMIT granted in T0 once every bank has 6 rows left to read (resolved in cycle 20, in the cycle of the read pass's last row requests)
    * - 22 to 39
-     - packing, one row per cycle (row 0 written into the buffer in cycle 24)
+     - packing, one row per cycle (row 0 written into the buffer in cycle 24, row 15 packed in cycle 37)
    * - 25 to 40
      - row writes, one row per bank per cycle
+   * - 36
+     - ``lock_ending``, the front end sends the set's held requests again
+   * - 40
+     - ``lock_open``, the tag pipeline no longer replays the set, and the first released request is in T2
    * - 41
      - ``lock_valid`` low and ``compaction_done`` pulse
 
-The engine leaves COMPACT in the cycle of its last row requests, because a request is never refused, and an operation that passes T2 in the next cycle makes its data access after the last write. With no foreground traffic the lock lasts 39 cycles from the LOCK's T2 (measured on sets that are full after compaction). Foreground traffic can lengthen it in one place only. During packing one row becomes eligible per cycle, and a bank whose only packed row is the avoided one writes nothing in that cycle. Its backlog then never exceeds two rows, so it ends the pass at most one cycle late. The worst case is the sum below, measured at 40 cycles by ``compactor::test_compact_worst_traffic``, where every foreground access takes the sub-array of the row the engine needs most.
+The engine leaves COMPACT in the cycle of its last row requests, because a request is never refused. The set's own operations are let in a few cycles before that (section Own set). With no foreground traffic the lock lasts 39 cycles from the LOCK's T2 (measured on sets that are full after compaction). Foreground traffic can lengthen it in one place only. During packing one row becomes eligible per cycle, and a bank whose only packed row is the avoided one writes nothing in that cycle. Its backlog then never exceeds two rows, so it ends the pass at most one cycle late. The worst case is the sum below, measured at 40 cycles by ``compactor::test_compact_worst_traffic``, where every foreground access takes the sub-array of the row the engine needs most.
 
 .. list-table::
    :header-rows: 1
@@ -431,7 +435,16 @@ Without requests to the set in flight the sum is 3, and the stream of ``test_loc
 Own set
 ~~~~~~~
 
-The front end holds every request to a set from the cycle after the engine takes an operation of that set, and the pipeline replays younger operations to the set from the LOCK's T2 on. After the unlock the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table still holds reads of the set. A read takes one slot, while a commit that allocates holds the next operation of the set in T1 for two more. A request waits, beyond the same request in a stream without the compaction, for the parts below.
+The front end holds every request to a set from the cycle after the engine takes an operation of that set, and the pipeline replays younger operations to the set from the LOCK's T2 on. The held requests are sent again before the lock ends, timed from the packing of the highest row that the write pass changes (cycle P, 37 when row 15 is written):
+
+- The last row requests come at most 4 cycles after P (3, and 1 more when a bank's only packed row was avoided), and the macros take them in their own cycle. An operation that passes T2 from P + 3 on therefore makes its data access after them.
+- The engine raises ``lock_ending`` in cycle P − 1, and the request table sends its held requests from that cycle, so that they reach T2 in cycle P + 3. The commit queue, whose operations reach T2 a cycle sooner, sends its held commits a cycle later.
+- The engine raises ``lock_open`` four cycles after ``lock_ending``. From then on the tag pipeline neither replays the set for the lock nor holds its allocations for the reservation, although ``lock_valid`` stays high until the cycle after the last row requests.
+- Nothing is released before the CCOMMIT has resolved, so every released operation sees the new layout.
+
+``coo_compactor_chk`` asserts that no row request of the pass comes two or more cycles after ``lock_open``.
+
+After the release the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table still holds reads of the set. A read takes one slot, while an operation that allocates holds the next operation of the set in T1 for two more. A request waits, beyond the same request in a stream without the compaction, for the parts below.
 
 .. list-table::
    :header-rows: 1
@@ -440,16 +453,22 @@ The front end holds every request to a set from the cycle after the engine takes
      - Cycles
    * - engine takes the operation to the LOCK's grant in T0 (the front end holds the set from the first of these)
      - 3
-   * - LOCK's grant to the unlock, worst traffic on the set's sub-arrays (table above, 40 from the LOCK's T2)
-     - 41
-   * - reads of the set first after the unlock, for a commit
+   * - LOCK's grant to the release of the held requests (P − 1 with row 15 packed in cycle 37)
+     - 36
+   * - release to T2, against handshake to T2 of a request that is not held (4 each)
+     - 0
+   * - reads of the set first after the release, for a commit
      - 4
    * - T1 waits behind woken operations of the set that allocate and are older, 2 each
      - 2 per operation
-   * - Total for a commit with one allocating commit ahead
-     - 50
+   * - Total for a read with no allocating operation ahead
+     - 39
+   * - Total for a commit with two allocating operations ahead
+     - 47
 
-The unlock itself adds no cycle, because a held request reaches T0 two cycles after the unlock as an unheld one does after its handshake. The sum exceeds 48 when the lock meets the worst traffic and a commit waits behind reads and another allocating commit. ``test_review_lock_wait_woken_requests`` wakes 52 requests of every kind without traffic on other sets, where the lock lasted 38 cycles from its grant, and its worst request waited 48 cycles more than in the same stream on a packed set (``make test-top_review``). ``test_lock_stream_with_own_set_in_flight`` measured 50 cycles for a full-line write held from the engine's hand-off with the worst traffic, a known issue.
+Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a read behind at most four woken operations that allocate and for a commit behind at most two. A commit behind three such operations (49 cycles) or a read behind five (49 cycles) exceeds it, so the specification's limit is not met for every mix of woken requests. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
+
+``test_lock_woken_requests_of_every_kind`` wakes 52 requests of every kind (23 lines of 2 segments and 8 zero lines with holes of 2), and its worst request waited 45 cycles more than in the same stream without the compaction (``make test-top_bounds``). ``test_review_lock_wait_woken_requests`` measured 44 cycles on its own mix (``make test-top_review``). ``test_lock_stream_with_own_set_in_flight`` measured 46 cycles for a write held from the engine's hand-off with the worst traffic (``make test-top_bounds``).
 
 Register block
 --------------

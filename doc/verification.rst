@@ -229,7 +229,7 @@ The capacity runs read their lines instead of writing them, and the run without 
    * - test_lock_rows_still_needed
      - The same stream sweeps the 16 sub-arrays of the compacting set's rows in ascending order from row 0 or 8, or descending from row 15. Hits to the compacting set may wait at most 48 cycles, and each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction
    * - test_lock_stream_with_own_set_in_flight
-     - The stream of test_lock_shared_subarray_other_sets, with a request to the compacting set in every cycle from 8 to 18 after the growing write, reads and full-line writes that keep their size in turn, so that the pipeline and the issue register hold requests to the set when the engine decides on the LOCK. Each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction, and each request to the set may wait at most 48 cycles beyond its unloaded latency. It fails both limits and is listed as a known issue
+     - The stream of test_lock_shared_subarray_other_sets, with a request to the compacting set in every cycle from 8 to 18 after the growing write, reads and full-line writes that keep their size in turn, so that the pipeline and the issue register hold requests to the set when the engine decides on the LOCK. Each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction, and each request to the set may wait at most 48 cycles beyond its unloaded latency. It fails the limit for other sets and is listed as a known issue
    * - test_lock_woken_requests_of_every_kind
      - A set holds 23 lines of 2 segments and 8 zero lines, written in order and then zeroed so that every free run has 2 segments. A full-line write grows a line with no free run beside it to 4 segments, which compacts the set, and 52 requests to the other lines of the set follow one per cycle from 8 cycles after its AW handshake: 21 single-beat and 21 two-beat reads, 5 full-line writes of 2-segment data and 5 two-beat writes that strobe 16 bytes and keep the line at 2 segments, with IDs 2 to 9. The same stream runs first on a set with the same contents whose growing write fits beside a hole. Each request's cycles from its address handshake to its last R beat or its B may exceed those in the stream without the compaction by at most 48. Sixteen trials draw the holes, lines, order and IDs from the seed, and only trials with exactly one compaction, read from CNT_COMPACTIONS, are compared
 
