@@ -28,6 +28,8 @@ module coo_compactor_chk
     input logic                                   resv_valid,
     input set_idx_t                               resv_set,
     input logic                                   lock_valid,
+    input logic                                   lock_ending,
+    input logic                                   lock_open,
     input set_idx_t                               lock_set,
     input logic      [  BANKS-1:0]                bg_valid,
     input logic      [  BANKS-1:0]                bg_force,
@@ -160,6 +162,16 @@ module coo_compactor_chk
   a_lock_stable :
   assert property (lock_valid && $past(lock_valid) |-> $stable(lock_set))
   else $error("locked set changed during a lock");
+
+  // An operation that passes T2 while the lock is open makes its data access two cycles later at
+  // the earliest, after every row request of the pass.
+  a_lock_open_rows :
+  assert property (lock_open |-> ##2 bg_valid == '0)
+  else $error("row request of the compaction after the tag pipeline stopped replaying its set");
+
+  a_lock_open_order :
+  assert property ((lock_open |-> lock_ending) and (lock_ending |-> lock_valid))
+  else $error("lock opened or announced to end outside its order");
 
   a_done_pulse :
   assert property (done |-> !lock_valid && $past(lock_valid) && !$past(done))
@@ -501,6 +513,8 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .resv_valid      (status_out.resv_valid),
     .resv_set        (status_out.resv_set),
     .lock_valid      (status_out.lock_valid),
+    .lock_ending     (status_out.lock_ending),
+    .lock_open       (status_out.lock_open),
     .lock_set        (status_out.lock_set),
     .bg_valid        (bg.valid),
     .bg_force        (bg.force_grant),
