@@ -432,12 +432,12 @@ The floorplan depends on the unit:
 * ``coo_tag_pipe`` has a fixed core of 266 um x 256 um, its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in six columns of seven at the left of the core, and no port is placed on that edge.
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. Before placement only data pins are timed, because the reset is still one unbuffered net to every register, so a hook after synthesis sets a false path from ``rst_n`` and a hook before the repair that follows global placement takes it back. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine, and the figures of the other units come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine, and the figures of the other units come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
 
-``syn/layout_report.py`` reads these reports and the router's own DRC report, prints the figures of the unit, and fails on a missing report or section, on a line it cannot read, on an unrouted net, on a DRC violation and on negative setup or hold slack at either corner. The routed netlist of the unit is then proved equal to the unit's RTL (the wrapper and the unit at the same size) by the equivalence checker, from the end of one reset cycle, with the inner stages of the unit's synthesis as hints. A difference, an undecided proof and a time-out (``PNR_EQ_SECONDS``, 30 minutes by default) all fail.
+``syn/layout_report.py`` reads these reports and the router's own DRC report, prints the figures of the unit, and fails on a missing report or section, on a line it cannot read, on an unrouted net, on a DRC violation and on negative setup or hold slack at either corner. The reset paths are checked the same way, and a corner with no timed path from ``rst_n`` fails too. The routed netlist of the unit is then proved equal to the unit's RTL (the wrapper and the unit at the same size) by the equivalence checker, from the end of one reset cycle, with the inner stages of the unit's synthesis as hints. A difference, an undecided proof and a time-out (``PNR_EQ_SECONDS``, 30 minutes by default) all fail.
 
 ``make pnr`` runs ``make pnr-unit-<unit>`` for every unit, several at once: each flow takes ``PNR_UNIT_CORES`` threads (2 by default) and as many run together as fit into ``PNR_CORES`` (4 by default). A unit's run writes its result to ``build/pnr/<unit>/result``, and a step that fails does not stop the later steps that do not need its output. ``make pnr`` then synthesizes the whole slice at 512 sets (``make pnr-synth``) and runs the netlist suites (``gl_*``, described in ``doc/verification.rst``) on that netlist. It prints the result of every unit and fails if any unit or suite failed. The steps of one unit also run alone as ``make pnr-synth-<unit>``, ``pnr-layout-<unit>``, ``pnr-report-<unit>`` and ``pnr-eq-<unit>``.
 

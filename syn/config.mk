@@ -34,8 +34,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RESET TIMING
+# The false path is set before 1_synth.sdc is written and taken back before the clock tree, whose
+# step writes 4_cts.sdc for every later step. No step between them writes an SDC (3_place.sdc is a
+# copy of 2_floorplan.sdc), so a hook there would lose the change.
 export POST_SYNTH_TCL = $(REPO_ROOT)/syn/reset_untimed.tcl
-export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
+export PRE_CTS_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 
 # HOLD
 # Hold is repaired to a margin of 20 ps, because the extracted layout at BC loses slack against the

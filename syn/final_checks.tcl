@@ -69,6 +69,28 @@ foreach corner $::env(CORNERS) {
   puts $checks "setup slack [format %.1f [worst_slack -corner $corner -max]]"
   puts $checks "hold slack [format %.1f [worst_slack -corner $corner -min]]"
 }
+
+# RESET
+# The worst path from rst_n per corner. A corner without such a path writes no number, so the
+# report check fails on a reset that is left untimed.
+set reset_port [get_ports rst_n]
+foreach corner $::env(CORNERS) {
+  puts $checks "== reset $corner"
+  foreach {side delay} {setup max hold min} {
+    set worst ""
+    foreach path [find_timing_paths -from $reset_port -path_delay $delay -corner $corner] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
+      puts $checks "$side slack untimed"
+    } else {
+      puts $checks "$side slack [format %.1f $worst]"
+    }
+  }
+}
 close $checks
 
 # PATHS
@@ -78,4 +100,8 @@ foreach corner $::env(CORNERS) {
     -format full_clock_expanded > [file join $::env(REPORTS_DIR) 6_setup_$corner.rpt]
   report_checks -path_delay min -corner $corner -group_path_count 300 -endpoint_count 1 \
     -format full_clock_expanded > [file join $::env(REPORTS_DIR) 6_hold_$corner.rpt]
+  report_checks -from $reset_port -path_delay max -corner $corner \
+    -format full_clock_expanded > [file join $::env(REPORTS_DIR) 6_reset_setup_$corner.rpt]
+  report_checks -from $reset_port -path_delay min -corner $corner \
+    -format full_clock_expanded > [file join $::env(REPORTS_DIR) 6_reset_hold_$corner.rpt]
 }

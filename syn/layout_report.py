@@ -21,6 +21,7 @@ SECTION_FIGURES = {
     "floorplan": ("core width", "core height", "utilization"),
 }
 TIMING_FIGURES = ("setup slack", "hold slack")
+UNTIMED_LINE = re.compile(r"(?P<side>setup|hold) slack untimed")
 
 
 class ReportError(Exception):
@@ -59,6 +60,15 @@ def figures(path, sections, name, expected):
     if missing:
         raise ReportError(f"{path}: section '{name}' lacks {', '.join(missing)}")
     return values
+
+
+def reset_figures(path, sections, corner):
+    name = f"reset {corner}"
+    for number, text in sections.get(name, []):
+        match = UNTIMED_LINE.fullmatch(text)
+        if match:
+            raise ReportError(f"{path}:{number}: no {match['side']} path from rst_n is timed at {corner}")
+    return figures(path, sections, name, TIMING_FIGURES)
 
 
 def count_violations(path):
@@ -117,11 +127,17 @@ def main():
         final_drc = count_violations(Path(routing["drc report"]))
         router_drc = count_violations(args.reports / ROUTER_DRC_FILE)
         timing = {}
+        reset = {}
         paths = {}
         for corner in args.corners:
             timing[corner] = figures(checks_path, sections, f"timing {corner}", TIMING_FIGURES)
+            reset[corner] = reset_figures(checks_path, sections, corner)
             for side in ("setup", "hold"):
                 paths[corner, side] = worst_path(args.reports / f"6_{side}_{corner}.rpt")
+                reset_path = args.reports / f"6_reset_{side}_{corner}.rpt"
+                paths[corner, f"reset {side}"] = worst_path(reset_path)
+                if paths[corner, f"reset {side}"][0] != "rst_n":
+                    raise ReportError(f"{reset_path}: the worst path does not start at rst_n")
     except (OSError, ReportError) as error:
         print(f"layout_report: {error}")
         return 1
@@ -143,6 +159,13 @@ def main():
             print(f"{corner} worst {side} slack: {slack:.1f} {args.unit} ({start} to {end})")
             if slack < 0:
                 problems.append(f"{side} slack at {corner} is negative")
+    for corner in args.corners:
+        for side in ("setup", "hold"):
+            slack = reset[corner][f"{side} slack"]
+            start, end, _ = paths[corner, f"reset {side}"]
+            print(f"{corner} reset {side} slack: {slack:.1f} {args.unit} ({start} to {end})")
+            if slack < 0:
+                problems.append(f"reset {side} slack at {corner} is negative")
 
     if routing["unrouted nets"] or routing["wiring faults"]:
         problems.append("nets are left unrouted or open")

@@ -1,2 +1,3 @@
-# Until placement has buffered it, the reset is one net to every register, so only data pins are timed.
+# The reset is one net to every register until placement buffers it, so it stays out of
+# timing-driven placement.
 set_false_path -from [get_ports rst_n]
