@@ -432,7 +432,7 @@ The floorplan depends on the unit:
 * ``coo_tag_pipe`` has a fixed core of 266 um x 256 um, its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in six columns of seven at the left of the core, and no port is placed on that edge.
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine, and the figures of the other units come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine and is in every run with the reset timed. The figures of the compaction engine's first run, the tag pipeline and the data controller come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
@@ -447,6 +447,8 @@ Unit results
 ~~~~~~~~~~~~
 
 Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
+
+The register block, decompressor, compressor unit, AXI master and write-back buffer were laid out again with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The figures of the MSHR file, front end, compaction engine, tag pipeline and data controller come from earlier runs, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -488,33 +490,33 @@ Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``mak
      - 184 x 184
      - 44%
    * - ``coo_wb_buf``
-     - 8,320
+     - 8,439
      - 12
-     - 2,194
+     - 2,207
      - 72 x 72
      - 43%
    * - ``coo_compress_unit``
-     - 18,249
+     - 18,563
      - 0
-     - 2,290
+     - 2,308
      - 71 x 71
-     - 45%
+     - 46%
    * - ``coo_decompressor``
-     - 20,976
+     - 21,473
      - 0
-     - 2,539
+     - 2,561
      - 76 x 76
      - 44%
    * - ``coo_axi_master``
-     - 6,658
+     - 7,398
      - 0
-     - 716
+     - 778
      - 46 x 46
-     - 34%
+     - 37%
    * - ``coo_regs``
-     - 2,417
+     - 2,430
      - 0
-     - 230
+     - 233
      - 46 x 46
      - 11%
 
@@ -564,45 +566,106 @@ Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``mak
      - 0
      - equal
    * - ``coo_wb_buf``
-     - +370.3
-     - +77.6
-     - +561.5
-     - +1.3
+     - +366.3
+     - +78.2
+     - +560.9
+     - +10.3
      - 0
      - equal
    * - ``coo_compress_unit``
-     - +570.3
-     - +63.1
-     - +663.4
-     - +6.4
+     - +570.6
+     - +63.2
+     - +662.7
+     - +13.1
      - 0
      - equal
    * - ``coo_decompressor``
-     - +617.8
-     - +54.6
-     - +683.9
-     - +4.8
+     - +614.9
+     - +54.9
+     - +683.6
+     - +10.0
      - 0
      - equal
    * - ``coo_axi_master``
-     - +658.0
-     - +74.0
-     - +705.5
-     - −40.4
+     - +595.2
+     - +74.6
+     - +674.4
+     - +12.6
      - 0
      - equal
    * - ``coo_regs``
-     - +981.4
-     - +82.4
-     - +973.0
-     - +13.6
+     - +985.6
+     - +82.1
+     - +974.8
+     - +19.5
      - 0
      - equal
 
+Reset paths, measured in the same runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``coo_data_ctrl``
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+   * - ``coo_tag_pipe``
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+   * - ``coo_frontend``
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+   * - ``coo_mshr``
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+   * - ``coo_compactor``
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+   * - ``coo_wb_buf``
+     - +721.7
+     - +173.0
+     - +857.4
+     - +312.8
+   * - ``coo_compress_unit``
+     - +1,187.5
+     - +134.2
+     - +1,073.7
+     - +293.3
+   * - ``coo_decompressor``
+     - +1,220.3
+     - +125.9
+     - +1,089.2
+     - +288.1
+   * - ``coo_axi_master``
+     - +1,154.4
+     - +172.6
+     - +1,058.4
+     - +309.1
+   * - ``coo_regs``
+     - +1,037.4
+     - +161.5
+     - +992.4
+     - +309.0
+
 Notes on the units:
 
-* ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_wb_buf`` and ``coo_mshr`` meet every check. Their first runs, under the constraints without ``clk_port``, passed too, and the figures above come from their second runs under the final constraints. The tightest hold slacks (+1.3 ps to +13.6 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``.
-* ``coo_axi_master`` misses hold at BC by 40.4 ps on the output ports ``m_axi_wdata``. Its run under the final constraints came before the hold repair hook: the tree reaches its registers after about 175 ps at BC against the 370 ps of ``clk_port``, and the flow's own repair stopped at its buffer cap with these outputs still short. Both runs of the unit were used, so the hook was not run on it. Its first run, without ``clk_port``, met every check (+666.2 ps setup and +17.9 ps hold at WC, +710.2 ps and +33.0 ps at BC, no DRC violation, proved equal).
+* ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed. The tightest hold slacks (+10.0 ps to +19.5 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The reset is synchronous and enters the data logic of the registers. Its tightest setup path is the write-back buffer's at WC (+721.7 ps, through seven gates into ``after_q``), and its hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
+* ``coo_mshr`` meets every check in its run under the final constraints, with the reset untimed, and its tightest hold slack is +3.5 ps at BC on a register-driven output.
 * ``coo_tag_pipe`` did not route in either run. The first run, at full size with 80 macros placed by the flow's macro placer, stopped in detailed routing with 11,904 violations, of which 10,091 lie inside the macros within 0.3 um of their left and right edges on M4, where the supply pins of ``fakeregfile_128x64`` reach past its M4 obstruction. After global routing it had −20.8 ps setup at WC on ``fg_next_req`` outputs (285 ends) and +2.1 ps hold, with a tree of 234 ps to 507 ps. The second run, at 512 sets with the 40 macros in six columns at the left of the core, had +138.9 ps setup and +3.8 ps hold after the clock tree, with a tree of 363 ps to 372 ps, but global routing failed: 4,099 nets must cross the macro columns at x = 73.5 um, over which only M6 runs across (3,101 tracks). Most of them are port nets, because the ports along the top and bottom edges above the columns were not excluded. A third run would keep the ports off those edges too and place the columns on both sides of the logic. No routed netlist exists, so no equivalence check ran.
 * ``coo_compactor`` routed clean and was proved equal in its first run, but missed setup at WC by 81.0 ps and hold at BC by 4.2 ps. The setup miss was the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passed through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selected the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and the unit's synthesis put it 59 ps past its estimate of the layout (−19.9 ps in its report). The hold miss was one output port of the engine's operation (``engine_op_op[253]``), short of the 370 ps of ``clk_port`` by 4.2 ps after the hold repair.
 
@@ -623,7 +686,7 @@ The same pattern sets the tightest hold slack of every unit. ``clk_port`` has on
 Timing at the unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_hit``) meets with +289.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +370.3 ps, and the compaction engine's steering does not (see the unit's note above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
+A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_hit``) meets with +289.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +366.3 ps, and the compaction engine's steering does not (see the unit's note above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
 
 With the compaction engine's late select of the second run, ``make synth SYNTH_THREADS=2`` failed with −12.8 ps worst report slack (489,154 cells, 67,093 registers, the layout estimate at 1,593 ps). The failing paths lie inside the front end, from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), which the change did not touch. The same command on the RTL without the change passed with +103.2 ps (491,179 cells, the layout estimate at 1,512 ps). Two nets of 16 and 17 loads on the failing path are driven by the smallest inverter with slews above 200 ps, which costs about 210 ps. We read the miss as the variation of the front end's report slack noted under Line storage, but ``make synth`` must pass, so the change was left out of the product.
 
