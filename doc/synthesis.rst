@@ -432,7 +432,7 @@ The floorplan depends on the unit:
 * ``coo_tag_pipe`` has a fixed core of 266 um x 256 um, its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in six columns of seven at the left of the core, and no port is placed on that edge.
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine and is in every run with the reset timed. The figures of the compaction engine's first run, the tag pipeline and the data controller come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine and is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The figures of the compaction engine's first run, the tag pipeline and the data controller come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
@@ -448,7 +448,7 @@ Unit results
 
 Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
 
-The register block, decompressor, compressor unit, AXI master and write-back buffer were laid out again with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The figures of the MSHR file, front end, compaction engine, tag pipeline and data controller come from earlier runs, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The third table gives the worst path from ``rst_n`` at each corner.
+The register block, decompressor, compressor unit, AXI master, write-back buffer and MSHR file were laid out again with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The figures of the front end, compaction engine, tag pipeline and data controller come from earlier runs, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -478,11 +478,11 @@ The register block, decompressor, compressor unit, AXI master and write-back buf
      - 295 x 295
      - 36%
    * - ``coo_mshr``
-     - 45,866
+     - 49,268
      - 36
-     - 9,357
+     - 9,591
      - 146 x 146
-     - 44%
+     - 45%
    * - ``coo_compactor``
      - 114,349
      - 0
@@ -552,10 +552,10 @@ The register block, decompressor, compressor unit, AXI master and write-back buf
      - 0
      - equal
    * - ``coo_mshr``
-     - +289.9
-     - +72.8
-     - +522.8
-     - +3.5
+     - +281.9
+     - +87.3
+     - +520.6
+     - +15.1
      - 0
      - equal
    * - ``coo_compactor``
@@ -627,10 +627,10 @@ Reset paths, measured in the same runs:
      - not timed
      - not timed
    * - ``coo_mshr``
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - +613.1
+     - +331.8
+     - +798.5
+     - +380.3
    * - ``coo_compactor``
      - not timed
      - not timed
@@ -664,8 +664,9 @@ Reset paths, measured in the same runs:
 
 Notes on the units:
 
-* ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed. The tightest hold slacks (+10.0 ps to +19.5 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The reset is synchronous and enters the data logic of the registers. Its tightest setup path is the write-back buffer's at WC (+721.7 ps, through seven gates into ``after_q``), and its hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
-* ``coo_mshr`` meets every check in its run under the final constraints, with the reset untimed, and its tightest hold slack is +3.5 ps at BC on a register-driven output.
+* ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +19.5 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
+* ``coo_mshr`` meets every check with a hold margin of 40 ps, with +15.1 ps hold at BC on the register-driven output ``fill_err_addr[3]``. With the 20 ps margin of the other slice units, routing took about 22 ps from that output, and the run missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
+* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The tightest is the MSHR file's setup at WC (+613.1 ps into ``reason_q``), followed by the write-back buffer's (+721.7 ps, through seven gates into ``after_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
 * ``coo_tag_pipe`` did not route in either run. The first run, at full size with 80 macros placed by the flow's macro placer, stopped in detailed routing with 11,904 violations, of which 10,091 lie inside the macros within 0.3 um of their left and right edges on M4, where the supply pins of ``fakeregfile_128x64`` reach past its M4 obstruction. After global routing it had −20.8 ps setup at WC on ``fg_next_req`` outputs (285 ends) and +2.1 ps hold, with a tree of 234 ps to 507 ps. The second run, at 512 sets with the 40 macros in six columns at the left of the core, had +138.9 ps setup and +3.8 ps hold after the clock tree, with a tree of 363 ps to 372 ps, but global routing failed: 4,099 nets must cross the macro columns at x = 73.5 um, over which only M6 runs across (3,101 tracks). Most of them are port nets, because the ports along the top and bottom edges above the columns were not excluded. A third run would keep the ports off those edges too and place the columns on both sides of the logic. No routed netlist exists, so no equivalence check ran.
 * ``coo_compactor`` routed clean and was proved equal in its first run, but missed setup at WC by 81.0 ps and hold at BC by 4.2 ps. The setup miss was the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passed through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selected the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and the unit's synthesis put it 59 ps past its estimate of the layout (−19.9 ps in its report). The hold miss was one output port of the engine's operation (``engine_op_op[253]``), short of the 370 ps of ``clk_port`` by 4.2 ps after the hold repair.
 
@@ -686,7 +687,7 @@ The same pattern sets the tightest hold slack of every unit. ``clk_port`` has on
 Timing at the unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_hit``) meets with +289.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +366.3 ps, and the compaction engine's steering does not (see the unit's note above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
+A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +281.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +366.3 ps, and the compaction engine's steering does not (see the unit's note above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
 
 With the compaction engine's late select of the second run, ``make synth SYNTH_THREADS=2`` failed with −12.8 ps worst report slack (489,154 cells, 67,093 registers, the layout estimate at 1,593 ps). The failing paths lie inside the front end, from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), which the change did not touch. The same command on the RTL without the change passed with +103.2 ps (491,179 cells, the layout estimate at 1,512 ps). Two nets of 16 and 17 loads on the failing path are driven by the smallest inverter with slews above 200 ps, which costs about 210 ps. We read the miss as the variation of the front end's report slack noted under Line storage, but ``make synth`` must pass, so the change was left out of the product.
 
@@ -935,7 +936,7 @@ The three units with macros place them with ``syn/place/columns.tcl``. It puts t
 Results
 ^^^^^^^
 
-Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Four units changed after their first layouts: the allocator and the register block with the free-list rules (one capacity rule for every push, set-up writes refused during a transfer), and the front end and the AXI master with the reset of their ID, response and LAST output registers. Those four were laid out again on the final RTL, and the table gives those runs. The other units were laid out on RTL that has not changed since. Where a unit had two runs, the table gives the later one and the notes give the other. A unit that did not finish is marked as such, with the step it reached in the notes.
+Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the final RTL and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Every unit but the metadata pipeline was laid out again with the reset timed from the clock tree on, and the tables give those runs, whose slacks include the paths from ``rst_n``. The metadata pipeline's figures come from earlier runs, in which a false path on ``rst_n`` stayed in force, so they exclude the reset paths. A unit that did not finish is marked as such, with the step it reached in the notes.
 
 .. list-table::
    :header-rows: 1
@@ -953,27 +954,27 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is cou
      - 246 x 246
      - not finished
    * - ``coo_mcc_frontend``
-     - 177,333
+     - 177,336
      - 12
-     - 24,624.0
+     - 24,614.5
      - 285.9 x 285.7
      - 30.1%
    * - ``coo_mcc_repack``
      - 12,867
      - 4
-     - 7,009.4
+     - 7,009.7
      - 155.9 x 155.8
      - 28.9%
    * - ``coo_mcc_datapath``
-     - 82,633
+     - 82,617
      - 0
-     - 11,467.6
+     - 11,463.3
      - 163.9 x 163.9
      - 42.7%
    * - ``coo_mcc_alloc``
-     - 39,053
+     - 39,120
      - 0
-     - 4,849.7
+     - 4,848.6
      - 108.3 x 108.0
      - 41.5%
    * - ``coo_compressor``
@@ -983,21 +984,21 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is cou
      - 69.7 x 69.4
      - 46.3%
    * - ``coo_decompressor``
-     - 20,976
+     - 21,473
      - 0
-     - 2,539.1
+     - 2,561.3
      - 76.2 x 76.1
-     - 43.7%
+     - 44.1%
    * - ``coo_mcc_axi_master``
-     - 9,694
+     - 9,715
      - 0
-     - 936.3
+     - 937.7
      - 71.9 x 71.8
-     - 18.1%
+     - 18.2%
    * - ``coo_mcc_regs``
-     - 9,965
+     - 10,003
      - 0
-     - 1,065.3
+     - 1,065.1
      - 43.3 x 43.2
      - 57.0%
 
@@ -1019,31 +1020,31 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is cou
      - 348 after detailed routing (first run), 7,929 after the second iteration (second run)
      - equal (first run, routed with the violations)
    * - ``coo_mcc_frontend``
-     - +218.8
-     - +81.2
-     - +596.4
-     - +2.6
+     - +164.5
+     - +86.0
+     - +570.9
+     - +4.1
      - 0
      - equal
    * - ``coo_mcc_repack``
-     - +718.0
-     - +85.6
-     - +838.7
-     - +15.7
+     - +721.2
+     - +85.4
+     - +838.2
+     - +19.3
      - 0
      - equal
    * - ``coo_mcc_datapath``
-     - +226.1
-     - +86.7
-     - +491.7
-     - +17.0
+     - +207.2
+     - +86.6
+     - +485.2
+     - +16.6
      - 0
      - equal
    * - ``coo_mcc_alloc``
-     - +303.8
-     - +85.8
-     - +532.1
-     - +28.7
+     - +307.6
+     - +86.8
+     - +534.8
+     - +27.2
      - 0
      - equal
    * - ``coo_compressor``
@@ -1054,34 +1055,90 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` and is cou
      - 0
      - equal
    * - ``coo_decompressor``
-     - +617.8
-     - +54.6
-     - +683.9
-     - +4.8
+     - +614.9
+     - +54.9
+     - +683.6
+     - +10.0
      - 0
      - equal
    * - ``coo_mcc_axi_master``
-     - +511.2
-     - +89.8
-     - +638.2
-     - +24.3
+     - +511.3
+     - +89.7
+     - +638.1
+     - +25.3
      - 0
      - equal
    * - ``coo_mcc_regs``
-     - +548.0
-     - +88.4
-     - +649.6
-     - +34.3
+     - +545.5
+     - +92.2
+     - +648.3
+     - +33.4
      - 0
      - equal
+
+Reset paths, measured in the same runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``coo_mcc_meta``
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+   * - ``coo_mcc_frontend``
+     - +338.5
+     - +264.9
+     - +678.9
+     - +344.8
+   * - ``coo_mcc_repack``
+     - +857.2
+     - +237.2
+     - +913.2
+     - +344.7
+   * - ``coo_mcc_datapath``
+     - +660.3
+     - +222.1
+     - +813.2
+     - +331.1
+   * - ``coo_mcc_alloc``
+     - +564.1
+     - +190.9
+     - +770.5
+     - +318.2
+   * - ``coo_compressor``
+     - +1,228.3
+     - +132.4
+     - +1,093.1
+     - +290.1
+   * - ``coo_decompressor``
+     - +1,220.3
+     - +125.9
+     - +1,089.2
+     - +288.1
+   * - ``coo_mcc_axi_master``
+     - +873.1
+     - +188.2
+     - +912.3
+     - +322.0
+   * - ``coo_mcc_regs``
+     - +645.6
+     - +212.8
+     - +811.0
+     - +333.0
 
 Notes on the units:
 
 * ``coo_mcc_meta`` did not finish. Both runs stopped in detailed routing with violations at the pin edges of the macro columns, so neither has final figures. The first run met timing after global routing (+374.0 ps setup at WC and +17.4 ps hold at BC) with 426 tracks of overflow left, most of them on M6 over the band and the worst at the top of a channel. Detailed routing gave up after its seventh optimization iteration with 348 violations, nearly all on M4 along the pin edges of three columns, which the router reported as pins hemmed in by obstructions or supply wires (169 metal spacing, 133 end-of-line, 20 corner spacing, 11 cut spacing and 15 shorts). The final report then refused to extract the layout because of its shorts. Its routed netlist was proved equal to the RTL. The second run started the pin strip of every column on the 144 nm grid where the M3 and M5 tracks meet, and met timing after global routing again (+369.7 ps, no hold violation), but had 7,929 violations after its second optimization iteration against 2,701 in the first run, again along the pin edges. It was stopped during the next iteration to free its layout slot for units that had not run, and the grid was taken out of the script again. The likely cause lies in the macro itself. The M4 supply stripes of ``fakeregfile_128x64`` start 48 nm inside its edge, while its M4 obstruction starts at 100 nm, so every pin at that edge has supply metal next to its access path. In ``fakeregfile_32x46``, which routes clean in the front end, the stripes start at 96 nm. The slice's tag pipeline showed the same pattern with the same macro (see Unit results). A third run would need routing blockages along the pin edges or a macro whose supply pins stay inside the obstruction, and neither was tried.
-* ``coo_mcc_frontend`` meets every check on the final RTL (+2.6 ps hold at BC on the register-driven output ``lookup_op[514]``, +218.8 ps setup at WC from the decompressor's raw line ``byp_line_line`` into the R data register), and its routed netlist is proved equal. Before its output registers were reset it had two runs. The first routed clean and was proved equal (174,212 cells, +119.8 ps setup at WC) but missed hold at BC by 24.7 ps on the register-driven output ``lookup_op[530]``. Hold had been met after global routing and was lost with the parasitics of detailed routing. Before the second run, every controller unit but the shared decompressor was given a hold margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, which ``syn/hold_repair.tcl`` also takes), and the second run met every check, with 176,166 cells, +190.4 ps setup at WC and +0.8 ps hold at BC on ``s_axi_wready``. The run on the final RTL is a third run of the unit, made because its RTL changed, with the config of the second.
-* ``coo_mcc_repack`` meets every check in its second run. Its first run, made before the hold margin, routed clean and was proved equal but missed hold at BC by 3.0 ps on the register-driven output ``event_out_count[7]``, and the second run met it with +15.7 ps on ``rp_dp_cmd[555]``.
-* ``coo_mcc_datapath`` and ``coo_compressor`` meet every check in their first runs, made with the hold margin. ``coo_mcc_alloc``, ``coo_mcc_axi_master`` and ``coo_mcc_regs`` met every check in their first runs too, and again in their runs on the final RTL, which the table gives. Their tightest hold slacks (+17.0 ps to +34.3 ps at BC) are on register-driven outputs, as in the slice. The register block's utilization rose to 57.0% with the hold buffers, against 40% when its core was set. The first runs gave +314.8 ps setup at WC and +22.9 ps hold at BC for the allocator (38,830 cells), +539.8 ps and +21.8 ps for the AXI master before its output registers were reset, and +478.5 ps and +32.5 ps for the register block. One more run of the AXI master on the final RTL, made by mistake without the hold margin, met every check as well.
-* Four units have paths from an input to an output, which keep 750 ps for their logic (see Timing at the unit boundaries). The data path's drain check (``rp_dp_drain_page`` to ``rp_dp_drain_busy``) meets with +226.1 ps at WC, the allocator's push ready (``fl_regs_cfg`` to ``pool_push_ready``) with +303.8 ps, the register block's count write (``s_apb_pstrb`` to ``fl_regs_count_wr_value``) with +548.0 ps and the AXI master's W ready (``m_axi_wready`` to ``data_dn_w_ready``) with +511.2 ps.
-* ``coo_decompressor`` meets every check without the hold margin, with the same figures as in the slice's layout (+4.8 ps hold at BC on ``full_out_line[62]``).
+* ``coo_mcc_frontend`` meets every check on the final RTL with the reset timed (+4.1 ps hold at BC on the register-driven output ``lookup_op[514]``, +164.5 ps setup at WC from the decompressor's raw line ``byp_line_line`` into the R data register), and its routed netlist is proved equal. Its reset paths are the controller's tightest, with +338.5 ps setup at WC into the request table's age matrix (``u_table.u_age.older``). Before its output registers were reset it had two runs. The first routed clean and was proved equal (174,212 cells, +119.8 ps setup at WC) but missed hold at BC by 24.7 ps on the register-driven output ``lookup_op[530]``. Hold had been met after global routing and was lost with the parasitics of detailed routing. Before the second run, every controller unit but the shared decompressor was given a hold margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, which ``syn/hold_repair.tcl`` also takes), and the second run met every check, with 176,166 cells, +190.4 ps setup at WC and +0.8 ps hold at BC on ``s_axi_wready``. The runs on the final RTL, the last of them with the reset timed, were made because its RTL changed, with the config of the second.
+* ``coo_mcc_repack`` meets every check, with +19.3 ps hold at BC on the register-driven output ``rp_dp_cmd[555]``. Its first run, made before the hold margin, missed hold at BC by 3.0 ps on ``event_out_count[7]``.
+* ``coo_mcc_datapath``, ``coo_mcc_alloc``, ``coo_compressor``, ``coo_mcc_axi_master`` and ``coo_mcc_regs`` meet every check. Their tightest hold slacks (+16.6 ps to +33.4 ps at BC) are on register-driven outputs, as in the slice. The register block's utilization rose to 57.0% with the hold buffers, against 40% when its core was set.
+* Four units have paths from an input to an output, which keep 750 ps for their logic (see Timing at the unit boundaries). The data path's drain check (``rp_dp_drain_page`` to ``rp_dp_drain_busy``) meets with +207.2 ps at WC, the allocator's push ready (``fl_regs_cfg`` to ``pool_push_ready``) with +307.6 ps, the register block's count write (``s_apb_pstrb`` to ``fl_regs_count_wr_value``) with +545.5 ps and the AXI master's W ready (``m_axi_wready`` to ``data_dn_w_ready``) with +511.3 ps.
+* ``coo_decompressor`` meets every check with the slice's hold margin of 20 ps, with the same figures as in the slice's layout (+10.0 ps hold at BC on ``full_out_line[104]``).
 
 No RTL was changed for the controller's layout. The metadata pipeline's miss stands after its two runs.
