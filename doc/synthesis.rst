@@ -32,7 +32,7 @@ The constraints are in ``syn/constraints.sdc``. Times are in picoseconds, the un
    * - Timing exceptions
      - none
 
-The reset ``rst_n`` is synchronous and is timed like any other input. Hold is not checked in synthesis, so the minimum delays matter only for layout.
+The reset ``rst_n`` is synchronous and is timed like any other input. Layout leaves it untimed during placement only (see Flow). Hold is not checked in synthesis, so the minimum delays matter only for layout.
 
 The port budgets are timed against ``clk_port``, a virtual clock that stands for the registers of the neighbouring unit. In the slice those registers sit behind a tree of their own, as late as ours, but a unit laid out alone has only its own tree, which the port budgets would otherwise not see. Its source latency of 370 ps is the middle of the latency range of the tag pipeline's first unit layout (234 ps to 507 ps), and it was fixed before the second layout round. While ``clk`` is ideal it carries the same 370 ps, so synthesis and placement time the ports exactly as without the virtual clock. Once the tree is built, the registers see their real tree and the ports keep the 370 ps. The value is written once, in ``syn/constraints.sdc``.
 
