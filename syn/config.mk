@@ -34,8 +34,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RESET TIMING
+# The false path is set before 1_synth.sdc is written and taken back before the clock tree, whose
+# step writes 4_cts.sdc for every later step. No step between them writes an SDC (3_place.sdc is a
+# copy of 2_floorplan.sdc), so a hook there would lose the change.
 export POST_SYNTH_TCL = $(REPO_ROOT)/syn/reset_untimed.tcl
-export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
+export PRE_CTS_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 
 # HOLD
 # Hold is repaired to a margin of 20 ps, because the extracted layout at BC loses slack against the
@@ -44,9 +47,10 @@ export PRE_RESIZE_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(REPO_ROOT)/syn/hold_repair.tcl
 
-# The controller's units are repaired to 40 ps of hold slack. Its front end met hold after global
-# routing but missed it at BC by 24.7 ps on a register-driven output after detailed routing.
-ifneq ($(filter coo_mcc_% coo_compressor,$(PNR_UNIT)),)
+# The controller's units and the MSHR file are repaired to 40 ps of hold slack. The controller's front
+# end met hold after global routing but missed it at BC by 24.7 ps on a register-driven output after
+# detailed routing, and the MSHR file missed it by 1.8 ps with 20 ps.
+ifneq ($(filter coo_mcc_% coo_compressor coo_mshr,$(PNR_UNIT)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
