@@ -114,8 +114,14 @@ Most tests end by reading back the lines they touched and comparing them with th
      - 3,000 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle with one ID, with 64 IDs, and with one ID on lines visited in turn so that no two requests of a pass meet on a line
    * - test_hit_every_two_cycles
      - 1,000 full-line read hits with RREADY high return one line every two cycles
+   * - test_single_beat_compressed_acceptance
+     - 16 lines stored in 1 to 3 segments (sizes from the model's encoder) are read in turn by 1,000 single-beat hits with one ID and ARVALID held. They must be accepted in 1,000 cycles, first to last AR handshake
+   * - test_single_beat_raw_acceptance
+     - The same stream on raw lines, accepted in 1,000 cycles
+   * - test_two_beat_compressed_bandwidth
+     - The same stream with full-line reads, which R limits to one line every two cycles. The 1,000 lines must return in 2,000 cycles, first to last R beat
 
-We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured.
+We allow 2% below one request per cycle and one line per two cycles for filling and draining the pipeline over a run. The mix in the acceptance test keeps R and W below their bus limits, so only the acceptance of requests is measured. The three streams with ARVALID held are counted from their first handshake or beat to their last, so they get no allowance. Single-beat reads use half of the R bandwidth, which leaves acceptance as the only limit.
 
 .. list-table:: top_regs
    :header-rows: 1
@@ -403,6 +409,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``raw_hit_latency`` and ``compressed_hit_latency`` from test_raw_hit_latency
 - ``accepted_requests_per_cycle_one_id``, ``accepted_requests_per_cycle_many_ids`` and ``accepted_requests_per_cycle_one_id_distinct_lines`` from test_throughput_mixed_one_per_cycle
 - ``hit_lines_per_two_cycles_one_id`` and ``hit_lines_per_two_cycles_many_ids`` from test_hit_every_two_cycles
+- ``single_beat_compressed_acceptance_cycles``, ``single_beat_raw_acceptance_cycles`` and ``two_beat_compressed_bandwidth_cycles`` from the three tests of the same names
 - ``init_cycles`` after every reset, and the largest numbers of outstanding fills and write-backs from the stress tests
 - ``capacity_lines_compressed``, ``capacity_lines_raw`` and ``capacity_ratio`` from test_capacity_mix
 - ``occupancy_lines``, ``flush_under_miss_stream`` and ``review_grow_compactions`` from the register and review suites

@@ -6,12 +6,15 @@ import cocotb
 
 import cover_points
 from coo_model.axi import INCR, WRAP
+from coo_model.compression import RAW_SIZE, compress
 from llc_env import LlcEnv
+from set_layout import sized_line
 from traffic import FULL_STROBES, address, mixed_line, random_line
 
 RAW_HIT_LIMIT = 10
 COMPRESSED_HIT_LIMIT = 12
 ACCEPT_SHARE = 0.98  # allowance for filling and draining the pipeline over a long run
+STREAM_READS = 1000
 
 
 async def start(dut, **options):
@@ -147,3 +150,82 @@ async def test_hit_every_two_cycles(dut):
     for shortfall in shortfalls:
         env.error(shortfall)
     await finish(env)
+
+
+# READ STREAMS WITH ARVALID HELD
+async def held_read_stream(env, rng, sizes, length):
+    """Cache 16 lines of the given stored sizes and read them in turn with one ID and ARVALID held.
+
+    Returns the reads. Their data are checked by the scoreboard.
+    """
+    lines = [address(0x70, 300 + 5 * index, index % 4) for index in range(16)]
+    for index, line in enumerate(lines):
+        size = sizes[index % len(sizes)]
+        data = sized_line(rng, size)
+        if compress(data)[0] != size:
+            raise AssertionError(f"the contents of {line:#x} do not take {size} segments")
+        env.preload(line, data)
+    await env.read_back(lines)
+    await env.cycles(50)
+    for line in lines:
+        if env.model.stored_size(line) not in sizes:
+            raise AssertionError(f"{line:#x} is stored in {env.model.stored_size(line)} segments")
+
+    first = env.cycle + 4
+    reads = []
+    for index in range(STREAM_READS):
+        line = lines[index % len(lines)]
+        offset = 32 * (index // len(lines) % 2) if length == 0 else 0
+        reads.append(env.read(line + offset, identifier=3, length=length, delay=first - env.cycle))
+    await env.wait(reads)
+    await env.cycles(20)
+    return reads
+
+
+def acceptance_cycles(reads):
+    """Cycles from the first AR handshake to the last, both counted."""
+    handshakes = [read.handshake_cycle for read in reads]
+    return max(handshakes) - min(handshakes) + 1
+
+
+@cocotb.test()
+async def test_single_beat_compressed_acceptance(dut):
+    """1,000 single-beat hits of 16 lines stored in 1 to 3 segments, read in turn with one ID and
+    ARVALID held, must be accepted at one per cycle."""
+    env, rng = await start(dut)
+    reads = await held_read_stream(env, rng, (1, 2, 3), length=0)
+    cycles = acceptance_cycles(reads)
+    env.result("single_beat_compressed_acceptance_cycles", cycles, "cycles")
+    await finish(env)
+    if cycles > STREAM_READS:
+        raise AssertionError(f"limit missed: {STREAM_READS} single-beat compressed hits accepted in {cycles} cycles,"
+                             f" limit {STREAM_READS}")
+
+
+@cocotb.test()
+async def test_single_beat_raw_acceptance(dut):
+    """The stream of test_single_beat_compressed_acceptance on raw lines."""
+    env, rng = await start(dut)
+    reads = await held_read_stream(env, rng, (RAW_SIZE,), length=0)
+    cycles = acceptance_cycles(reads)
+    env.result("single_beat_raw_acceptance_cycles", cycles, "cycles")
+    await finish(env)
+    if cycles > STREAM_READS:
+        raise AssertionError(f"limit missed: {STREAM_READS} single-beat raw hits accepted in {cycles} cycles,"
+                             f" limit {STREAM_READS}")
+
+
+@cocotb.test()
+async def test_two_beat_compressed_bandwidth(dut):
+    """The stream of test_single_beat_compressed_acceptance with full-line reads, which R limits to one
+    line every two cycles, so it measures the hit bandwidth of compressed lines."""
+    env, rng = await start(dut)
+    reads = await held_read_stream(env, rng, (1, 2, 3), length=1)
+    accepted = acceptance_cycles(reads)
+    cycles = max(read.done_cycle for read in reads) - min(read.first_beat_cycle for read in reads) + 1
+    env.log.info("%d full-line compressed hits accepted in %d cycles", STREAM_READS, accepted)
+    env.result("two_beat_compressed_bandwidth_cycles", cycles, "cycles")
+    await finish(env)
+    if cycles > 2 * STREAM_READS:
+        raise AssertionError(f"limit missed: {STREAM_READS} full-line compressed hits returned in {cycles} cycles,"
+                             f" limit {2 * STREAM_READS}")
