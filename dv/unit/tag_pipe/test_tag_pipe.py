@@ -13,7 +13,7 @@ SETS = 1024
 SOURCES = 5
 ENGINE_PORT, COMMIT_PORT, MSHR_PORT, MAINT_PORT, FRONT_PORT = range(SOURCES)
 
-OP_FIELDS = [("kind", 4), ("src", 3), ("tag_id", 6), ("rslot", 3), ("axi_id", 8), ("addr", 34),
+OP_FIELDS = [("kind", 4), ("src", 3), ("tag_id", 6), ("rslot", 4), ("axi_id", 8), ("addr", 34),
              ("size", 3), ("data", 512), ("strb", 64), ("dirty", 1), ("flush", 1), ("way", 3),
              ("evict_mode", 2), ("orig_kind", 4)]
 RES_FIELDS = [("valid", 1), ("src", 3), ("kind", 4), ("tag_id", 6), ("res", 3), ("reason", 4),
@@ -184,7 +184,7 @@ def check(model, record):
 
 def front_op(bench, kind, addr, size=0, tag_id=0, axi_id=0):
     return dict(kind=OP[kind], src=SRC["FRONT"], addr=addr, size=size, tag_id=tag_id,
-                rslot=tag_id % 8, axi_id=axi_id, data=random_payload(bench.rng, size))
+                rslot=tag_id % 16, axi_id=axi_id, data=random_payload(bench.rng, size))
 
 
 @cocotb.test()
