@@ -17,6 +17,8 @@ module tb_tag_pipe
     input  set_idx_t                    resv_set,
     input  logic                        mshr_release,       // frees MSHR mshr_release_idx
     input  logic       [MSHR_IDX_W-1:0] mshr_release_idx,
+    input  logic                        wb_b_valid,         // frees write-back entry wb_b_idx
+    input  logic       [  WB_IDX_W-1:0] wb_b_idx,
     output res_t                        res,
     output set_tags_t                   res_tags,
     output free_map_t                   res_free,
@@ -130,19 +132,31 @@ module tb_tag_pipe
   assign mshr_alloc_idx = mshr.alloc_idx;
 
   // WRITE-BACK BUFFER STUB
-  logic [WB_IDX_W-1:0] wb_next;
+  // Entries are taken lowest first, as in the buffer, and freed by the testbench's B responses.
+  logic [WB_SLOTS-1:0] wb_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wb_next <= '0;
-    end else if (wb.alloc_valid) begin
-      wb_next <= wb_next + WB_IDX_W'(1);
+      wb_busy <= '0;
+    end else begin
+      if (wb_b_valid) begin
+        wb_busy[wb_b_idx] <= 1'b0;
+      end
+      if (wb.alloc_valid && wb.free_valid) begin
+        wb_busy[wb.free_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    wb.free_idx = '0;
+    for (int i = WB_SLOTS - 1; i >= 0; i--) begin
+      if (!wb_busy[i]) wb.free_idx = WB_IDX_W'(i);
     end
   end
 
   assign wb.pool_avail = pool_avail;
-  assign wb.free_valid = 1'b1;
-  assign wb.free_idx = wb_next;
+  assign wb.free_valid = ~&wb_busy;
   assign wb_alloc_valid = wb.alloc_valid;
   assign wb_alloc_addr = wb.alloc_addr;
   assign wb_alloc_use_resv = wb.alloc_use_resv;

@@ -11,6 +11,7 @@ from tag_model import DST, EVICT_MODE, OP, RES, RSN, SRC, TagModel, addr_set, ma
 
 SETS = 1024
 SOURCES = 5
+WB_SLOTS = 16
 ENGINE_PORT, COMMIT_PORT, MSHR_PORT, MAINT_PORT, FRONT_PORT = range(SOURCES)
 
 OP_FIELDS = [("kind", 4), ("src", 3), ("tag_id", 6), ("rslot", 4), ("axi_id", 8), ("addr", 34),
@@ -59,6 +60,14 @@ class Bench:
         self.pool_avail = 16
         self.lock = None           # set locked by the engine, driven from the next cycle
         self.in_reset = False
+        # Write-back entries as the buffer stub holds them, each freed by a B response 1 to
+        # b_latency cycles after its allocation, one B per cycle.
+        self.b_rng = random.Random(cocotb.RANDOM_SEED + seed_offset + 100)
+        self.b_latency = 5
+        self.wb_due = {}           # busy entry: cycle its B may come
+        self.wb_entry_errors = []
+        self.wb_moved_in_stall = 0
+        self.held_wb = None        # write-back access stalled in the last cycle
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -81,6 +90,8 @@ class Bench:
         dut.resv_set.value = 0
         dut.mshr_release.value = 0
         dut.mshr_release_idx.value = 0
+        dut.wb_b_valid.value = 0
+        dut.wb_b_idx.value = 0
 
     async def wait_init(self, limit=1100):
         for _ in range(limit):
@@ -112,6 +123,10 @@ class Bench:
             dut.rst_n.value = 0
         dut.mshr_release.value = int(release is not None)
         dut.mshr_release_idx.value = release or 0
+        due = sorted(entry for entry, cycle in self.wb_due.items() if cycle <= self.cycle)
+        b_entry = self.b_rng.choice(due) if due and not self.in_reset else None
+        dut.wb_b_valid.value = int(b_entry is not None)
+        dut.wb_b_idx.value = b_entry or 0
 
         await ReadOnly()
         ready = int(dut.src_ready.value)
@@ -122,10 +137,30 @@ class Bench:
                 assert valid >> port & 1, f"port {port} ready without valid"
                 self.in_flight.append((self.queues[port].popleft(), self.cycle))
 
-        if int(dut.fg_valid.value) and not (int(dut.fg_stall.value)):
-            self.accesses.append(unpack(FG_FIELDS, int(dut.fg_req.value)))
+        # A write-back access must name the entry that the buffer allocates in the cycle it
+        # completes, the lowest free one, even when a B response moved that entry while it stalled.
+        free = [entry for entry in range(WB_SLOTS) if entry not in self.wb_due]
+        access = None
+        if int(dut.fg_valid.value):
+            access = unpack(FG_FIELDS, int(dut.fg_req.value))
+        held, self.held_wb = self.held_wb, None
+        if access and access["dst"] == DST["WB"]:
+            if held is not None and access["dst_idx"] != held:
+                self.wb_moved_in_stall += 1
+            if int(dut.fg_stall.value):
+                self.held_wb = access["dst_idx"]
+            elif not free or access["dst_idx"] != free[0] or not int(dut.wb_alloc_valid.value):
+                self.wb_entry_errors.append((self.cycle, access["dst_idx"], free[:1]))
+        if access and not int(dut.fg_stall.value):
+            self.accesses.append(access)
         if int(dut.wb_alloc_valid.value):
             self.wb_allocs.append((int(dut.wb_alloc_addr.value), int(dut.wb_alloc_use_resv.value)))
+        if b_entry is not None:
+            del self.wb_due[b_entry]
+        if int(dut.wb_alloc_valid.value) and free:
+            self.wb_due[free[0]] = self.cycle + self.b_rng.randint(1, self.b_latency)
+        if self.in_reset:
+            self.wb_due.clear()
         if int(dut.mshr_alloc_valid.value):
             self.mshr_allocs.append((int(dut.mshr_alloc_new.value), int(dut.mshr_alloc_idx.value)))
 
@@ -480,3 +515,42 @@ async def test_pool_rotation_and_reset(dut):
     bench.in_flight.clear()
     await bench.step()
     assert turn(dut) is None, f"turn {turn(dut)} kept through reset"
+
+
+@cocotb.test()
+async def test_victim_stall_wb_entry(dut):
+    """Victim reads stalled by the data array while B responses free lower write-back entries.
+
+    Every other field of a stalled access must stay, and each victim read must name the entry that
+    is allocated in the cycle it completes.
+    """
+    bench = Bench(dut, 7)
+    await bench.start()
+    await bench.wait_init()
+    bench.stall_rate = 0.5
+    model = TagModel()
+    rng = bench.rng
+    sets = [610, 611]
+    for round_ in range(6):
+        # INSTALLs of new super-blocks evict dirty ones once the sets are full, and writes to the
+        # other lines make the new ones dirty in turn.
+        for tag in range(8 * round_, 8 * round_ + 8):
+            for set_index in sets:
+                size = rng.choice([1, 2, 3, 4])
+                bench.queues[MSHR_PORT].append(dict(
+                    kind=OP["INSTALL"], src=SRC["MSHR"], tag_id=tag % 32, addr=make_addr(tag, set_index, 0),
+                    size=size, data=random_payload(rng, size), dirty=1))
+        await bench.drain(3000)
+        for tag in range(8 * round_, 8 * round_ + 8):
+            for set_index in sets:
+                for line in range(1, 4):
+                    addr = make_addr(tag, set_index, line)
+                    bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", addr, size=rng.choice([1, 2]),
+                                                             tag_id=tag))
+        await bench.drain(3000)
+        for record in bench.resolutions:
+            check(model, record)
+        bench.resolutions.clear()
+    assert not bench.wb_entry_errors, f"write-back accesses to the wrong entry: {bench.wb_entry_errors[:4]}"
+    assert bench.wb_moved_in_stall, "no victim read met a B response while it was stalled"
+    dut._log.info("%d stalled victim reads moved to a lower entry", bench.wb_moved_in_stall)
