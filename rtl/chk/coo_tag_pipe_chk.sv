@@ -30,6 +30,7 @@ module coo_tag_pipe_chk
     input logic      [     WAY_W-1:0] maint_way,
     input logic                       maint_flush,
     input logic                       wb_alloc_valid,
+    input logic      [  WB_IDX_W-1:0] wb_free_idx,
     input logic                       pool_grant,
     input logic      [ POOL_ID_W-1:0] pool_grant_id,
     input logic      [  POOL_IDS-1:0] pool_waiters,
@@ -133,9 +134,27 @@ module coo_tag_pipe_chk
   else $error("%0d ops accepted and unresolved, %0d in the pipeline", outstanding, in_flight);
 
   // FOREGROUND HOLD
+  // A victim read or pass-through write names the lowest free write-back entry of the cycle it
+  // completes in, and a B response can free a lower one while it is stalled. Its index is
+  // therefore held only to that rule, and every other field stays.
+  fg_req_t fg_held_fields;
+
+  always_comb begin
+    fg_held_fields = fg_req;
+    if (fg_req.dst == DST_WB) begin
+      fg_held_fields.dst_idx = '0;
+    end
+  end
+
   a_fg_held :
-  assert property (fg_valid && fg_stall |=> fg_valid && $stable(fg_req))
+  assert property (fg_valid && fg_stall |=> fg_valid && $stable(fg_held_fields))
   else $error("foreground access changed while it was held");
+
+  a_fg_wb_entry :
+  assert property (fg_valid && !fg_stall && fg_req.dst == DST_WB
+      |-> wb_alloc_valid && fg_req.dst_idx == TAG_ID_W'(wb_free_idx))
+  else $error("write-back access names entry %0d while entry %0d is allocated", fg_req.dst_idx,
+              wb_free_idx);
 
   // MSHR ALLOCATION
   always_ff @(posedge clk) begin
@@ -313,6 +332,7 @@ bind coo_tag_pipe coo_tag_pipe_chk u_tag_pipe_chk (
     .maint_way       (t4_op.way),
     .maint_flush     (t4_op.flush),
     .wb_alloc_valid  (wb.alloc_valid),
+    .wb_free_idx     (wb.free_idx),
     .pool_grant      (advance && t3_valid && t3_retire.pool_need != '0),
     .pool_grant_id   (coo_tp_pkg::pool_id(t3_op.src, t3_op.tag_id)),
     .pool_waiters    (pool_waiters),

@@ -121,6 +121,25 @@ module coo_wb_buf_chk
   assert property (victim_wb |-> valid_q[WB_IDX_W'(victim_idx)] && !loaded_q[WB_IDX_W'(victim_idx)])
   else $error("victim data for entry %0d, which does not wait for data", victim_idx);
 
+  // The data array and the decompressor keep their order, so victim data reach the entries in
+  // the order of allocation.
+  logic victim_older_waiting;
+
+  always_comb begin
+    victim_older_waiting = 1'b0;
+    for (int j = 0; j < WB_SLOTS; j++) begin
+      if (valid_q[j] && !loaded_q[j] && j != int'(WB_IDX_W'(victim_idx)) && $signed(
+              age_q[j] - age_q[WB_IDX_W'(victim_idx)]
+          ) < 0) begin
+        victim_older_waiting = 1'b1;
+      end
+    end
+  end
+
+  a_victim_order :
+  assert property (victim_wb |-> !victim_older_waiting)
+  else $error("victim data for entry %0d while an older entry waits for its data", victim_idx);
+
   // DOWNSTREAM
   a_req_stable :
   assert property (req_valid && !req_ready |=> req_valid && $stable({req_id, req_addr, req_data}))
