@@ -174,7 +174,7 @@ With allocation disabled, a write that misses is not stored. Its payload goes to
 Credits
 -------
 
-A read reserves one of 8 R slots, and a partial write one of 4 commit queue entries, before it issues. A write keeps its request table entry, which is its B slot, from AW acceptance until its B handshake, through every replay. MSHR answers and error responses that wait for an R slot are served before new reads issue.
+A read reserves one of 16 R slots, and a partial write one of 4 commit queue entries, before it issues. A write keeps its request table entry, which is its B slot, from AW acceptance until its B handshake, through every replay. MSHR answers and error responses that wait for an R slot are served before new reads issue.
 
 A read frees its request table entry when its answer takes an R slot, which is before its last beat is taken, so the table alone does not bound the requests held while R is stalled. The intake therefore counts every accepted request, unsupported ones included, from its AR or AW handshake to the handshake of its last R beat or of its B response. The next count is formed from the handshakes of the current cycle, and the ready registers are loaded from it:
 
@@ -215,7 +215,7 @@ The table, the W buffer, the W order queue and the request count form their next
 R return
 ~~~~~~~~
 
-Reads drain from the 8 R slots in reservation order, one beat at a time, through the R output register. The register holds its beat on the port until RREADY and takes the next one in the cycle the beat leaves. The next beat comes from one of three places:
+Reads drain from the 16 R slots in reservation order, one beat at a time, through the R output register. The register holds its beat on the port until RREADY and takes the next one in the cycle the beat leaves. The next beat comes from one of three places:
 
 - the head slot's stored line, when that slot is filled,
 - a line from the decompressor bypass or the decompressor output that fills the head slot in this cycle, which is also written into the slot,
@@ -224,6 +224,8 @@ Reads drain from the 8 R slots in reservation order, one beat at a time, through
 A hit's line thus reaches RVALID in the cycle after it arrives, as it would from a filled slot, and the register adds no cycle to a hit. The second beat of a line always comes from the slot, so the two beats go out in consecutive cycles while RREADY is high, and back-to-back lines go out at one line every two cycles.
 
 The head slot is freed when its last beat is loaded, not when that beat is taken, so the register does not cost a slot. A single-beat answer that goes straight to the register never takes its slot. A voided slot at the head is dropped in one cycle without a load. An error response loads zero data, and a half-line read starts with the half of its address.
+
+A hit holds its slot from issue selection (cycle 1 of the read hit timing) until its last beat is loaded, and the free flag is registered, so the slot can be reserved again 8 cycles after a raw single-beat hit took it and 10 cycles after a compressed one did. Single-beat hits at one per cycle therefore need 8 slots when the lines are raw and 10 when they are compressed. We keep 16, a power of two, so the ring pointers wrap without extra logic and a stream of hits has slots to spare after a lost pipeline cycle.
 
 Memories
 --------
@@ -273,6 +275,8 @@ The 64 macros of a bank are spread over about 1.2 mm in layout, so nothing is de
 In the access cycle every macro input is one of these registers, behind a 2:1 select whose select is itself a register. The grant (``bg.grant``) and the stall (``fg.stall``) are registers too, and each belongs to the request of its own cycle.
 
 The foreground request of the next cycle is the current T4 access while T4 holds (stall, write-back wait or further victims, with the victim read in this cycle taken off), and the T3 access when T4 advances. A victim read is announced before the tag pipeline knows that a write-back entry will be free. If none is free, the sub-arrays are read and nothing returns. Every other access reaches the macros as announced, which the checker asserts.
+
+A stalled access is presented again in the next cycle with every field unchanged, except the write-back index of a victim read or a pass-through write. That index is always the write-back buffer's lowest free entry in the current cycle, and a B response can free a lower entry while the access is stalled, so the index may move to it. The data array takes the index only in the cycle the access completes, and the tag pipeline allocates the write-back entry in that same cycle, so the read return carries the index of the allocated entry. Nothing else allocates write-back entries while T4 holds, so the entry the access first named stays free and the access stays valid. ``coo_tag_pipe_chk`` asserts the hold of the other fields (``a_fg_held``) and the index at completion (``a_fg_wb_entry``), and ``coo_wb_buf_chk`` asserts that victim data reach the entries in the order of their allocation (``a_victim_order``).
 
 The background set does not change during a pass, so the controller uses ``bg.set`` for the next request as well. The set buffer gives the write data of the next row as the row will hold it after the current cycle, including a segment packed or read in this cycle.
 
@@ -426,7 +430,7 @@ A hit in another set is delayed by the pipeline slots that the compaction takes 
    * - Total
      - 5, or 6 when a stall moves the CCOMMIT's T4
 
-Without requests to the set in flight the sum is 3, and the stream of ``test_lock_shared_subarray_other_sets`` took 2 cycles more than without the compaction (``make test-top_bounds``). With requests to the set in every cycle up to the LOCK, ``test_lock_stream_with_own_set_in_flight`` measured 7 cycles, 2 more than the parts above account for, and the 2 were not traced. Both exceed the specification's 2 cycles, which is a known issue. Meeting the limit needs the LOCK to take no slot of its own (the handed-off operation could lock the set in its T4) and a cycle without foreground access for the write pass's forced row as well.
+Without requests to the set in flight the sum is 3. The stream of ``test_lock_shared_subarray_other_sets``, which also sends four requests to the set, took 4 cycles more than without the compaction, and the sweep of ``test_lock_rows_still_needed`` took 3 (``make test-top_bounds``). With requests to the set in every cycle up to the LOCK, ``test_lock_stream_with_own_set_in_flight`` measured 7 cycles, 2 more than the parts above account for, and the 2 were not traced. All three exceed the specification's 2 cycles, which is a known issue. Meeting the limit needs the LOCK to take no slot of its own (the handed-off operation could lock the set in its T4) and a cycle without foreground access for the write pass's forced row as well.
 
 Own set
 ~~~~~~~

@@ -272,6 +272,8 @@ The tag pipeline's unit testbench drives the five sources directly, with stubs f
      - An INSTALL that finds no run is replayed as engine busy with the pool empty. A flush refused for the pool takes the turn, a single-line EVICT that would fit is refused behind it, a read miss to the set passes, the turn survives a lock replay, and it passes to the engine when the flush is granted
    * - test_pool_rotation_and_reset
      - The turn goes to the waiters in rotation order after the last holder, and a reset in the middle leaves no turn
+   * - test_victim_stall_wb_entry
+     - INSTALLs of dirty super-blocks into two full sets, with half of the data accesses stalled and every write-back entry freed 1 to 5 cycles after its allocation, match the model. A stalled victim read keeps every field but its write-back index, which may move to a lower entry freed in the meantime, and each victim read names the entry allocated in the cycle it completes. The test fails unless some stalled victim read moved
 
 The other unit suites each drive one unit with its checker bound.
 
@@ -431,7 +433,7 @@ Limits
 - The specification does not say where a run is placed. The compaction tests build their sets line by line from an empty set and predict the layout with first-fit placement, the lowest free run first, which is the allocator the requirements ask for. A test that needs a compaction checks that the prediction forces one whatever the placement of the growing line's own old run. Only test_compaction_counters fails on a count that differs from the prediction, and the other tests report it.
 - A hit's wait on a compacting set is counted from the first cycle its AR is offered, so a wait for ARREADY counts as well. In our runs a hit offered with the growing write or one cycle later reached the set before it was locked, so the followers every 3 cycles are what meet the lock.
 - test_compaction_under_hit_stream spreads its hits to other sets over many sets, the sets 64, 128, 256 and 512 apart from the compacting one included. The top_bounds lock tests aim at the sets whose rows share sub-arrays with the compacting set, as the section Organization of the specification gives them.
-- A stream of single-beat hits offered at one per cycle is accepted at that rate, but its latency grows by about one cycle every 8 hits without any compaction (15 cycles over unloaded after 92 hits). The specification bounds latency only for an otherwise idle slice, so the lock tests compare each hit to another set with its counterpart in the same stream with a write that needs no compaction, and report the latency over unloaded as well. Hits to the locked set are replayed and retried, and each retry takes a pipeline slot from the stream, which is part of what the comparison counts.
+- A stream of single-beat hits offered at one per cycle is accepted at that rate, but its hits are not all as fast as on an idle slice. In the lock tests of ``top_bounds`` the stream without any compaction was up to 3 cycles over unloaded. The specification bounds latency only for an otherwise idle slice, so the lock tests compare each hit to another set with its counterpart in the same stream with a write that needs no compaction, and report the latency over unloaded as well. Hits to the locked set are replayed and retried, and each retry takes a pipeline slot from the stream, which is part of what the comparison counts.
 - The order of a fill error and a write-back error in the log is checked only when their responses are apart by more than the fill's two beats, because the specification does not say which beat of a fill carries its error. Inside that window either order is accepted.
 - Failing tests are listed with their reason in ``dv/known_issues.txt``.
 - The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
