@@ -13,7 +13,8 @@ The testbench runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_llc`
 - A downstream monitor checks the fill and write-back forms, the uniqueness of ARID and AWID among outstanding transfers, that no fill of a line is issued while its write-back awaits B, that no line has two write-backs open, the outstanding limits (12 fills, 16 write-backs) and that RREADY and BREADY stay high. It also counts fills and write-backs per line, and records when each fill is issued and ends, any fill of a line issued while another fill of it is open, when each write-back is offered, when its W beats and its B complete, and the cycles of error responses. The random and pool suites fail on an overlapping fill.
 - The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses. The master expects PSLVERR exactly where the register model predicts it.
 - Back-pressure comes from pause generators on all five upstream channels (VALID gaps on AW, W and AR, READY gaps on R and B) and on all five channels of the memory model. A test can also hold a downstream channel completely and release it later.
-- A watchdog fails the test when any request has been presented for longer than its bound (4,000 cycles unless the test sets another) without its last response. It is checked every 16 cycles and stops the test at the next cycle the test waits, so a hang fails within the bound plus 16 cycles.
+- A test can give the memory a response latency instead, drawn for every burst from a range: R data a number of cycles after the fill's AR and B a number of cycles after the write-back's last W beat. Bursts with shorter draws overtake older ones.
+- A watchdog fails the test when any request has been presented for longer than its bound (4,000 cycles unless the test sets another) without its last response. It is checked every 16 cycles and stops the test at the next cycle the test waits, so a hang fails within the bound plus 16 cycles. Its message names the stuck requests and gives the cycle of the last response and the fills, write-backs and memory responses still open, which tells a stopped slice from a slow memory.
 - Every top-level suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed.
 
 Reference model
@@ -102,6 +103,16 @@ Most tests end by reading back the lines they touched and comparing them with th
      - 64 misses and partial writes to sets full of dirty lines. Fill data and write-back responses are held first, then fill data are released so that evictions fill the write-back side, and finally everything drains under back-pressure on both ports
    * - test_evict_dirty_sblock_sibling_hit
      - A dirty super-block is evicted by a miss while a hit to a sibling line arrives 4 cycles before to 4 cycles after it
+
+.. list-table:: top_checkers
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_fg_held_adjacent_sets
+     - Full-line and strobed two-beat writes and full-line reads (30%) to 11 super-blocks in each of the adjacent sets 825 and 826, which share sub-arrays, with 256 IDs and up to 64 requests pending, offered back to back. Memory answers R and B 1 to 5 cycles after AR and the last W beat. No checker may fire, and every line is read back
+
+A checker that fires makes the simulator exit nonzero, which the suite runner reports as ``simulator-exit`` for the whole suite and not for the test that was running. Tests aimed at one checker are therefore kept in this suite.
 
 .. list-table:: top_perf
    :header-rows: 1
@@ -404,7 +415,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool`` and ``top_ports``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool``, ``top_ports`` and ``top_checkers``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 Measured figures are printed as ``RESULT name value unit`` lines in the suite log (``build/test/<suite>/sim.log``):
 
@@ -436,7 +447,7 @@ Limits
 - A stream of single-beat hits offered at one per cycle is accepted at that rate, but its hits are not all as fast as on an idle slice. In the lock tests of ``top_bounds`` the stream without any compaction was up to 3 cycles over unloaded. The specification bounds latency only for an otherwise idle slice, so the lock tests compare each hit to another set with its counterpart in the same stream with a write that needs no compaction, and report the latency over unloaded as well. Hits to the locked set are replayed and retried, and each retry takes a pipeline slot from the stream, which is part of what the comparison counts.
 - The order of a fill error and a write-back error in the log is checked only when their responses are apart by more than the fill's two beats, because the specification does not say which beat of a fill carries its error. Inside that window either order is accepted.
 - Failing tests are listed with their reason in ``dv/known_issues.txt``.
-- The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
+- The memory model takes one read burst and one write burst at a time and answers each at once, unless the test gives it a latency. Its address queues are deepened to 64 reads and 32 writes. Apart from the latency ranges, long memory latency is imitated by holding and pausing its channels.
 - Write-back data are compared as they leave the slice only in test_writeback_w_throttled, where no line is written again after it is stored. Elsewhere lost or stale write-backs show up in the read-back at the end of each test, and in the memory checks after a clean or flush.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.
 - The specification does not say which way a new super-block takes while several are free, or whether a clean changes a re-reference value. The replacement test learns the ways by cleaning each one once, and assumes that a clean leaves the values alone.
