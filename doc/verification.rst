@@ -106,6 +106,16 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - test_write_stream_slow_writeback
      - Only writes, 45% full-line and 55% two-beat with random strobes, to 11 super-blocks in each of sets 825 and 862, with 256 IDs and up to 64 requests pending, offered back to back. Memory answers R 1 to 80 cycles after AR and B 1 to 300 cycles after the last W beat. Every request must be answered within a watchdog of 12,000 cycles, and every line is read back
 
+.. list-table:: top_checkers
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_fg_held_adjacent_sets
+     - Full-line and strobed two-beat writes and full-line reads (30%) to 11 super-blocks in each of the adjacent sets 825 and 826, which share sub-arrays, with 256 IDs and up to 64 requests pending, offered back to back. Memory answers R and B 1 to 5 cycles after AR and the last W beat. No checker may fire, and every line is read back
+
+A checker that fires makes the simulator exit nonzero, which the suite runner reports as ``simulator-exit`` for the whole suite and not for the test that was running. Tests aimed at one checker are therefore kept in this suite.
+
 .. list-table:: top_perf
    :header-rows: 1
 
@@ -118,7 +128,7 @@ Most tests end by reading back the lines they touched and comparing them with th
    * - test_hit_every_two_cycles
      - 1,000 full-line read hits with RREADY high return one line every two cycles
    * - test_single_beat_compressed_acceptance
-     - 16 lines stored in 1 to 3 segments (sizes from the model's encoder) are read in turn by 1,000 single-beat hits with one ID and ARVALID held. They must be accepted in 1,000 cycles, first to last AR handshake. It fails and is listed as a known issue
+     - 16 lines stored in 1 to 3 segments (sizes from the model's encoder) are read in turn by 1,000 single-beat hits with one ID and ARVALID held. They must be accepted in 1,000 cycles, first to last AR handshake
    * - test_single_beat_raw_acceptance
      - The same stream on raw lines, accepted in 1,000 cycles
    * - test_two_beat_compressed_bandwidth
@@ -277,6 +287,8 @@ The tag pipeline's unit testbench drives the five sources directly, with stubs f
      - An INSTALL that finds no run is replayed as engine busy with the pool empty. A flush refused for the pool takes the turn, a single-line EVICT that would fit is refused behind it, a read miss to the set passes, the turn survives a lock replay, and it passes to the engine when the flush is granted
    * - test_pool_rotation_and_reset
      - The turn goes to the waiters in rotation order after the last holder, and a reset in the middle leaves no turn
+   * - test_victim_stall_wb_entry
+     - INSTALLs of dirty super-blocks into two full sets, with half of the data accesses stalled and every write-back entry freed 1 to 5 cycles after its allocation, match the model. A stalled victim read keeps every field but its write-back index, which may move to a lower entry freed in the meantime, and each victim read names the entry allocated in the cycle it completes. The test fails unless some stalled victim read moved
 
 The other unit suites each drive one unit with its checker bound.
 
@@ -407,7 +419,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool`` and ``top_ports``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool``, ``top_ports`` and ``top_checkers``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 A suite passes when every test passes or fails only on a known issue. The environment fails a test with the number of its errors on the first line of the failure message and each error on a line of its own, at most 200 of them. A missed limit is one error that begins with ``limit missed:`` and gives the figure and the limit. ``dv/known_issues.txt`` lists each known issue as the test's name and its reason, followed by ``excuse:`` lines, each a regular expression that must match a whole error line. A listed test fails the suite when any of its errors matches no excuse, when its failure does not list its errors (an exception, or more than 200 errors) and when its entry has no excuse. A listed test that passes is reported by the suite and in the summary of ``make test``, so that its entry can be removed. Mutant m079 checks that the read-back of a listed test still fails the suite (see the mutant notes, section Known-issue row).
 
@@ -439,9 +451,9 @@ Limits
 - The compaction tests build their sets line by line from an empty set and predict the layout with the placement rules of the specification (section Organization). A test that needs a compaction checks that the prediction forces one whatever the placement of the growing line's own old run. Only test_compaction_counters fails on a count that differs from the prediction, and the other tests report it.
 - A hit's wait on a compacting set is counted from the first cycle its AR is offered, so a wait for ARREADY counts as well. In our runs a hit offered with the growing write or one cycle later reached the set before it was locked, so the followers every 3 cycles are what meet the lock.
 - test_compaction_under_hit_stream spreads its hits to other sets over many sets, the sets 64, 128, 256 and 512 apart from the compacting one included. The top_bounds lock tests aim at the sets whose rows share sub-arrays with the compacting set, as the section Organization of the specification gives them.
-- A stream of single-beat hits offered at one per cycle is accepted at that rate, but its latency grows by about one cycle every 8 hits without any compaction (15 cycles over unloaded after 92 hits). The specification bounds latency only for an otherwise idle slice, so the lock tests compare each hit to another set with its counterpart in the same stream with a write that needs no compaction, and report the latency over unloaded as well. Hits to the locked set are replayed and retried, and each retry takes a pipeline slot from the stream, which is part of what the comparison counts.
+- A stream of single-beat hits offered at one per cycle is accepted at that rate, but its hits are not all as fast as on an idle slice. In the lock tests of ``top_bounds`` the stream without any compaction was up to 3 cycles over unloaded. The specification bounds latency only for an otherwise idle slice, so the lock tests compare each hit to another set with its counterpart in the same stream with a write that needs no compaction, and report the latency over unloaded as well. Hits to the locked set are replayed and retried, and each retry takes a pipeline slot from the stream, which is part of what the comparison counts.
 - The order of a fill error and a write-back error in the log is checked only when their responses are apart by more than the fill's two beats, because the specification does not say which beat of a fill carries its error. Inside that window either order is accepted.
-- The memory model serves one read burst and one write burst at a time and has no fixed latency. Its address queues are deepened to 64 reads and 32 writes, and long memory latency is imitated by holding and pausing its channels.
+- The memory model takes one read burst and one write burst at a time and answers each at once, unless the test gives it a latency. Its address queues are deepened to 64 reads and 32 writes. Apart from the latency ranges, long memory latency is imitated by holding and pausing its channels.
 - Write-back data are compared as they leave the slice only in test_writeback_w_throttled, where no line is written again after it is stored. Elsewhere lost or stale write-backs show up in the read-back at the end of each test, and in the memory checks after a clean or flush.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.
 - The specification does not say whether a clean changes a re-reference value. The replacement test learns the ways by cleaning each one once, and assumes that a clean leaves the values alone.
