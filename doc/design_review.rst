@@ -266,8 +266,8 @@ The limits that release 1.0 missed, the eviction pool's wait in cycles and the l
    * - W3
      - Hits at one per cycle to the sets that share row 15's sub-array take 3 cycles more than without the compaction. The trace shows no replay of hits to the locked set. The stream loses the LOCK's and the CCOMMIT's slots and a forced row in each pass
      - target missed
-     - Fixed for this stream. The CCOMMIT is sent when every bank has 6 rows left to read, so its T4, which makes no data access, meets the read pass's last rows. The stream takes 2 cycles more. Making the last rows wait for the CCOMMIT instead lengthened the lock to 42 cycles against its bound of 40 in compactor::test_compact_worst_traffic, so that variant was dropped
-     - top_bounds::test_lock_shared_subarray_other_sets
+     - Open, a known issue. The CCOMMIT is sent when every bank has 6 rows left to read, so its T4, which makes no data access, meets the read pass's last rows. Making the last rows wait for the CCOMMIT instead lengthened the lock to 42 cycles against its bound of 40 in compactor::test_compact_worst_traffic, so that variant was dropped. With 16 R slots (H2) the stream without the compaction runs at one per cycle, and the stream with it takes 4 cycles more, and 3 more when it sweeps the set's sub-arrays
+     - top_bounds::test_lock_shared_subarray_other_sets, top_bounds::test_lock_rows_still_needed
    * - W4
      - The same stream with requests to the compacting set in flight when the LOCK is decided
      - target missed
@@ -298,6 +298,46 @@ The limits that release 1.0 missed, the eviction pool's wait in cycles and the l
      - process
      - Removed from the CI section of the verification document
      - none
+
+Write hang, read rate and lock wait
+----------------------------------
+
+Top-level traffic found the first four cases below after release 1.0, and the fifth was found by reading the layout flow. Each fix was worked through with the failing test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Writes to two sets with slow B responses. A full-line write in the front end holds the engine turn while four merged partial writes in the commit queue, each needing the engine, retry whenever the engine is idle. Commits to one set allocate and hold the next operation in T1, so T0 takes an operation only every two or three cycles, and a commit takes each of them. The turn's holder never reaches T0, and the pool turn waits behind it
+     - hang
+     - Fixed. Every source that holds an engine claim waits for its own turn before it retries an engine-busy replay, so no source ranked above the turn's holder at T0 can keep it out. The commit queue and the request table read the wait from a register
+     - top_stress::test_write_stream_slow_writeback, coo_compactor_chk (a_retry_outside_turn)
+   * - H2
+     - Single-beat hits of compressed lines hold an R slot for about 10 cycles, so 8 slots accept 0.8 hits per cycle
+     - target missed
+     - Fixed. The front end has 16 R slots
+     - top_perf::test_single_beat_compressed_acceptance
+   * - H3
+     - 52 requests woken by the compaction of a set of 2-segment lines wait up to 52 cycles beyond the same stream without it, because each woken operation of the set that allocates holds the next one in T1 for two cycles
+     - target missed
+     - Improved, open for some mixes. The held requests are released before the lock ends, so that they reach T2 as the tag pipeline stops replaying the set. The worst measured wait is 45 cycles, and the sum of parts (Cooma-LLC microarchitecture, section Own set) is 49 behind three woken operations that allocate
+     - top_bounds::test_lock_woken_requests_of_every_kind
+   * - H4
+     - An INSTALL's victim read is stalled by a forced background row, and a B response frees a write-back entry in that cycle, so the stalled access names another entry and ``a_fg_held`` fires. No data went astray
+     - checker false alarm
+     - Fixed in the checker. ``a_fg_held`` leaves out the entry index of a stalled write-back access, ``a_fg_wb_entry`` checks that a completed one names the entry allocated in its cycle, and ``a_victim_order`` checks that victim data reach their entries in allocation order
+     - top_checkers::test_fg_held_adjacent_sets, tag_pipe::test_victim_stall_wb_entry
+   * - H5
+     - The false path on ``rst_n`` set after synthesis stays in force through the whole unit layout, because the step that was to take it back writes no constraints file
+     - sign-off gap
+     - Fixed. The exception is taken back before the clock tree, whose step writes the constraints for every later step, and the final checks report and check the reset paths at both corners
+     - ``make pnr``
 
 Model findings
 --------------
