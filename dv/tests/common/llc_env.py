@@ -516,6 +516,13 @@ class LlcEnv(EnvBase):
         self.ram.write_if._write = failing_above(self.ram.write_if._write, min(error_base, writeback_error_base))
         # The memory model answers one burst at a time, so a mark set by a beat belongs to the next response.
         read_marks, write_marks = [], []
+        self.memory_latency = {"r": None, "b": None}
+        self._late = {"r": [], "b": []}
+        self._late_send = {}
+        self._late_sender = None
+        self._late_order = itertools.count()
+        self._delay_responses(self.ram.read_if.r_channel, "r")
+        self._delay_responses(self.ram.write_if.b_channel, "b")
         self.ram.read_if._read = marking(self.ram.read_if._read, read_marks)
         self.ram.write_if._write = marking(self.ram.write_if._write, write_marks)
         decode_errors(self.ram.read_if.r_channel, "rresp", read_marks)
@@ -580,14 +587,28 @@ class LlcEnv(EnvBase):
     def _watch(self, cycle):
         if cycle % 16:
             return
+        stuck = []
         for transaction in self.upstream.pending:
             if transaction.watch_from is None:
                 transaction.watch_from = transaction.start_cycle
             if transaction.watch_from is not None and cycle - transaction.watch_from > self.watchdog:
-                self.error(f"cycle {cycle}: watchdog, {transaction.describe()} presented in cycle"
-                           f" {transaction.start_cycle} and not answered")
+                stuck.append(transaction)
                 transaction.watch_from = cycle
-                self.watchdog_fired = True
+        if stuck:
+            # One error per check, so that the test's failure message names the stuck requests and the
+            # state of the memory side.
+            stuck.sort(key=lambda transaction: transaction.start_cycle)
+            listed = "; ".join(f"{transaction.describe()} presented in cycle {transaction.start_cycle}"
+                               + (" (address accepted)" if transaction.handshake_cycle is not None else "")
+                               for transaction in stuck[:8])
+            more = f"; and {len(stuck) - 8} more" if len(stuck) > 8 else ""
+            answered = self.completed[-1].done_cycle if self.completed else None
+            delayed = sum(len(late) for late in self._late.values())
+            self.error(f"cycle {cycle}: watchdog, {len(stuck)} of {len(self.upstream.pending)} pending requests"
+                       f" unanswered for more than {self.watchdog} cycles (last response in cycle {answered},"
+                       f" {len(self.downstream.fills)} fills and {len(self.downstream.writebacks)} write-backs open"
+                       f" downstream, {delayed} memory responses delayed): {listed}{more}")
+            self.watchdog_fired = True
 
     # RESET
     async def reset(self, cycles=8, wait_ready=True):
@@ -600,6 +621,7 @@ class LlcEnv(EnvBase):
             await RisingEdge(self.dut.clk)
         self.scoreboard.clear()
         self.downstream.reset()
+        self._drop_late_responses()
         self.resync_model()
         self.ready_cycle = None
         self.ar_ready_cycle = None
@@ -634,6 +656,56 @@ class LlcEnv(EnvBase):
                 sources[channel].pause = False
             else:
                 sources[channel].set_pause_generator(pauses(self.rng, probability, longest))
+
+    def set_memory_latency(self, read=None, write=None):
+        """Answer each fill 'read' = (first, last) cycles after its AR and each write-back 'write' cycles
+        after its last W beat, drawn per burst, so that bursts may complete out of order. None answers
+        as soon as the memory model can."""
+        self.memory_latency = {"r": read, "b": write}
+
+    def _delay_responses(self, channel, kind):
+        # Installed before the DECERR wrapper, so that a response takes its code when the memory model
+        # produces it, not when it is sent.
+        send = channel.send
+        late = self._late[kind]  # [due cycle, order, beats, complete] per burst
+        self._late_send[kind] = send
+
+        async def send_late(transaction):
+            latency = self.memory_latency[kind]
+            if latency is None and not late:
+                await send(transaction)
+                return
+            if kind == "r" and late and not late[-1][3]:
+                burst = late[-1]
+                burst[2].append(transaction)
+            else:
+                first, last = latency or (0, 0)
+                burst = [self.cycle + self.rng.randint(first, last), next(self._late_order), [transaction], False]
+                late.append(burst)
+            burst[3] = kind == "b" or bool(transaction.rlast)
+            if self._late_sender is None:
+                self._late_sender = cocotb.start_soon(self._send_late())
+
+        channel.send = send_late
+
+    async def _send_late(self):
+        edge = RisingEdge(self.dut.clk)
+        while True:
+            await edge
+            for kind, late in self._late.items():
+                due = sorted((burst for burst in late if burst[3] and burst[0] <= self.cycle),
+                             key=lambda burst: burst[:2])
+                for burst in due:
+                    late.remove(burst)
+                    for transaction in burst[2]:
+                        await self._late_send[kind](transaction)
+
+    def _drop_late_responses(self):
+        if self._late_sender is not None:
+            self._late_sender.cancel()
+            self._late_sender = None
+        for late in self._late.values():
+            late.clear()
 
     def hold_downstream(self, channels, held=True):
         """Stall downstream channels completely, or release them."""
