@@ -112,3 +112,30 @@ def issue_random(env, rng, lines, identifiers, write_share=0.5, full_share=0.4, 
         return env.write(addr, beats, identifier, length=length, size=size, burst=burst, delay=delay)
     addr, length, size, burst = random_read_shape(rng, line_addr)
     return env.read(addr, identifier, length=length, size=size, burst=burst, delay=delay)
+
+
+# STREAMS
+async def write_stream(env, rng, name, sets, requests, read_share=0.0, full_share=0.45, tags=11, outstanding=64):
+    """Full-line and strobed two-beat writes, and full-line reads if asked, to the super-blocks of the sets,
+    offered back to back with 256 IDs."""
+    lines = [line for set_index in sets for tag in range(0x400, 0x400 + tags)
+             for line in sblock_lines(tag, set_index)]
+    for line in lines:
+        env.preload(line, mixed_line(rng))
+    issued = []
+    for _ in range(requests):
+        while len(env.upstream.pending) >= outstanding:
+            await env.cycles(1)
+        line = rng.choice(lines)
+        identifier = rng.randrange(256)
+        if read_share and rng.random() < read_share:
+            issued.append(env.read(line, identifier))
+        elif rng.random() < full_share:
+            issued.append(env.write_line(line, mixed_line(rng), identifier))
+        else:
+            beats = random_write_beats(rng, (line, 1, FULL_BEAT_SIZE, INCR), density=0.5)
+            issued.append(env.write(line, beats, identifier))
+    await env.wait(issued)
+    env.result(f"{name}_cycles", env.cycle - issued[0].submit_cycle, "cycles")
+    env.result(f"{name}_longest_wait", max(t.done_cycle - t.start_cycle for t in issued), "cycles")
+    return lines

@@ -6,9 +6,9 @@ import cocotb
 from cocotb.triggers import Event
 
 import cover_points
-from coo_model.axi import FULL_BEAT_SIZE, INCR, WRAP
+from coo_model.axi import INCR, WRAP
 from llc_env import LlcEnv
-from traffic import address, issue_random, mixed_line, random_line, random_write_beats, sblock_lines
+from traffic import address, issue_random, mixed_line, random_line, sblock_lines, write_stream
 
 
 async def start(dut, **options):
@@ -168,47 +168,6 @@ async def test_evict_dirty_sblock_sibling_hit(dut):
 STREAM_WATCHDOG = 12000
 
 
-async def write_stream(env, rng, name, sets, requests, read_share=0.0, full_share=0.45, tags=11, outstanding=64):
-    """Full-line and strobed two-beat writes, and full-line reads if asked, to the super-blocks of the sets,
-    offered back to back with 256 IDs."""
-    lines = [line for set_index in sets for tag in range(0x400, 0x400 + tags) for line in sblock_lines(tag, set_index)]
-    for line in lines:
-        env.preload(line, mixed_line(rng))
-    issued = []
-    for _ in range(requests):
-        while len(env.upstream.pending) >= outstanding:
-            await env.cycles(1)
-        line = rng.choice(lines)
-        identifier = rng.randrange(256)
-        if read_share and rng.random() < read_share:
-            issued.append(env.read(line, identifier))
-        elif rng.random() < full_share:
-            issued.append(env.write_line(line, mixed_line(rng), identifier))
-        else:
-            beats = random_write_beats(rng, (line, 1, FULL_BEAT_SIZE, INCR), density=0.5)
-            issued.append(env.write(line, beats, identifier))
-    await env.wait(issued)
-    env.result(f"{name}_cycles", env.cycle - issued[0].submit_cycle, "cycles")
-    env.result(f"{name}_longest_wait", max(t.done_cycle - t.start_cycle for t in issued), "cycles")
-    return lines
-
-
-async def stall_fills(env, rng, stop):
-    """Hold the downstream AR channel for 100 to 600 cycles at a time."""
-    while not stop.is_set():
-        await env.cycles(rng.randint(100, 600))
-        env.hold_downstream(["ar"])
-        await env.cycles(rng.randint(100, 600))
-        env.hold_downstream(["ar"], held=False)
-
-
-async def clean_and_flush(env, rng, stop, sets):
-    """Clean or flush one way of one of the sets every 100 to 500 cycles."""
-    while not stop.is_set():
-        await env.cycles(rng.randint(100, 500))
-        await env.maint(rng.choice(sets), rng.randrange(8), rng.random() < 0.5, limit=STREAM_WATCHDOG)
-
-
 async def run_stream(dut, name, seed, sets, requests, read_share=0.0, background=None):
     env, rng = await start(dut, watchdog=STREAM_WATCHDOG, seed=seed)
     env.set_memory_latency(read=(1, 80), write=(1, 300))
@@ -227,3 +186,4 @@ async def run_stream(dut, name, seed, sets, requests, read_share=0.0, background
 @cocotb.test()
 async def test_write_stream_slow_writeback(dut):
     await run_stream(dut, "write_stream", 1, [825, 862], 1200)
+
