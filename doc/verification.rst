@@ -105,6 +105,12 @@ Most tests end by reading back the lines they touched and comparing them with th
      - A dirty super-block is evicted by a miss while a hit to a sibling line arrives 4 cycles before to 4 cycles after it
    * - test_write_stream_slow_writeback
      - Only writes, 45% full-line and 55% two-beat with random strobes, to 11 super-blocks in each of sets 825 and 862, with 256 IDs and up to 64 requests pending, offered back to back. Memory answers R 1 to 80 cycles after AR and B 1 to 300 cycles after the last W beat. Every request must be answered within a watchdog of 12,000 cycles, and every line is read back
+   * - test_write_stream_fill_stalls
+     - As test_write_stream_slow_writeback, with the downstream AR channel held for 100 to 600 cycles at a time and released for as long, and a watchdog of 16,000 cycles
+   * - test_write_stream_clean_flush
+     - As test_write_stream_slow_writeback, with a clean or flush of one way of either set every 100 to 500 cycles under the traffic
+   * - test_mixed_stream_three_sets
+     - As test_write_stream_slow_writeback on sets 825, 862 and 900, with 30% of the requests full-line reads
 
 .. list-table:: top_checkers
    :header-rows: 1

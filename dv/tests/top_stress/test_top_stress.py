@@ -168,8 +168,28 @@ async def test_evict_dirty_sblock_sibling_hit(dut):
 STREAM_WATCHDOG = 12000
 
 
-async def run_stream(dut, name, seed, sets, requests, read_share=0.0, background=None):
-    env, rng = await start(dut, watchdog=STREAM_WATCHDOG, seed=seed)
+async def stall_fills(env, rng, stop):
+    """Hold the downstream AR channel for 100 to 600 cycles at a time."""
+    while not stop.is_set():
+        await env.cycles(rng.randint(100, 600))
+        env.hold_downstream(["ar"])
+        await env.cycles(rng.randint(100, 600))
+        env.hold_downstream(["ar"], held=False)
+
+
+def clean_and_flush(sets):
+    """Clean or flush one way of one of the sets every 100 to 500 cycles."""
+
+    async def run(env, rng, stop):
+        while not stop.is_set():
+            await env.cycles(rng.randint(100, 500))
+            await env.maint(rng.choice(sets), rng.randrange(8), rng.random() < 0.5, limit=STREAM_WATCHDOG)
+
+    return run
+
+
+async def run_stream(dut, name, seed, sets, requests, read_share=0.0, watchdog=STREAM_WATCHDOG, background=None):
+    env, rng = await start(dut, watchdog=watchdog, seed=seed)
     env.set_memory_latency(read=(1, 80), write=(1, 300))
     stop = Event()
     if background is not None:
@@ -187,3 +207,18 @@ async def run_stream(dut, name, seed, sets, requests, read_share=0.0, background
 async def test_write_stream_slow_writeback(dut):
     await run_stream(dut, "write_stream", 1, [825, 862], 1200)
 
+
+@cocotb.test()
+async def test_write_stream_fill_stalls(dut):
+    # Passing seeds of this stream kept single requests waiting up to 10,700 cycles.
+    await run_stream(dut, "fill_stalls", 2, [825, 862], 1900, watchdog=16000, background=stall_fills)
+
+
+@cocotb.test()
+async def test_write_stream_clean_flush(dut):
+    await run_stream(dut, "clean_flush", 1, [825, 862], 600, background=clean_and_flush([825, 862]))
+
+
+@cocotb.test()
+async def test_mixed_stream_three_sets(dut):
+    await run_stream(dut, "mixed_three_sets", 4, [825, 862, 900], 900, read_share=0.3)
