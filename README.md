@@ -116,6 +116,8 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay, and three units stay short: the front end by 10.9 ps in its second run with a 20 ps repair margin (`commit_op_op`, 11.5 ps in its first run), the compaction engine by 4.2 ps (`engine_op_op`) and the AXI master by 40.4 ps (`m_axi_wdata`, whose run came before the hold repair with the higher buffer cap) |
 | Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. doc/synthesis.rst (Unit results) gives the figures reached |
 | Compaction limits with requests in flight at the LOCK | With hits offered at one per cycle to the sets that share a sub-array with the compacting set and requests to that set in flight when its LOCK is decided, hits to other sets take up to 7 cycles more than the same stream without compaction (limit 2) and a write to the set waits 50 cycles (limit 48). A full-rate stream never gets back a lost pipeline slot, and the compaction takes the LOCK's and the CCOMMIT's slots, a forced row of the write pass and two cycles of T1 wait of the set's request behind the handed-off operation. The sums of parts are in doc/microarchitecture.rst (Hits in other sets, Own set) (`top_bounds::test_lock_stream_with_own_set_in_flight`) |
+| Slice stops answering under write traffic with slow B | Under full-line and strobed two-beat writes to 11 super-blocks in each of two sets, with 256 IDs, 64 requests pending and memory answering B 1 to 300 cycles after the last W beat, the slice stops answering for good with nothing open downstream. Stalled fill ARs, clean and flush commands under the traffic, and reads mixed in on three sets stop it as well (`top_stress::test_write_stream_slow_writeback` and its three variants) |
+| Checker `a_fg_held` fires under legal traffic | Under writes and reads to two adjacent sets that share sub-arrays, with memory answering within 5 cycles, the tag pipeline's checker reports that a held foreground access changed, while every data check passes (`top_checkers::test_fg_held_adjacent_sets`) |
 
 ## Cooma-MCC
 
@@ -245,7 +247,7 @@ make formal
 
 The testbenches are written in cocotb from the interface specification, and expected values come from the reference model in `dv/model`. Details are in `doc/verification.rst`.
 
-- 15 top-level suites (`dv/tests/top_*`) run the whole slice under the simulator with the checker modules bound, from a random initial state with a fixed seed. Seeds 4 to 35 of the random suite with 12,000 requests each, outside CI, passed on the current RTL (`make test-top_random`, doc/verification.rst).
+- 16 top-level suites (`dv/tests/top_*`) run the whole slice under the simulator with the checker modules bound, from a random initial state with a fixed seed. Seeds 4 to 35 of the random suite with 12,000 requests each, outside CI, passed on the current RTL (`make test-top_random`, doc/verification.rst).
 - 7 unit suites (`dv/unit`) test the tag pipeline, the data controller, the compaction engine, the segment allocator, the compressor, the decompressor and the register block on their own.
 - The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`. `gl_mcc_smoke` runs the controller's netlist at full size from unknown values, with `make test-gl_mcc_smoke` after `make pnr-synth BLOCK=mcc` (Cooma-MCC verification, Netlist simulation).
 - `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, the compaction layout over all 4 line entries of an 8-segment set and on four of the shipped 32 at a time, and one whole compaction pass (layout, set buffer and pointer update) at 8 segments in a bounded proof of depth 16. For the controller it proves the locate and placement logic at 8 lines per page and one free list at a small size.
