@@ -13,7 +13,7 @@ The testbench runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_llc`
 - A downstream monitor checks the fill and write-back forms, the uniqueness of ARID and AWID among outstanding transfers, that no fill of a line is issued while its write-back awaits B, that no line has two write-backs open, the outstanding limits (12 fills, 16 write-backs) and that RREADY and BREADY stay high. It also counts fills and write-backs per line, and records when each fill is issued and ends, any fill of a line issued while another fill of it is open, when each write-back is offered, when its W beats and its B complete, and the cycles of error responses. The random and pool suites fail on an overlapping fill.
 - The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses. The master expects PSLVERR exactly where the register model predicts it.
 - Back-pressure comes from pause generators on all five upstream channels (VALID gaps on AW, W and AR, READY gaps on R and B) and on all five channels of the memory model. A test can also hold a downstream channel completely and release it later.
-- A test can give the memory a response latency instead, drawn for every burst from a range: R data a number of cycles after the fill's AR and B a number of cycles after the write-back's last W beat. Bursts with shorter draws overtake older ones.
+- A test can also give the memory a response latency, drawn for every burst from a range: R data a number of cycles after the fill's AR and B a number of cycles after the write-back's last W beat. Bursts with shorter draws overtake older ones.
 - A watchdog fails the test when any request has been presented for longer than its bound (4,000 cycles unless the test sets another) without its last response. It is checked every 16 cycles and stops the test at the next cycle the test waits, so a hang fails within the bound plus 16 cycles. Its message names the stuck requests and gives the cycle of the last response and the fills, write-backs and memory responses still open, which tells a stopped slice from a slow memory.
 - Every top-level suite runs from random initial state (``SUITE_RANDOM_INIT``) with a fixed seed.
 
