@@ -119,6 +119,8 @@ Most tests end by reading back the lines they touched and comparing them with th
      - Checks
    * - test_fg_held_adjacent_sets
      - Full-line and strobed two-beat writes and full-line reads (30%) to 11 super-blocks in each of the adjacent sets 825 and 826, which share sub-arrays, with 256 IDs and up to 64 requests pending, offered back to back. Memory answers R and B 1 to 5 cycles after AR and the last W beat. No checker may fire, and every line is read back
+   * - test_fg_held_adjacent_write_stream
+     - The same stream with writes only, 4,200 of them
 
 A checker that fires makes the simulator exit nonzero, which the suite runner reports as ``simulator-exit`` for the whole suite and not for the test that was running. Tests aimed at one checker are therefore kept in this suite.
 

@@ -117,7 +117,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. doc/synthesis.rst (Unit results) gives the figures reached |
 | Compaction limits with requests in flight at the LOCK | With hits offered at one per cycle to the sets that share a sub-array with the compacting set and requests to that set in flight when its LOCK is decided, hits to other sets take up to 7 cycles more than the same stream without compaction (limit 2) and a write to the set waits 50 cycles (limit 48). A full-rate stream never gets back a lost pipeline slot, and the compaction takes the LOCK's and the CCOMMIT's slots, a forced row of the write pass and two cycles of T1 wait of the set's request behind the handed-off operation. The sums of parts are in doc/microarchitecture.rst (Hits in other sets, Own set) (`top_bounds::test_lock_stream_with_own_set_in_flight`) |
 | Slice stops answering under write traffic with slow B | Under full-line and strobed two-beat writes to 11 super-blocks in each of two sets, with 256 IDs, 64 requests pending and memory answering B 1 to 300 cycles after the last W beat, the slice stops answering for good with nothing open downstream. Stalled fill ARs, clean and flush commands under the traffic, and reads mixed in on three sets stop it as well (`top_stress::test_write_stream_slow_writeback` and its three variants) |
-| Checker `a_fg_held` fires under legal traffic | Under writes and reads to two adjacent sets that share sub-arrays, with memory answering within 5 cycles, the tag pipeline's checker reports that a held foreground access changed, while every data check passes (`top_checkers::test_fg_held_adjacent_sets`) |
+| Checker `a_fg_held` fires under legal traffic | Under writes, alone or with reads, to two adjacent sets that share sub-arrays, with memory answering within 5 cycles, the tag pipeline's checker reports that a held foreground access changed, while every data check passes (`top_checkers::test_fg_held_adjacent_sets` and `test_fg_held_adjacent_write_stream`) |
 
 ## Cooma-MCC
 
