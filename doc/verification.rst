@@ -252,9 +252,9 @@ The capacity runs read their lines instead of writing them, and the run without 
    * - test_lock_with_shared_subarray_held
      - Raw lines of four neighbouring sets whose rows share one sub-array with row 15, 0 or 8 of a compacting set are read at one request per cycle for 96 cycles from just after the growing write. Hits to the compacting set, offered 18 to 27 cycles after the write, may wait at most 48 cycles beyond unloaded
    * - test_lock_shared_subarray_other_sets
-     - The stream of test_lock_with_shared_subarray_held for row 15 of one set. Each hit to another set may take at most 2 cycles more than in the same stream with a write that needs no compaction
+     - The stream of test_lock_with_shared_subarray_held for row 15 of one set. Each hit to another set may take at most 2 cycles more than in the same stream with a write that needs no compaction. It fails the limit for other sets and is listed as a known issue
    * - test_lock_rows_still_needed
-     - The same stream sweeps the 16 sub-arrays of the compacting set's rows in ascending order from row 0 or 8, or descending from row 15. Hits to the compacting set may wait at most 48 cycles, and each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction
+     - The same stream sweeps the 16 sub-arrays of the compacting set's rows in ascending order from row 0 or 8, or descending from row 15. Hits to the compacting set may wait at most 48 cycles, and each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction. It fails the limit for other sets and is listed as a known issue
    * - test_lock_stream_with_own_set_in_flight
      - The stream of test_lock_shared_subarray_other_sets, with a request to the compacting set in every cycle from 8 to 18 after the growing write, reads and full-line writes that keep their size in turn, so that the pipeline and the issue register hold requests to the set when the engine decides on the LOCK. Each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction, and each request to the set may wait at most 48 cycles beyond its unloaded latency. It fails the limit for other sets and is listed as a known issue
    * - test_lock_woken_requests_of_every_kind
