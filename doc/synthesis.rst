@@ -65,6 +65,8 @@ We measured the figures below with ``make synth`` on the released RTL, with the 
 
 The clock is met in the report, and ``make synth`` passes. After the port clock of the unit layouts was added to the constraints (see Constraints), ``make synth`` gave +97.9 ps worst report slack, 490,054 cells and 66,887 registers on the RTL of the unit layouts. On the final RTL of this round, with the compaction and pool changes, ``make synth SYNTH_THREADS=3`` gave +103.2 ps, 491,179 cells, 67,093 registers and a period of 1,512 ps by the layout estimate. The worst report path runs from the eviction pool's turn register (``u_tag_pipe.u_pool.turn_q``) through the compaction engine into the background write data register of a bank (``u_data_ctrl.g_bank[2].u_bank.bg_wdata_q``), which the data controller now loads a cycle ahead of the sub-array access. The layout estimate puts its latest path from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) through the announced foreground access into a sub-array enable register of a bank (``sub_en_q``). The run before the changes that register the ports and the sub-array decode (the figures of the first layout round) had +92.2 ps in the report, 489,605 cells and 64,918 registers.
 
+On the current RTL, with 16 R slots in the front end, the engine turn wait of every source and the early release of a compacting set's held requests, ``make synth SYNTH_THREADS=2`` gave +47.7 ps in the report, 516,631 cells, 71,457 registers and a period of 1,547 ps by the layout estimate. The worst report paths run from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), whose select now spans 16 slots, and into the background write data of a bank. The layout estimate puts its latest path from the T3 operation of the tag pipeline (``u_tag_pipe.t3_op``) into the data controller's stall register (``u_data_ctrl.stall_q``).
+
 Synthesis runs at high effort with the speed goal, which also builds at the default effort and keeps the better netlist. At the default effort the RTL before its last change (which only narrows the pool claims of the tag pipeline) gave −208.1 ps in the report, on the T2 decision of the tag pipeline into ``t3_plan``, and results of unchanged logic moved by up to 100 ps from build to build. The rows of the next section were timed at the default effort, each on the RTL of its own change, so they show where each unit stood before the effort change. The tool notes in ``tools/README.rst`` give the run time.
 
 Compression is enabled by a register, so the encoders of ``coo_compressor`` stay in the slice and are timed with it. The buffer trees and the fan-out limit added about 51,000 cells over a run without them.
