@@ -6,7 +6,7 @@ This repository holds two blocks for the cache hierarchy of a many-core research
 
 Cooma-LLC is a 1 MiB compressed last-level cache slice in SystemVerilog for a many-core research chip. It has 1,024 sets of 64-byte lines. Each set has 8 super-block tags covering 4 lines each and a data region of 64 segments of 16 bytes, so a set tracks up to 32 lines in the storage of 16. Lines are stored in runs of 0 to 4 segments, and a set is compacted in place when its free segments suffice but no run fits. The slice faces the L2 crossbar with an AXI4 slave port and the memory controller with an AXI4 master port, both 256 bits wide, and has an APB register port.
 
-Release 1.0. The VERSION register reads major 1, minor 0 (0x00010000). Since the release the compaction engine, the front end's unlock order and the eviction pool turn have changed to meet the compaction limits and bound the pool wait, and the layout is made unit by unit. The VERSION register is unchanged.
+Release 1.0. The VERSION register reads major 1, minor 0 (0x00010000). Since the release the compaction engine, the engine and eviction pool turns, the release of a compacting set's held requests and the number of R slots have changed, and the layout is made unit by unit. The VERSION register is unchanged.
 
 ### Block diagram
 
@@ -98,8 +98,8 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Compaction, added to hits in other sets | at most 2 cycles | 3 cycles with hits every cycle sweeping the set's sub-arrays, 4 cycles with hits every cycle holding one shared sub-array, and 7 cycles when requests to the compacting set are in flight at its LOCK as well (known issues) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +103.2 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
-| Cells, full size | none | 491,179 with 256 + 80 + 84 macros, 67,093 registers | `make synth` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +47.7 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
+| Cells, full size | none | 516,631 with 256 + 80 + 84 macros, 71,457 registers | `make synth` |
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 5 of the 10 units meet every check: the register block, decompressor, compressor, write-back buffer and MSHR file. The front end (−10.9 ps hold at BC in its second run), the compaction engine (−81.0 ps setup at WC and −4.2 ps hold at BC on the shipped RTL) and the AXI master (−40.4 ps hold at BC) route clean and miss timing. The tag pipeline did not route in two runs, and neither run of the data controller finished. Every unit has had its two runs. | `make pnr` |
 | Routed netlist of each unit against its RTL | proved equal | proved equal for the register block, decompressor, compressor, write-back buffer, MSHR file, AXI master, compaction engine and front end; neither the tag pipeline nor the data controller has a routed netlist | `make pnr` |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 489,593 cells synthesized with the port clock | `make pnr` (`make test-gl_smoke`) |
