@@ -645,11 +645,11 @@ Verilator records no hit for a ``case`` or ``if`` item that ends in ``return`` i
      - 83/83 (100%)
      - 29/29 (100%)
    * - data
-     - 256/256 (100%)
-     - 162/163 (99.4%)
+     - 267/267 (100%)
+     - 178/179 (99.4%)
    * - frontend
-     - 333/334 (99.7%)
-     - 275/278 (98.9%)
+     - 340/341 (99.7%)
+     - 281/284 (98.9%)
    * - mshr
      - 224/224 (100%)
      - 156/157 (99.4%)
@@ -663,11 +663,11 @@ Verilator records no hit for a ``case`` or ``if`` item that ends in ``return`` i
      - 77/92 (83.7%)
      - 77/92 (83.7%)
    * - tagpipe
-     - 427/434 (98.4%)
-     - 170/181 (93.9%)
+     - 431/441 (97.7%)
+     - 172/183 (94.0%)
    * - total
-     - 1423/1446 (98.4%)
-     - 871/902 (96.6%)
+     - 1445/1471 (98.2%)
+     - 895/926 (96.7%)
 
 Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. The rest of the uncovered code is a few single branches and the replay of a partial write on a locked set in the tag pipeline's decision.
 
@@ -705,7 +705,7 @@ Every bin of every cover point in the section Cover points is hit. test_sixteen_
      - 1093/1093 (100%)
      - 811/814 (99.6%)
 
-The controller's figures are from the ``make coverage`` run of the final rehearsal of ``.ci/run`` that the section Continuous integration gives, on the controller's final RTL, in which the slice's figures were 98.6% of lines (1,442 of 1,462) and 96.6% of branches (881 of 912), as before. Every bin of the controller's cover points is hit, and 13 exclusions apply. The three uncovered branches are function returns that Verilator does not record, as the Cooma-MCC verification notes explain in their section Coverage, together with the exclusions and the run time of the controller's part.
+The controller's figures are from the ``make coverage`` run of the final rehearsal of ``.ci/run`` that the section Continuous integration gives, on the controller's final RTL, in which the slice's figures were 98.6% of lines (1,442 of 1,462) and 96.6% of branches (881 of 912). The slice's table above comes from ``make coverage BLOCK=llc`` on its current RTL. Every bin of the controller's cover points is hit, and 13 exclusions apply. The three uncovered branches are function returns that Verilator does not record, as the Cooma-MCC verification notes explain in their section Coverage, together with the exclusions and the run time of the controller's part.
 
 Suites with the same top level and the same sources share one Verilator model. ``dv/scripts/verilator_model.sh`` builds it under ``build/verilator/`` in a folder named by a hash of the options and of every source file, and a later run or another suite reuses it until a source changes. ``make coverage`` builds the top-level model first with every job and then runs all suites, the longest first. The times of the whole run are in the section Continuous integration.
 
@@ -758,4 +758,4 @@ The suite ``gl_smoke`` runs one top-level test on the netlist that ``make pnr`` 
 
 The checker modules are not bound, because the netlist is flat.
 
-We ran ``make test-gl_smoke`` (seed 7) on the netlist of ``make pnr-synth``, 615,475 cells. The test passed after 1,977 cycles in 753 s of run time, of which about six minutes went to settling the unknown values at time zero. Every control output was known from the second edge of reset on, and the raw and compressed hits took 9 and 11 cycles, the same as in RTL simulation. The test also passed on the netlists of two later versions of the RTL, with the line buffers in RAMs (476,080 and 486,136 cells), and in ``make pnr`` on the netlist of the second layout round (489,835 cells, with every output port driven by a register and the sub-array decode a cycle ahead), where it took 380 s of run time with the same 9 and 11 cycle hits.
+We ran ``make test-gl_smoke`` (seed 7) on the netlist of ``make pnr-synth``, 615,475 cells. The test passed after 1,977 cycles in 753 s of run time, of which about six minutes went to settling the unknown values at time zero. Every control output was known from the second edge of reset on, and the raw and compressed hits took 9 and 11 cycles, the same as in RTL simulation. The test also passed on the netlists of two later versions of the RTL, with the line buffers in RAMs (476,080 and 486,136 cells), and in ``make pnr`` on the netlist of the second layout round (489,835 cells, with every output port driven by a register and the sub-array decode a cycle ahead), where it took 380 s of run time with the same 9 and 11 cycle hits. On the current RTL, with 16 R slots, it passed on the netlist of ``make pnr-synth`` (518,178 cells) in 692 s of run time, with the same 9 and 11 cycle hits.

@@ -102,8 +102,8 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Cells, full size | none | 516,631 with 256 + 80 + 84 macros, 71,457 registers | `make synth` |
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 5 of the 10 units meet every check: the register block, decompressor, compressor, write-back buffer and MSHR file. The front end (−10.9 ps hold at BC in its second run), the compaction engine (−81.0 ps setup at WC and −4.2 ps hold at BC on the shipped RTL) and the AXI master (−40.4 ps hold at BC) route clean and miss timing. The tag pipeline did not route in two runs, and neither run of the data controller finished. Every unit has had its two runs. | `make pnr` |
 | Routed netlist of each unit against its RTL | proved equal | proved equal for the register block, decompressor, compressor, write-back buffer, MSHR file, AXI master, compaction engine and front end; neither the tag pipeline nor the data controller has a routed netlist | `make pnr` |
-| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 489,593 cells synthesized with the port clock | `make pnr` (`make test-gl_smoke`) |
-| Line and branch coverage of the slice | at least 90% | 98.6% lines, 96.6% branches, every cover point hit | `make coverage` |
+| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 518,178 cells synthesized with the port clock | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
+| Line and branch coverage of the slice | at least 90% | 98.2% lines, 96.7% branches, every cover point hit | `make coverage` |
 | Planted faults in the slice (32 rows) | every one killed, proved equivalent or waived, at most two waived | 27 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
 ### Known issues
