@@ -188,31 +188,29 @@ def acceptance_cycles(reads):
     return max(handshakes) - min(handshakes) + 1
 
 
-@cocotb.test()
-async def test_single_beat_compressed_acceptance(dut):
-    """1,000 single-beat hits of 16 lines stored in 1 to 3 segments, read in turn with one ID and
-    ARVALID held, must be accepted at one per cycle."""
+async def single_beat_acceptance(dut, sizes, kind):
+    """1,000 single-beat hits of 16 lines of the given sizes, read in turn with one ID and ARVALID held,
+    must be accepted at one per cycle."""
     env, rng = await start(dut)
-    reads = await held_read_stream(env, rng, (1, 2, 3), length=0)
+    reads = await held_read_stream(env, rng, sizes, length=0)
     cycles = acceptance_cycles(reads)
-    env.result("single_beat_compressed_acceptance_cycles", cycles, "cycles")
+    env.result(f"single_beat_{kind}_acceptance_cycles", cycles, "cycles")
     if cycles > STREAM_READS:
-        env.error(f"limit missed: {STREAM_READS} single-beat compressed hits accepted in {cycles} cycles,"
+        env.error(f"limit missed: {STREAM_READS} single-beat {kind} hits accepted in {cycles} cycles,"
                   f" limit {STREAM_READS}")
     await finish(env)
+
+
+@cocotb.test()
+async def test_single_beat_compressed_acceptance(dut):
+    """Lines stored in 1 to 3 segments."""
+    await single_beat_acceptance(dut, (1, 2, 3), "compressed")
 
 
 @cocotb.test()
 async def test_single_beat_raw_acceptance(dut):
-    """The stream of test_single_beat_compressed_acceptance on raw lines."""
-    env, rng = await start(dut)
-    reads = await held_read_stream(env, rng, (RAW_SIZE,), length=0)
-    cycles = acceptance_cycles(reads)
-    env.result("single_beat_raw_acceptance_cycles", cycles, "cycles")
-    if cycles > STREAM_READS:
-        env.error(f"limit missed: {STREAM_READS} single-beat raw hits accepted in {cycles} cycles,"
-                  f" limit {STREAM_READS}")
-    await finish(env)
+    """Raw lines."""
+    await single_beat_acceptance(dut, (RAW_SIZE,), "raw")
 
 
 @cocotb.test()
