@@ -38,7 +38,11 @@ module coo_compactor_flat
     output logic                                            status_engine_busy,
     output logic                                            status_engine_hold_mshr,
     output logic                                            status_engine_hold_maint,
+    output logic                                            status_engine_hold_commit,
+    output logic                                            status_engine_hold_front,
     output logic                                            status_lock_valid,
+    output logic                                            status_lock_ending,
+    output logic                                            status_lock_open,
     output set_idx_t                                        status_lock_set,
     output logic                                            status_resv_valid,
     output set_idx_t                                        status_resv_set,
@@ -91,7 +95,11 @@ module coo_compactor_flat
   assign status_engine_busy = status.engine_busy;
   assign status_engine_hold_mshr = status.engine_hold_mshr;
   assign status_engine_hold_maint = status.engine_hold_maint;
+  assign status_engine_hold_commit = status.engine_hold_commit;
+  assign status_engine_hold_front = status.engine_hold_front;
   assign status_lock_valid = status.lock_valid;
+  assign status_lock_ending = status.lock_ending;
+  assign status_lock_open = status.lock_open;
   assign status_lock_set = status.lock_set;
   assign status_resv_valid = status.resv_valid;
   assign status_resv_set = status.resv_set;

@@ -73,10 +73,14 @@ module coo_frontend_flat
     input  logic                       status_engine_busy,
     input  logic                       status_engine_hold_mshr,
     input  logic                       status_engine_hold_maint,
+    input  logic                       status_engine_hold_commit,
+    input  logic                       status_engine_hold_front,
     input  logic                       status_pool_turn_valid,
     input  op_src_t                    status_pool_turn_src,
     input  logic      [  TAG_ID_W-1:0] status_pool_turn_tag,
     input  logic                       status_lock_valid,
+    input  logic                       status_lock_ending,
+    input  logic                       status_lock_open,
     input  set_idx_t                   status_lock_set,
     input  logic                       status_resv_valid,
     input  set_idx_t                   status_resv_set,
@@ -134,10 +138,14 @@ module coo_frontend_flat
   assign status.engine_busy = status_engine_busy;
   assign status.engine_hold_mshr = status_engine_hold_mshr;
   assign status.engine_hold_maint = status_engine_hold_maint;
+  assign status.engine_hold_commit = status_engine_hold_commit;
+  assign status.engine_hold_front = status_engine_hold_front;
   assign status.pool_turn_valid = status_pool_turn_valid;
   assign status.pool_turn_src = status_pool_turn_src;
   assign status.pool_turn_tag = status_pool_turn_tag;
   assign status.lock_valid = status_lock_valid;
+  assign status.lock_ending = status_lock_ending;
+  assign status.lock_open = status_lock_open;
   assign status.lock_set = status_lock_set;
   assign status.resv_valid = status_resv_valid;
   assign status.resv_set = status_resv_set;

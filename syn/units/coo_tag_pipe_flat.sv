@@ -74,7 +74,11 @@ module coo_tag_pipe_flat
     input  logic                                        status_engine_busy,
     input  logic                                        status_engine_hold_mshr,
     input  logic                                        status_engine_hold_maint,
+    input  logic                                        status_engine_hold_commit,
+    input  logic                                        status_engine_hold_front,
     input  logic                                        status_lock_valid,
+    input  logic                                        status_lock_ending,
+    input  logic                                        status_lock_open,
     input  set_idx_t                                    status_lock_set,
     input  logic                                        status_resv_valid,
     input  set_idx_t                                    status_resv_set,
@@ -172,7 +176,11 @@ module coo_tag_pipe_flat
   assign status.engine_busy = status_engine_busy;
   assign status.engine_hold_mshr = status_engine_hold_mshr;
   assign status.engine_hold_maint = status_engine_hold_maint;
+  assign status.engine_hold_commit = status_engine_hold_commit;
+  assign status.engine_hold_front = status_engine_hold_front;
   assign status.lock_valid = status_lock_valid;
+  assign status.lock_ending = status_lock_ending;
+  assign status.lock_open = status_lock_open;
   assign status.lock_set = status_lock_set;
   assign status.resv_valid = status_resv_valid;
   assign status.resv_set = status_resv_set;
