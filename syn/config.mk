@@ -73,11 +73,15 @@ export DIE_AREA = 0 0 848 722
 export CORE_AREA = 2 2 846 720
 export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/coo_data_ctrl.tcl
 else ifeq ($(PNR_UNIT),coo_tag_pipe)
-# The macros take the left of the core, so no port is placed on that edge.
-export DIE_AREA = 0 0 270 260
-export CORE_AREA = 2 2 268 258
+# The macros stand in full-height columns 55 um wide at both sides of the core, so the ports
+# take only the top and bottom edges between them. Their 7,198 port bits need M7 as well as M5
+# there, and the core is wider than its cells need to give them 480 um of edge.
+export DIE_AREA = 0 0 360 260
+export CORE_AREA = 2 2 358 258
 export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/coo_tag_pipe.tcl
-export PLACE_PINS_ARGS = -exclude left:*
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude top:0-60 -exclude top:300-360 \
+	-exclude bottom:0-60 -exclude bottom:300-360
 export PLACE_DENSITY = 0.45
 else ifeq ($(PNR_UNIT),coo_frontend)
 export CORE_UTILIZATION = 35

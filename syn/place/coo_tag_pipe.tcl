@@ -1,19 +1,32 @@
-# Tag and free-map macros of the tag pipeline in columns at the left of the core, leaving the
-# rest to the pipeline logic. Columns are paired pins to pins around a channel and back to
-# back between channels, so no wire runs along an edge that has no pins. A channel of 18 um
-# keeps rows of 14 um between the 2 um row halos, so they still get taps.
+# Tag and free-map macros of the tag pipeline in columns at both sides of the core, with the
+# pipeline logic between them. Each side has a pair of columns pins to pins around a channel
+# and a third column back to back with the pair, its pins facing the logic. The config keeps
+# every port off the side edges and off the top and bottom edges above the columns, so no
+# port net has to cross a column. A channel of 18 um keeps rows of 14 um between the 2 um row
+# halos, so they still get taps.
 set macro_width 8.36
 set macro_height 33.6
 set channel 18.0
 set margin 10.0
 set per_column 7
+set per_side 20
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set microns [$block getDbUnitsPerMicron]
-set core_x [expr {double([$core xMin]) / $microns + $margin}]
+set core_left [expr {double([$core xMin]) / $microns + $margin}]
+set core_right [expr {double([$core xMax]) / $microns - $margin}]
 set core_y [expr {double([$core yMin]) / $microns + $margin}]
-set pair_pitch [expr {2 * $macro_width + $channel}]
+
+# Column positions and orientations, outer pair first. R0 has its pins on the left edge.
+set pitch [expr {$macro_width + $channel}]
+set columns [list \
+  [list $core_left MY] \
+  [list [expr {$core_left + $pitch}] R0] \
+  [list [expr {$core_left + $pitch + $macro_width}] MY] \
+  [list [expr {$core_right - $macro_width}] R0] \
+  [list [expr {$core_right - $macro_width - $pitch}] MY] \
+  [list [expr {$core_right - 2 * $macro_width - $pitch}] R0]]
 
 # Free map first, then the tag array by row group and column, so each row group stays together.
 set macros {}
@@ -31,21 +44,19 @@ foreach inst [$block getInsts] {
     exit 1
   }
 }
+if {[llength $macros] > 2 * $per_side} {
+  puts "tag pipeline placement: [llength $macros] macros found, at most [expr {2 * $per_side}] fit"
+  exit 1
+}
 set macros [lsort -integer -index 0 $macros]
 
 set slot 0
 foreach entry $macros {
   set inst [lindex $entry 1]
-  set column [expr {$slot / $per_column}]
-  set pair [expr {$column / 2}]
-  if {$column % 2 == 0} {
-    set x [expr {$core_x + $pair * $pair_pitch}]
-    set orientation MY
-  } else {
-    set x [expr {$core_x + $pair * $pair_pitch + $macro_width + $channel}]
-    set orientation R0
-  }
-  set y [expr {$core_y + ($slot % $per_column) * $macro_height}]
+  set side [expr {$slot / $per_side}]
+  set index [expr {$slot % $per_side}]
+  lassign [lindex $columns [expr {3 * $side + $index / $per_column}]] x orientation
+  set y [expr {$core_y + ($index % $per_column) * $macro_height}]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
   $inst setPlacementStatus FIRM
   incr slot
