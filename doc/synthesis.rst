@@ -429,10 +429,10 @@ The floorplan depends on the unit:
 
 * ``coo_regs`` and ``coo_axi_master`` have more port bits than their cells have edge, so their core is fixed at 46 um x 46 um, set by the pins (about 0.1 um of edge per pin on M4 and M5).
 * ``coo_data_ctrl`` has a fixed core of 844 um x 718 um and its macros are placed by ``syn/place/coo_data_ctrl.tcl``. The macros stand in 32 columns of eight, eight columns to a bank. Macro pins sit on one long edge, so the columns are paired pins to pins around a channel of 18 um and stand back to back between channels. A channel carries the bank buses and the 2:1 port selects in front of the macro pins, and a row of 14 um is left between the 2 um row halos so that the channel still gets tap cells. A middle channel of 24 um splits every column in two for the bank registers and the read return.
-* ``coo_tag_pipe`` has a fixed core of 266 um x 256 um, its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in six columns of seven at the left of the core, and no port is placed on that edge.
+* ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge.
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine and is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The figures of the compaction engine's first run, the tag pipeline and the data controller come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine and is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The figures of the compaction engine's first run and the data controller come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
@@ -448,7 +448,7 @@ Unit results
 
 Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
 
-The register block, decompressor, compressor unit, AXI master, write-back buffer and MSHR file were laid out again with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The figures of the front end, compaction engine, tag pipeline and data controller come from earlier runs, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The third table gives the worst path from ``rst_n`` at each corner.
+The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit, AXI master and write-back buffer keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those six units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The tag pipeline was laid out again on the current RTL and did not finish, so its figures are those reached before detailed routing. The figures of the front end, compaction engine and data controller come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -466,11 +466,11 @@ The register block, decompressor, compressor unit, AXI master, write-back buffer
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - 89,596 with taps, after global routing (first run)
-     - 80 (first run)
-     - 31,100
-     - 263 x 263
-     - 45%
+     - 69,607 with taps, after global routing
+     - 40
+     - 18,081
+     - 356 x 256
+     - 20%
    * - ``coo_frontend``
      - 216,052
      - 36
@@ -478,9 +478,9 @@ The register block, decompressor, compressor unit, AXI master, write-back buffer
      - 295 x 295
      - 36%
    * - ``coo_mshr``
-     - 49,268
+     - 47,884
      - 36
-     - 9,591
+     - 9,482
      - 146 x 146
      - 45%
    * - ``coo_compactor``
@@ -514,9 +514,9 @@ The register block, decompressor, compressor unit, AXI master, write-back buffer
      - 46 x 46
      - 37%
    * - ``coo_regs``
-     - 2,430
+     - 2,462
      - 0
-     - 233
+     - 234
      - 46 x 46
      - 11%
 
@@ -538,11 +538,11 @@ The register block, decompressor, compressor unit, AXI master, write-back buffer
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - −20.8 after global routing
-     - +2.1 after global routing
+     - +102.1 after global routing
      - not reached
      - not reached
-     - 11,904 after detailed routing (first run)
+     - +25.6 after global routing
+     - 6,206 after detailed routing
      - no routed netlist
    * - ``coo_frontend``
      - +265.0
@@ -552,10 +552,10 @@ The register block, decompressor, compressor unit, AXI master, write-back buffer
      - 0
      - equal
    * - ``coo_mshr``
-     - +281.9
-     - +87.3
-     - +520.6
-     - +15.1
+     - +248.7
+     - +88.2
+     - +502.7
+     - +14.2
      - 0
      - equal
    * - ``coo_compactor``
@@ -594,10 +594,10 @@ The register block, decompressor, compressor unit, AXI master, write-back buffer
      - 0
      - equal
    * - ``coo_regs``
-     - +985.6
-     - +82.1
-     - +974.8
-     - +19.5
+     - +985.3
+     - +77.8
+     - +978.4
+     - +20.9
      - 0
      - equal
 
@@ -617,20 +617,20 @@ Reset paths, measured in the same runs:
      - not timed
      - not timed
    * - ``coo_tag_pipe``
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - not reached
+     - not reached
+     - not reached
+     - not reached
    * - ``coo_frontend``
      - not timed
      - not timed
      - not timed
      - not timed
    * - ``coo_mshr``
-     - +613.1
-     - +331.8
-     - +798.5
-     - +380.3
+     - +682.0
+     - +296.0
+     - +827.6
+     - +361.1
    * - ``coo_compactor``
      - not timed
      - not timed
@@ -657,17 +657,17 @@ Reset paths, measured in the same runs:
      - +1,058.4
      - +309.1
    * - ``coo_regs``
-     - +1,037.4
-     - +161.5
-     - +992.4
-     - +309.0
+     - +1,038.2
+     - +148.3
+     - +1,003.1
+     - +300.0
 
 Notes on the units:
 
-* ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +19.5 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
-* ``coo_mshr`` meets every check with a hold margin of 40 ps, with +15.1 ps hold at BC on the register-driven output ``fill_err_addr[3]``. With the 20 ps margin of the other slice units, routing took about 22 ps from that output, and the run missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
-* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The tightest is the MSHR file's setup at WC (+613.1 ps into ``reason_q``), followed by the write-back buffer's (+721.7 ps, through seven gates into ``after_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
-* ``coo_tag_pipe`` did not route in either run. The first run, at full size with 80 macros placed by the flow's macro placer, stopped in detailed routing with 11,904 violations, of which 10,091 lie inside the macros within 0.3 um of their left and right edges on M4, where the supply pins of ``fakeregfile_128x64`` reach past its M4 obstruction. After global routing it had −20.8 ps setup at WC on ``fg_next_req`` outputs (285 ends) and +2.1 ps hold, with a tree of 234 ps to 507 ps. The second run, at 512 sets with the 40 macros in six columns at the left of the core, had +138.9 ps setup and +3.8 ps hold after the clock tree, with a tree of 363 ps to 372 ps, but global routing failed: 4,099 nets must cross the macro columns at x = 73.5 um, over which only M6 runs across (3,101 tracks). Most of them are port nets, because the ports along the top and bottom edges above the columns were not excluded. A third run would keep the ports off those edges too and place the columns on both sides of the logic. No routed netlist exists, so no equivalence check ran.
+* ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
+* ``coo_mshr`` meets every check with a hold margin of 40 ps, with +14.2 ps hold at BC on the register-driven output ``fill_req_req[145]``. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
+* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The tightest is the MSHR file's setup at WC (+682.0 ps into ``linger_age_q``), followed by the write-back buffer's (+721.7 ps, through seven gates into ``after_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
+* ``coo_tag_pipe`` did not route in any of its three runs, and the miss stands with the figures of the third. That run, at 512 sets on the current RTL with the floorplan described under Flow, passed global routing with 35 tracks of overflow left, and had +102.1 ps setup at WC and +25.6 ps hold at BC after it (+34.6 ps and +20.0 ps after the clock tree). Detailed routing stopped after four rounds with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The first run, at full size with 80 macros placed by the flow's macro placer, had stopped in detailed routing with 11,904 violations at the same edges, and the controller's metadata pipeline shows the same pattern with the same macro (see Controller layout). The M4 supply stripes of ``fakeregfile_128x64`` reach past its M4 obstruction, next to the access path of every pin. The second run, with the columns at the left of the core and ports on the top and bottom edges above them, failed in global routing, because 4,099 nets, most of them port nets, had to cross the columns on M6. The floorplan of the third run removed that crossing. A further run would need routing blockages along the pin edges or a macro whose supply pins stay inside its obstruction, and neither was tried. No routed netlist exists, so no equivalence check ran.
 * ``coo_compactor`` routed clean and was proved equal in its first run, but missed setup at WC by 81.0 ps and hold at BC by 4.2 ps. The setup miss was the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passed through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selected the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and the unit's synthesis put it 59 ps past its estimate of the layout (−19.9 ps in its report). The hold miss was one output port of the engine's operation (``engine_op_op[253]``), short of the 370 ps of ``clk_port`` by 4.2 ps after the hold repair.
 
   For the second run the RTL was changed on a branch without changing any cycle of the engine. The engine compared the announced access with the sub-array of each of the 16 rows of the held set, which it forms from the held state, by a sum compare without a carry chain. It built the next request and read its write data both for a free and for a met pick, and the access only selected between them. The unit's synthesis then met its layout estimate with 10 ps to spare and gave +25.2 ps in its report (105,191 cells against 101,419). Its latest path by the estimate starts at the resolution input (``res_res``), which decides a load of the port, and the announced access follows within 1 ps.
@@ -687,7 +687,7 @@ The same pattern sets the tightest hold slack of every unit. ``clk_port`` has on
 Timing at the unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +281.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +366.3 ps, and the compaction engine's steering does not (see the unit's note above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
+A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +248.7 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +366.3 ps, and the compaction engine's steering does not (see the unit's note above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
 
 With the compaction engine's late select of the second run, ``make synth SYNTH_THREADS=2`` failed with −12.8 ps worst report slack (489,154 cells, 67,093 registers, the layout estimate at 1,593 ps). The failing paths lie inside the front end, from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), which the change did not touch. The same command on the RTL without the change passed with +103.2 ps (491,179 cells, the layout estimate at 1,512 ps). Two nets of 16 and 17 loads on the failing path are driven by the smallest inverter with slews above 200 ps, which costs about 210 ps. We read the miss as the variation of the front end's report slack noted under Line storage, but ``make synth`` must pass, so the change was left out of the product.
 
@@ -936,7 +936,7 @@ The three units with macros place them with ``syn/place/columns.tcl``. It puts t
 Results
 ^^^^^^^
 
-Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the final RTL and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Every unit but the metadata pipeline was laid out again with the reset timed from the clock tree on, and the tables give those runs, whose slacks include the paths from ``rst_n``. The metadata pipeline's figures come from earlier runs, in which a false path on ``rst_n`` stayed in force, so they exclude the reset paths. A unit that did not finish is marked as such, with the step it reached in the notes.
+Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the final RTL and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Every unit but the metadata pipeline was laid out again with the reset timed from the clock tree on, and the tables give those runs, whose slacks include the paths from ``rst_n``. Those layouts were made before the slice's R slot count grew to 16, which changed the shared package, and ``make pnr-eq-<unit> BLOCK=mcc`` proved each of their routed netlists equal to the current RTL, so their figures stand. The metadata pipeline's figures come from earlier runs, in which a false path on ``rst_n`` stayed in force, so they exclude the reset paths. A unit that did not finish is marked as such, with the step it reached in the notes.
 
 .. list-table::
    :header-rows: 1
