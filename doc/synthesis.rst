@@ -432,7 +432,7 @@ The floorplan depends on the unit:
 * ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge.
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine and is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The figures of the compaction engine's first run and the data controller come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The data controller's figures come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
@@ -448,7 +448,7 @@ Unit results
 
 Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
 
-The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit, AXI master and write-back buffer keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those six units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The tag pipeline was laid out again on the current RTL and did not finish, so its figures are those reached before detailed routing. The figures of the front end, compaction engine and data controller come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
+The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit, AXI master and write-back buffer keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those six units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The compaction engine, whose RTL changed, was laid out again with the reset timed. The tag pipeline was laid out again on the current RTL and did not finish, so its figures are those reached before detailed routing. The figures of the front end and data controller come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -484,10 +484,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 146 x 146
      - 45%
    * - ``coo_compactor``
-     - 114,349
+     - 117,666
      - 0
-     - 14,966
-     - 184 x 184
+     - 15,180
+     - 186 x 186
      - 44%
    * - ``coo_wb_buf``
      - 8,439
@@ -559,10 +559,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 0
      - equal
    * - ``coo_compactor``
-     - −81.0
-     - +50.2
-     - +314.2
-     - −4.2
+     - −88.9
+     - +44.7
+     - +316.2
+     - −3.2
      - 0
      - equal
    * - ``coo_wb_buf``
@@ -632,10 +632,10 @@ Reset paths, measured in the same runs:
      - +827.6
      - +361.1
    * - ``coo_compactor``
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - −16.4
+     - +268.8
+     - +351.8
+     - +293.9
    * - ``coo_wb_buf``
      - +721.7
      - +173.0
@@ -666,15 +666,11 @@ Notes on the units:
 
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
 * ``coo_mshr`` meets every check with a hold margin of 40 ps, with +14.2 ps hold at BC on the register-driven output ``fill_req_req[145]``. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
-* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The tightest is the MSHR file's setup at WC (+682.0 ps into ``linger_age_q``), followed by the write-back buffer's (+721.7 ps, through seven gates into ``after_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
+* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The compaction engine misses the reset's setup at WC by 16.4 ps, because ``rst_n`` enters the steering of its background port and reaches ``bg_next_wdata`` (see its note). Of the units that meet it, the MSHR file's setup at WC is the tightest (+682.0 ps into ``linger_age_q``), followed by the write-back buffer's (+721.7 ps, through seven gates into ``after_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
 * ``coo_tag_pipe`` did not route in any of its three runs, and the miss stands with the figures of the third. That run, at 512 sets on the current RTL with the floorplan described under Flow, passed global routing with 35 tracks of overflow left, and had +102.1 ps setup at WC and +25.6 ps hold at BC after it (+34.6 ps and +20.0 ps after the clock tree). Detailed routing stopped after four rounds with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The first run, at full size with 80 macros placed by the flow's macro placer, had stopped in detailed routing with 11,904 violations at the same edges, and the controller's metadata pipeline shows the same pattern with the same macro (see Controller layout). The M4 supply stripes of ``fakeregfile_128x64`` reach past its M4 obstruction, next to the access path of every pin. The second run, with the columns at the left of the core and ports on the top and bottom edges above them, failed in global routing, because 4,099 nets, most of them port nets, had to cross the columns on M6. The floorplan of the third run removed that crossing. A further run would need routing blockages along the pin edges or a macro whose supply pins stay inside its obstruction, and neither was tried. No routed netlist exists, so no equivalence check ran.
-* ``coo_compactor`` routed clean and was proved equal in its first run, but missed setup at WC by 81.0 ps and hold at BC by 4.2 ps. The setup miss was the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passed through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selected the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and the unit's synthesis put it 59 ps past its estimate of the layout (−19.9 ps in its report). The hold miss was one output port of the engine's operation (``engine_op_op[253]``), short of the 370 ps of ``clk_port`` by 4.2 ps after the hold repair.
+* ``coo_compactor`` routes clean and its routed netlist is proved equal, but it misses setup at WC by 88.9 ps, hold at BC by 3.2 ps and the reset's setup at WC by 16.4 ps. The setup miss is the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passes through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selects the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and every one of the 300 ends in the report is a bit of ``bg_next_wdata`` (the worst from ``engine_next_sub_base[1]`` to ``bg_next_wdata[64]``). The unit's synthesis put the path 67 ps past its estimate of the layout. The reset's miss runs through the same steering, from ``rst_n`` to ``bg_next_wdata[458]``. The hold miss is on three register-driven outputs of the engine's operation (``engine_op_op[164]``, ``[264]`` and ``[308]``), which had the 20 ps margin after global routing and lost about 24 ps in the extracted layout. The worst setup slack was −115.3 ps after the clock tree and −101.9 ps after global routing.
 
-  For the second run the RTL was changed on a branch without changing any cycle of the engine. The engine compared the announced access with the sub-array of each of the 16 rows of the held set, which it forms from the held state, by a sum compare without a carry chain. It built the next request and read its write data both for a free and for a met pick, and the access only selected between them. The unit's synthesis then met its layout estimate with 10 ps to spare and gave +25.2 ps in its report (105,191 cells against 101,419). Its latest path by the estimate starts at the resolution input (``res_res``), which decides a load of the port, and the announced access follows within 1 ps.
-
-  In the second run, after the clock tree and its repair, the worst setup slack at WC was −89.5 ps on 518 ends, all of them ``bg_next_wdata``, on the path from ``engine_next_sub_base[2]`` to ``bg_next_wdata[43]``. Of its 840 ps, about 380 ps lie between the input buffer and the compare result, 260 ps in the gates and buffers that take the select to the write data of a bank, and 200 ps in four gates and the output buffer. After global routing and its repair the worst setup slack was −50.7 ps. Hold was met after the clock tree with +20.0 ps (1,849 hold buffers) and after global routing with +20.8 ps.
-
-  The run ended with −43.2 ps setup at WC, on the path from ``engine_next_start[1]`` to ``bg_next_wdata[233]`` (every one of the 300 ends in the report is a bit of ``bg_next_wdata``), and +4.6 ps hold at BC on ``engine_op_op[98]``, where routing took 15 ps of the margin. It routed clean and was proved equal, and ``make pnr-unit-coo_compactor`` failed on the setup slack only. The unit has 120,224 cells against 114,349 in its first run, in a core of 189 um x 189 um against 184 um x 184 um. The first run's other figures were +50.2 ps hold at WC, +314.2 ps setup at BC and 14,966 um² of cells. The RTL change thus gained about 70 ps on the path in synthesis and 38 ps in the final layout, where the select must still reach 512 output bits across the unit. It was not taken into the product, because ``make synth SYNTH_THREADS=2`` of the whole slice with it failed by 12.8 ps (see Timing at the unit boundaries), so the unit's figures in the tables above are those of its first run, on the RTL that the slice ships. What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried in this round. Both runs of the unit are used.
+  Two runs on older RTL missed on the same path. The first, on the RTL that the slice ships apart from the engine turn wait and the lock release bits, missed setup at WC by 81.0 ps and hold at BC by 4.2 ps (114,349 cells). The second tried a late select of the background request that keeps every cycle of the engine and missed setup by 43.2 ps, but that change was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried. The miss stands with this run's figures.
 
 * ``coo_frontend`` routed clean, met setup at both corners and was proved equal in its first run (220,023 cells), but missed hold at BC by 11.5 ps on the register-driven output ``merge_req_req[517]``. Its second run repairs hold to the margin of 20 ps. After the clock tree it had +311.5 ps setup and +20.0 ps hold, and after global routing +230.3 ps and +29.1 ps.
 
