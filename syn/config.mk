@@ -54,6 +54,12 @@ ifneq ($(filter coo_mcc_% coo_compressor coo_mshr,$(PNR_UNIT)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
+# The front end's register-driven outputs lose 30 ps to 40 ps of hold slack at BC between global
+# routing and the extracted layout, which no smaller margin covered.
+ifeq ($(PNR_UNIT),coo_frontend)
+export HOLD_SLACK_MARGIN = 50
+endif
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl
 
