@@ -432,7 +432,7 @@ The floorplan depends on the unit:
 * ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge.
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The data controller's figures come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The front end is repaired to 50 ps, because its register-driven outputs lost 30 ps to 40 ps between global routing and the extracted layout at BC (see Unit results). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
@@ -448,7 +448,7 @@ Unit results
 
 Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
 
-The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit, AXI master and write-back buffer keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those six units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The compaction engine, whose RTL changed, was laid out again with the reset timed. The tag pipeline was laid out again on the current RTL and did not finish, so its figures are those reached before detailed routing. The figures of the front end and data controller come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
+The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit, AXI master and write-back buffer keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those six units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The front end and the compaction engine, whose RTL changed, were laid out again with the reset timed. The tag pipeline was laid out again on the current RTL and did not finish, so its figures are those reached before detailed routing. The data controller's figures come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -472,11 +472,11 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 356 x 256
      - 20%
    * - ``coo_frontend``
-     - 216,052
+     - 256,617
      - 36
-     - 31,364
-     - 295 x 295
-     - 36%
+     - 36,122
+     - 310 x 310
+     - 38%
    * - ``coo_mshr``
      - 47,884
      - 36
@@ -545,10 +545,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 6,206 after detailed routing
      - no routed netlist
    * - ``coo_frontend``
-     - +265.0
-     - +73.8
-     - +592.5
-     - −10.9
+     - +211.2
+     - +94.5
+     - +593.7
+     - +12.3
      - 0
      - equal
    * - ``coo_mshr``
@@ -622,10 +622,10 @@ Reset paths, measured in the same runs:
      - not reached
      - not reached
    * - ``coo_frontend``
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - +224.3
+     - +221.1
+     - +593.7
+     - +313.1
    * - ``coo_mshr``
      - +682.0
      - +296.0
@@ -666,15 +666,13 @@ Notes on the units:
 
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
 * ``coo_mshr`` meets every check with a hold margin of 40 ps, with +14.2 ps hold at BC on the register-driven output ``fill_req_req[145]``. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
-* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The compaction engine misses the reset's setup at WC by 16.4 ps, because ``rst_n`` enters the steering of its background port and reaches ``bg_next_wdata`` (see its note). Of the units that meet it, the MSHR file's setup at WC is the tightest (+682.0 ps into ``linger_age_q``), followed by the write-back buffer's (+721.7 ps, through seven gates into ``after_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
+* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The compaction engine misses the reset's setup at WC by 16.4 ps, because ``rst_n`` enters the steering of its background port and reaches ``bg_next_wdata`` (see its note). Of the units that meet it, the front end's setup at WC is the tightest (+224.3 ps into the request table's error block, ``u_table.u_deps.err_block``), followed by the MSHR file's (+682.0 ps into ``linger_age_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
 * ``coo_tag_pipe`` did not route in any of its three runs, and the miss stands with the figures of the third. That run, at 512 sets on the current RTL with the floorplan described under Flow, passed global routing with 35 tracks of overflow left, and had +102.1 ps setup at WC and +25.6 ps hold at BC after it (+34.6 ps and +20.0 ps after the clock tree). Detailed routing stopped after four rounds with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The first run, at full size with 80 macros placed by the flow's macro placer, had stopped in detailed routing with 11,904 violations at the same edges, and the controller's metadata pipeline shows the same pattern with the same macro (see Controller layout). The M4 supply stripes of ``fakeregfile_128x64`` reach past its M4 obstruction, next to the access path of every pin. The second run, with the columns at the left of the core and ports on the top and bottom edges above them, failed in global routing, because 4,099 nets, most of them port nets, had to cross the columns on M6. The floorplan of the third run removed that crossing. A further run would need routing blockages along the pin edges or a macro whose supply pins stay inside its obstruction, and neither was tried. No routed netlist exists, so no equivalence check ran.
 * ``coo_compactor`` routes clean and its routed netlist is proved equal, but it misses setup at WC by 88.9 ps, hold at BC by 3.2 ps and the reset's setup at WC by 16.4 ps. The setup miss is the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passes through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selects the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and every one of the 300 ends in the report is a bit of ``bg_next_wdata`` (the worst from ``engine_next_sub_base[1]`` to ``bg_next_wdata[64]``). The unit's synthesis put the path 67 ps past its estimate of the layout. The reset's miss runs through the same steering, from ``rst_n`` to ``bg_next_wdata[458]``. The hold miss is on three register-driven outputs of the engine's operation (``engine_op_op[164]``, ``[264]`` and ``[308]``), which had the 20 ps margin after global routing and lost about 24 ps in the extracted layout. The worst setup slack was −115.3 ps after the clock tree and −101.9 ps after global routing.
 
-  Two runs on older RTL missed on the same path. The first, on the RTL that the slice ships apart from the engine turn wait and the lock release bits, missed setup at WC by 81.0 ps and hold at BC by 4.2 ps (114,349 cells). The second tried a late select of the background request that keeps every cycle of the engine and missed setup by 43.2 ps, but that change was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried. The miss stands with this run's figures.
+  Two runs on older RTL missed on the same path. The first, on the RTL before the engine turn wait and the lock release bits, missed setup at WC by 81.0 ps and hold at BC by 4.2 ps (114,349 cells). The second tried a late select of the background request that keeps every cycle of the engine and missed setup by 43.2 ps, but that change was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried. The miss stands with this run's figures.
 
-* ``coo_frontend`` routed clean, met setup at both corners and was proved equal in its first run (220,023 cells), but missed hold at BC by 11.5 ps on the register-driven output ``merge_req_req[517]``. Its second run repairs hold to the margin of 20 ps. After the clock tree it had +311.5 ps setup and +20.0 ps hold, and after global routing +230.3 ps and +29.1 ps.
-
-  The second run routed clean and met setup at both corners (+265.0 ps at WC, +592.5 ps at BC), but missed hold at BC again, by 10.9 ps on the register-driven output ``commit_op_op[598]``, and every one of the 300 ends in the report is short. The failing paths carry no hold buffer (a register, an inverter and the output buffer), and the worst hold slack after global routing and its repair had been +29.1 ps, so the extracted layout lost about 40 ps on such short paths at BC, twice the margin. A margin for this unit would have to be about 50 ps, or hold would have to be repaired on the extracted layout. The first run's figures were 220,023 cells, 31,743 um², +251.7 ps setup and +73.2 ps hold at WC and +614.0 ps setup at BC. The routed netlist was proved equal, and ``make pnr-unit-coo_frontend`` failed on the hold slack only. Both runs of the unit are used.
+* ``coo_frontend`` meets every check on the current RTL with a hold margin of 50 ps, with +12.3 ps hold at BC on the register-driven output ``s_axi_rresp[1]`` and +211.2 ps setup at WC from the request table's dependency state (``u_table.u_deps.id_block``) into its issue register. With the 20 ps margin of the other slice units the same netlist missed hold at BC by 4.8 ps on 26 register-driven outputs (``commit_op_op[314]`` the worst, the others bits of ``commit_op_op``, ``s_axi_rdata`` and ``write_req_req``). Those outputs had +27.3 ps after global routing and carry no hold buffer (a register, an inverter and the output buffer), so the extracted layout took about 32 ps from them at BC. Two runs on older RTL with 8 R slots had missed the same way, by 11.5 ps without a margin and by 10.9 ps with 20 ps. The hold buffers of the higher margin add about 12,800 cells (256,617 against 243,858) and cost 8.5 ps of setup at WC.
 
 * ``coo_data_ctrl`` has no final figures, and both of its runs are used. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. Global routing then started from an overflow of 3,017,346 tracks and was down to 44,752 tracks on 35,224 gcell edges after 32 rounds, with setup at −13.7 ps on one end after the repairs. The run was stopped in global routing when its session of work ended, so no routed netlist exists and no equivalence check ran. The overflow fell by about two orders of magnitude over the 32 rounds but had not reached zero, and a third run would need a wider channel between the macro columns or fewer bank buses in each channel. The unit is listed as a miss with these figures.
 
