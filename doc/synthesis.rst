@@ -431,10 +431,10 @@ The floorplan depends on the unit:
 
 * ``coo_regs`` and ``coo_axi_master`` have more port bits than their cells have edge, so their core is fixed at 46 um x 46 um, set by the pins (about 0.1 um of edge per pin on M4 and M5).
 * ``coo_data_ctrl`` has a fixed core of 844 um x 718 um and its macros are placed by ``syn/place/coo_data_ctrl.tcl``. The macros stand in 32 columns of eight, eight columns to a bank. Macro pins sit on one long edge, so the columns are paired pins to pins around a channel of 18 um and stand back to back between channels. A channel carries the bank buses and the 2:1 port selects in front of the macro pins, and a row of 14 um is left between the 2 um row halos so that the channel still gets tap cells. A middle channel of 24 um splits every column in two for the bank registers and the read return.
-* ``coo_tag_pipe`` has a fixed core of 266 um x 256 um, its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in six columns of seven at the left of the core, and no port is placed on that edge.
+* ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge.
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. In the front end's second run the extracted layout lost about 40 ps on such outputs, so the margin did not cover it (see Unit results). The margin was added for the second runs of the front end and the compaction engine and is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The figures of the compaction engine's first run, the tag pipeline and the data controller come from runs without it. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The front end is repaired to 50 ps, because its register-driven outputs lost 30 ps to 40 ps between global routing and the extracted layout at BC (see Unit results). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
@@ -450,7 +450,7 @@ Unit results
 
 Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
 
-The register block, decompressor, compressor unit, AXI master, write-back buffer and MSHR file were laid out again with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The figures of the front end, compaction engine, tag pipeline and data controller come from earlier runs, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The third table gives the worst path from ``rst_n`` at each corner.
+The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit, AXI master and write-back buffer keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those six units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The front end and the compaction engine, whose RTL changed, were laid out again with the reset timed. The tag pipeline was laid out again on the current RTL and did not finish, so its figures are those reached before detailed routing. The data controller's figures come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -468,28 +468,28 @@ The register block, decompressor, compressor unit, AXI master, write-back buffer
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - 89,596 with taps, after global routing (first run)
-     - 80 (first run)
-     - 31,100
-     - 263 x 263
-     - 45%
+     - 69,607 with taps, after global routing
+     - 40
+     - 18,081
+     - 356 x 256
+     - 20%
    * - ``coo_frontend``
-     - 216,052
+     - 256,617
      - 36
-     - 31,364
-     - 295 x 295
-     - 36%
+     - 36,122
+     - 310 x 310
+     - 38%
    * - ``coo_mshr``
-     - 49,268
+     - 47,884
      - 36
-     - 9,591
+     - 9,482
      - 146 x 146
      - 45%
    * - ``coo_compactor``
-     - 114,349
+     - 117,666
      - 0
-     - 14,966
-     - 184 x 184
+     - 15,180
+     - 186 x 186
      - 44%
    * - ``coo_wb_buf``
      - 8,439
@@ -516,9 +516,9 @@ The register block, decompressor, compressor unit, AXI master, write-back buffer
      - 46 x 46
      - 37%
    * - ``coo_regs``
-     - 2,430
+     - 2,462
      - 0
-     - 233
+     - 234
      - 46 x 46
      - 11%
 
@@ -540,31 +540,31 @@ The register block, decompressor, compressor unit, AXI master, write-back buffer
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - −20.8 after global routing
-     - +2.1 after global routing
+     - +102.1 after global routing
      - not reached
      - not reached
-     - 11,904 after detailed routing (first run)
+     - +25.6 after global routing
+     - 6,206 after detailed routing
      - no routed netlist
    * - ``coo_frontend``
-     - +265.0
-     - +73.8
-     - +592.5
-     - −10.9
+     - +211.2
+     - +94.5
+     - +593.7
+     - +12.3
      - 0
      - equal
    * - ``coo_mshr``
-     - +281.9
-     - +87.3
-     - +520.6
-     - +15.1
+     - +248.7
+     - +88.2
+     - +502.7
+     - +14.2
      - 0
      - equal
    * - ``coo_compactor``
-     - −81.0
-     - +50.2
-     - +314.2
-     - −4.2
+     - −88.9
+     - +44.7
+     - +316.2
+     - −3.2
      - 0
      - equal
    * - ``coo_wb_buf``
@@ -596,10 +596,10 @@ The register block, decompressor, compressor unit, AXI master, write-back buffer
      - 0
      - equal
    * - ``coo_regs``
-     - +985.6
-     - +82.1
-     - +974.8
-     - +19.5
+     - +985.3
+     - +77.8
+     - +978.4
+     - +20.9
      - 0
      - equal
 
@@ -619,25 +619,25 @@ Reset paths, measured in the same runs:
      - not timed
      - not timed
    * - ``coo_tag_pipe``
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - not reached
+     - not reached
+     - not reached
+     - not reached
    * - ``coo_frontend``
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - +224.3
+     - +221.1
+     - +593.7
+     - +313.1
    * - ``coo_mshr``
-     - +613.1
-     - +331.8
-     - +798.5
-     - +380.3
+     - +682.0
+     - +296.0
+     - +827.6
+     - +361.1
    * - ``coo_compactor``
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - −16.4
+     - +268.8
+     - +351.8
+     - +293.9
    * - ``coo_wb_buf``
      - +721.7
      - +173.0
@@ -659,28 +659,22 @@ Reset paths, measured in the same runs:
      - +1,058.4
      - +309.1
    * - ``coo_regs``
-     - +1,037.4
-     - +161.5
-     - +992.4
-     - +309.0
+     - +1,038.2
+     - +148.3
+     - +1,003.1
+     - +300.0
 
 Notes on the units:
 
-* ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +19.5 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
-* ``coo_mshr`` meets every check with a hold margin of 40 ps, with +15.1 ps hold at BC on the register-driven output ``fill_err_addr[3]``. With the 20 ps margin of the other slice units, routing took about 22 ps from that output, and the run missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
-* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The tightest is the MSHR file's setup at WC (+613.1 ps into ``reason_q``), followed by the write-back buffer's (+721.7 ps, through seven gates into ``after_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
-* ``coo_tag_pipe`` did not route in either run. The first run, at full size with 80 macros placed by the flow's macro placer, stopped in detailed routing with 11,904 violations, of which 10,091 lie inside the macros within 0.3 um of their left and right edges on M4, where the supply pins of ``fakeregfile_128x64`` reach past its M4 obstruction. After global routing it had −20.8 ps setup at WC on ``fg_next_req`` outputs (285 ends) and +2.1 ps hold, with a tree of 234 ps to 507 ps. The second run, at 512 sets with the 40 macros in six columns at the left of the core, had +138.9 ps setup and +3.8 ps hold after the clock tree, with a tree of 363 ps to 372 ps, but global routing failed: 4,099 nets must cross the macro columns at x = 73.5 um, over which only M6 runs across (3,101 tracks). Most of them are port nets, because the ports along the top and bottom edges above the columns were not excluded. A third run would keep the ports off those edges too and place the columns on both sides of the logic. No routed netlist exists, so no equivalence check ran.
-* ``coo_compactor`` routed clean and was proved equal in its first run, but missed setup at WC by 81.0 ps and hold at BC by 4.2 ps. The setup miss was the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passed through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selected the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and the unit's synthesis put it 59 ps past its estimate of the layout (−19.9 ps in its report). The hold miss was one output port of the engine's operation (``engine_op_op[253]``), short of the 370 ps of ``clk_port`` by 4.2 ps after the hold repair.
+* ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
+* ``coo_mshr`` meets every check with a hold margin of 40 ps, with +14.2 ps hold at BC on the register-driven output ``fill_req_req[145]``. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
+* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The compaction engine misses the reset's setup at WC by 16.4 ps, because ``rst_n`` enters the steering of its background port and reaches ``bg_next_wdata`` (see its note). Of the units that meet it, the front end's setup at WC is the tightest (+224.3 ps into the request table's error block, ``u_table.u_deps.err_block``), followed by the MSHR file's (+682.0 ps into ``linger_age_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
+* ``coo_tag_pipe`` did not route in any of its three runs, and the miss stands with the figures of the third. That run, at 512 sets on the current RTL with the floorplan described under Flow, passed global routing with 35 tracks of overflow left, and had +102.1 ps setup at WC and +25.6 ps hold at BC after it (+34.6 ps and +20.0 ps after the clock tree). Detailed routing stopped after four rounds with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The first run, at full size with 80 macros placed by the flow's macro placer, had stopped in detailed routing with 11,904 violations at the same edges, and the controller's metadata pipeline shows the same pattern with the same macro (see Controller layout). The M4 supply stripes of ``fakeregfile_128x64`` reach past its M4 obstruction, next to the access path of every pin. The second run, with the columns at the left of the core and ports on the top and bottom edges above them, failed in global routing, because 4,099 nets, most of them port nets, had to cross the columns on M6. The floorplan of the third run removed that crossing. A further run would need routing blockages along the pin edges or a macro whose supply pins stay inside its obstruction, and neither was tried. No routed netlist exists, so no equivalence check ran.
+* ``coo_compactor`` routes clean and its routed netlist is proved equal, but it misses setup at WC by 88.9 ps, hold at BC by 3.2 ps and the reset's setup at WC by 16.4 ps. The setup miss is the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passes through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selects the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and every one of the 300 ends in the report is a bit of ``bg_next_wdata`` (the worst from ``engine_next_sub_base[1]`` to ``bg_next_wdata[64]``). The unit's synthesis put the path 67 ps past its estimate of the layout. The reset's miss runs through the same steering, from ``rst_n`` to ``bg_next_wdata[458]``. The hold miss is on three register-driven outputs of the engine's operation (``engine_op_op[164]``, ``[264]`` and ``[308]``), which had the 20 ps margin after global routing and lost about 24 ps in the extracted layout. The worst setup slack was −115.3 ps after the clock tree and −101.9 ps after global routing.
 
-  For the second run the RTL was changed on a branch without changing any cycle of the engine. The engine compared the announced access with the sub-array of each of the 16 rows of the held set, which it forms from the held state, by a sum compare without a carry chain. It built the next request and read its write data both for a free and for a met pick, and the access only selected between them. The unit's synthesis then met its layout estimate with 10 ps to spare and gave +25.2 ps in its report (105,191 cells against 101,419). Its latest path by the estimate starts at the resolution input (``res_res``), which decides a load of the port, and the announced access follows within 1 ps.
+  Two runs on older RTL missed on the same path. The first, on the RTL before the engine turn wait and the lock release bits, missed setup at WC by 81.0 ps and hold at BC by 4.2 ps (114,349 cells). The second tried a late select of the background request that keeps every cycle of the engine and missed setup by 43.2 ps, but that change was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried. The miss stands with this run's figures.
 
-  In the second run, after the clock tree and its repair, the worst setup slack at WC was −89.5 ps on 518 ends, all of them ``bg_next_wdata``, on the path from ``engine_next_sub_base[2]`` to ``bg_next_wdata[43]``. Of its 840 ps, about 380 ps lie between the input buffer and the compare result, 260 ps in the gates and buffers that take the select to the write data of a bank, and 200 ps in four gates and the output buffer. After global routing and its repair the worst setup slack was −50.7 ps. Hold was met after the clock tree with +20.0 ps (1,849 hold buffers) and after global routing with +20.8 ps.
-
-  The run ended with −43.2 ps setup at WC, on the path from ``engine_next_start[1]`` to ``bg_next_wdata[233]`` (every one of the 300 ends in the report is a bit of ``bg_next_wdata``), and +4.6 ps hold at BC on ``engine_op_op[98]``, where routing took 15 ps of the margin. It routed clean and was proved equal, and ``make pnr-unit-coo_compactor`` failed on the setup slack only. The unit has 120,224 cells against 114,349 in its first run, in a core of 189 um x 189 um against 184 um x 184 um. The first run's other figures were +50.2 ps hold at WC, +314.2 ps setup at BC and 14,966 um² of cells. The RTL change thus gained about 70 ps on the path in synthesis and 38 ps in the final layout, where the select must still reach 512 output bits across the unit. It was not taken into the product, because ``make synth SYNTH_THREADS=2`` of the whole slice with it failed by 12.8 ps (see Timing at the unit boundaries), so the unit's figures in the tables above are those of its first run, on the RTL that the slice ships. What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried in this round. Both runs of the unit are used.
-
-* ``coo_frontend`` routed clean, met setup at both corners and was proved equal in its first run (220,023 cells), but missed hold at BC by 11.5 ps on the register-driven output ``merge_req_req[517]``. Its second run repairs hold to the margin of 20 ps. After the clock tree it had +311.5 ps setup and +20.0 ps hold, and after global routing +230.3 ps and +29.1 ps.
-
-  The second run routed clean and met setup at both corners (+265.0 ps at WC, +592.5 ps at BC), but missed hold at BC again, by 10.9 ps on the register-driven output ``commit_op_op[598]``, and every one of the 300 ends in the report is short. The failing paths carry no hold buffer (a register, an inverter and the output buffer), and the worst hold slack after global routing and its repair had been +29.1 ps, so the extracted layout lost about 40 ps on such short paths at BC, twice the margin. A margin for this unit would have to be about 50 ps, or hold would have to be repaired on the extracted layout. The first run's figures were 220,023 cells, 31,743 um², +251.7 ps setup and +73.2 ps hold at WC and +614.0 ps setup at BC. The routed netlist was proved equal, and ``make pnr-unit-coo_frontend`` failed on the hold slack only. Both runs of the unit are used.
+* ``coo_frontend`` meets every check on the current RTL with a hold margin of 50 ps, with +12.3 ps hold at BC on the register-driven output ``s_axi_rresp[1]`` and +211.2 ps setup at WC from the request table's dependency state (``u_table.u_deps.id_block``) into its issue register. With the 20 ps margin of the other slice units the same netlist missed hold at BC by 4.8 ps on 26 register-driven outputs (``commit_op_op[314]`` the worst, the others bits of ``commit_op_op``, ``s_axi_rdata`` and ``write_req_req``). Those outputs had +27.3 ps after global routing and carry no hold buffer (a register, an inverter and the output buffer), so the extracted layout took about 32 ps from them at BC. Two runs on older RTL with 8 R slots had missed the same way, by 11.5 ps without a margin and by 10.9 ps with 20 ps. The hold buffers of the higher margin add about 12,800 cells (256,617 against 243,858) and cost 8.5 ps of setup at WC.
 
 * ``coo_data_ctrl`` has no final figures, and both of its runs are used. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. Global routing then started from an overflow of 3,017,346 tracks and was down to 44,752 tracks on 35,224 gcell edges after 32 rounds, with setup at −13.7 ps on one end after the repairs. The run was stopped in global routing when its session of work ended, so no routed netlist exists and no equivalence check ran. The overflow fell by about two orders of magnitude over the 32 rounds but had not reached zero, and a third run would need a wider channel between the macro columns or fewer bank buses in each channel. The unit is listed as a miss with these figures.
 
@@ -689,7 +683,7 @@ The same pattern sets the tightest hold slack of every unit. ``clk_port`` has on
 Timing at the unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +281.9 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +366.3 ps, and the compaction engine's steering does not (see the unit's note above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
+A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +248.7 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +366.3 ps, and the compaction engine's steering does not (see the unit's note above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
 
 With the compaction engine's late select of the second run, ``make synth SYNTH_THREADS=2`` failed with −12.8 ps worst report slack (489,154 cells, 67,093 registers, the layout estimate at 1,593 ps). The failing paths lie inside the front end, from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), which the change did not touch. The same command on the RTL without the change passed with +103.2 ps (491,179 cells, the layout estimate at 1,512 ps). Two nets of 16 and 17 loads on the failing path are driven by the smallest inverter with slews above 200 ps, which costs about 210 ps. We read the miss as the variation of the front end's report slack noted under Line storage, but ``make synth`` must pass, so the change was left out of the product.
 
@@ -938,7 +932,7 @@ The three units with macros place them with ``syn/place/columns.tcl``. It puts t
 Results
 ^^^^^^^
 
-Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the final RTL and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Every unit but the metadata pipeline was laid out again with the reset timed from the clock tree on, and the tables give those runs, whose slacks include the paths from ``rst_n``. The metadata pipeline's figures come from earlier runs, in which a false path on ``rst_n`` stayed in force, so they exclude the reset paths. A unit that did not finish is marked as such, with the step it reached in the notes.
+Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the final RTL and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Every unit but the metadata pipeline was laid out again with the reset timed from the clock tree on, and the tables give those runs, whose slacks include the paths from ``rst_n``. Those layouts were made before the slice's R slot count grew to 16, which changed the shared package, and ``make pnr-eq-<unit> BLOCK=mcc`` proved each of their routed netlists equal to the current RTL, so their figures stand. The metadata pipeline's figures come from earlier runs, in which a false path on ``rst_n`` stayed in force, so they exclude the reset paths. A unit that did not finish is marked as such, with the step it reached in the notes.
 
 .. list-table::
    :header-rows: 1
