@@ -100,8 +100,8 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner, full size | at least 0 | +47.7 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
 | Cells, full size | none | 516,631 with 256 + 80 + 84 macros, 71,457 registers | `make synth` |
-| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 5 of the 10 units meet every check: the register block, decompressor, compressor, write-back buffer and MSHR file. The front end (−10.9 ps hold at BC in its second run), the compaction engine (−81.0 ps setup at WC and −4.2 ps hold at BC on the shipped RTL) and the AXI master (−40.4 ps hold at BC) route clean and miss timing. The tag pipeline did not route in two runs, and neither run of the data controller finished. Every unit has had its two runs. | `make pnr` |
-| Routed netlist of each unit against its RTL | proved equal | proved equal for the register block, decompressor, compressor, write-back buffer, MSHR file, AXI master, compaction engine and front end; neither the tag pipeline nor the data controller has a routed netlist | `make pnr` |
+| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 7 of the 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file and front end (+12.3 ps hold at BC with a 50 ps repair margin). The compaction engine routes clean and misses setup at WC by 88.9 ps on `bg_next_wdata`, and by 16.4 ps on the reset's path through the same steering, and hold at BC by 3.2 ps. The tag pipeline did not route in three runs, and neither run of the data controller finished | `make pnr` (`make pnr-unit-<unit>`) |
+| Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, compaction engine and front end, the decompressor, compressor, AXI master and write-back buffer by proving their layouts made before the R slot change; neither the tag pipeline nor the data controller has a routed netlist | `make pnr` (`make pnr-eq-<unit>`) |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 518,178 cells synthesized with the port clock | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.2% lines, 96.7% branches, every cover point hit | `make coverage` |
 | Planted faults in the slice (32 rows) | every one killed, proved equivalent or waived, at most two waived | 27 killed, 3 proved equivalent, 2 waived | `make mutants` |
@@ -111,10 +111,10 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 
 | Item | Reason |
 |---|---|
-| Tag pipeline layout not routed | Both runs of `make pnr-unit-coo_tag_pipe` failed to route. At full size, with 80 macros placed by the flow's macro placer, detailed routing stopped with 11,904 violations, nearly all on M4 at the edges of the `fakeregfile_128x64` macros, whose supply pins reach past their M4 obstruction. At 512 sets, with the 40 macros in columns at the left of the core, global routing failed, because 4,099 nets, most of them port nets from the top and bottom edges above the columns, had to cross the columns on 3,101 M6 tracks. There is no routed netlist to prove. doc/synthesis.rst (Unit results) gives the figures of both runs |
-| Compaction steering misses its port budgets | In the unit layout of the compaction engine, the path from the foreground access that the tag pipeline announces (`engine_next_sub_base`, `engine_next_start`) through the row steering of `coo_compact_port` to `bg_next_wdata` runs from input to output and has 750 ps for its logic. It misses by 81.0 ps at WC. A second run with a late select of the background request, which keeps every cycle of the engine, missed by 43.2 ps, and the change was left out of the product because `make synth` of the whole slice failed by 12.8 ps with it, on a front end path it does not touch. What remains is to move the background port by a cycle, which touches the neighbouring units and the hit latencies, and was not tried |
-| Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay, and three units stay short: the front end by 10.9 ps in its second run with a 20 ps repair margin (`commit_op_op`, 11.5 ps in its first run), the compaction engine by 4.2 ps (`engine_op_op`) and the AXI master by 40.4 ps (`m_axi_wdata`, whose run came before the hold repair with the higher buffer cap) |
-| Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. doc/synthesis.rst (Unit results) gives the figures reached |
+| Tag pipeline layout not routed | Three runs of `make pnr-unit-coo_tag_pipe` failed to route. In the latest, at 512 sets with macro columns on both sides of the logic and the ports between them, global routing passed (+102.1 ps setup at WC, +25.6 ps hold at BC), but detailed routing stopped with 6,206 violations, nearly all within 0.5 um of the pin edges of the `fakeregfile_128x64` macros, whose M4 supply stripes reach past their obstruction (11,904 at full size in the first run). A further run needs routing blockages along those edges or another macro. There is no routed netlist to prove. doc/synthesis.rst (Unit results) gives the figures of every run |
+| Compaction steering misses its port budgets | In the unit layout of the compaction engine, the path from the foreground access that the tag pipeline announces (`engine_next_sub_base`, `engine_next_start`) through the row steering of `coo_compact_port` to `bg_next_wdata` runs from input to output and has 750 ps for its logic. It misses by 88.9 ps at WC on the current RTL, and the reset's path through the same steering by 16.4 ps. A late select of the background request, which keeps every cycle of the engine, reached −43.2 ps in an earlier layout and was left out of the product because `make synth` of the whole slice failed by 12.8 ps with it, on a front end path it does not touch. What remains is to move the background port by a cycle, which touches the neighbouring units and the hit latencies, and was not tried |
+| Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay. Hold is repaired to a margin of 50 ps in the front end, 40 ps in the MSHR file and the controller's units and 20 ps elsewhere, and only the compaction engine stays short, by 3.2 ps (`engine_op_op`) |
+| Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. Both runs came before the reset was timed in the layouts. doc/synthesis.rst (Unit results) gives the figures reached |
 | Compaction limits under a full-rate hit stream | With hits offered at one per cycle to the sets that share a sub-array with the compacting set, hits to other sets take up to 3 cycles more than the same stream without compaction when they sweep the set's sub-arrays and up to 4 when they hold one shared sub-array (limit 2). With requests to the set in flight when its LOCK is decided as well, they take up to 7 cycles more. A full-rate stream never gets back a lost pipeline slot, and the compaction takes the LOCK's and the CCOMMIT's slots, a forced row of the write pass and two cycles of T1 wait of the set's request behind the handed-off operation. The sums of parts are in doc/microarchitecture.rst (Hits in other sets, Own set) (`top_bounds::test_lock_rows_still_needed`, `top_bounds::test_lock_shared_subarray_other_sets`, `top_bounds::test_lock_stream_with_own_set_in_flight`) |
 | Own-set wait of many woken allocations | The requests that one compaction wakes are sent again before the lock ends, but each woken operation of the set that allocates still holds the next one in T1 for two cycles. By the sum of parts in doc/microarchitecture.rst (Own set), a commit behind three such operations waits 49 cycles and a read behind five waits 49 (limit 48). The worst measured is 45 cycles (`top_bounds::test_lock_woken_requests_of_every_kind`, `make test-top_bounds`) |
 
@@ -209,7 +209,7 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
 | Line and branch coverage of the controller | at least 90% | 100% lines (1,093), 99.6% branches (811 of 814), every cover point hit | `make coverage` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
-| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC | every unit | 8 of the 9 units meet every check on the final RTL: the front end, data path, repack engine, allocator, compressor, decompressor, AXI master and register block, the tightest being the front end's +2.6 ps hold at BC. The metadata pipeline did not route in two runs | `make pnr BLOCK=mcc` (`make pnr-unit-<unit>`) |
+| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 8 of the 9 units meet every check on the current RTL with the reset timed: the front end, data path, repack engine, allocator, compressor, decompressor, AXI master and register block, the tightest being the front end's +4.1 ps hold at BC. Their layouts were proved equal to the RTL with 16 R slots in the shared package. The metadata pipeline did not route in two runs | `make pnr BLOCK=mcc` (`make pnr-unit-<unit>`) |
 | Routed netlist of each unit against its RTL | proved equal | proved equal for every unit that routed, and for the metadata pipeline's first run, routed with its violations | `make pnr BLOCK=mcc` |
 | Synthesized netlist at full size from X, one top-level test | passes, every control output known after reset | passes, every VALID, READY, ID, RESP, LAST, APB output and `irq` known from the first edge after reset | `make pnr BLOCK=mcc` (`make test-gl_mcc_smoke`) |
 
@@ -218,8 +218,8 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Item | Reason |
 |---|---|
 | Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
-| Metadata pipeline layout not routed | Both runs of `make pnr-unit-coo_mcc_meta` stopped in detailed routing with violations on M4 along the pin edges of the `fakeregfile_128x64` columns (348 in the first run, 7,929 after two iterations of the second), after meeting timing in global routing (+374.0 ps setup at WC, +17.4 ps hold at BC). The macro's M4 supply stripes reach closer to its edge than its obstruction, as in the slice's tag pipeline. The first run's routed netlist, with the violations, was proved equal. doc/synthesis.rst (Controller layout) gives the figures |
-| Thin hold slack at BC | The port clock has one latency at both corners, so register-driven outputs need added delay at BC. The controller's units are repaired to a 40 ps margin and meet hold, the front end by +2.6 ps on the final RTL |
+| Metadata pipeline layout not routed | Both runs of `make pnr-unit-coo_mcc_meta` stopped in detailed routing with violations on M4 along the pin edges of the `fakeregfile_128x64` columns (348 in the first run, 7,929 after two iterations of the second), after meeting timing in global routing (+374.0 ps setup at WC, +17.4 ps hold at BC). The macro's M4 supply stripes reach closer to its edge than its obstruction, as in the slice's tag pipeline. The first run's routed netlist, with the violations, was proved equal. Both runs came before the reset was timed in the layouts. doc/synthesis.rst (Controller layout) gives the figures |
+| Thin hold slack at BC | The port clock has one latency at both corners, so register-driven outputs need added delay at BC. The controller's units are repaired to a 40 ps margin and meet hold, the front end by +4.1 ps |
 | Error log and a clear in the same cycle | Where an error of a kind that is already waiting is dropped (the metadata pipeline and the data path hold one event of each kind), a software clear of the log in exactly that cycle can miss OVERFLOW. Found by reading, not simulated |
 
 ## Getting started
