@@ -170,7 +170,7 @@ module coo_compactor_chk
   else $error("row request of the compaction after the tag pipeline stopped replaying its set");
 
   a_lock_open_order :
-  assert property ((lock_open |-> lock_ending) and (lock_ending |-> lock_valid))
+  assert property ((!lock_open || lock_ending) && (!lock_ending || lock_valid))
   else $error("lock opened or announced to end outside its order");
 
   a_done_pulse :
