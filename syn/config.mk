@@ -89,6 +89,8 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude top:0-60 -exclude top:300-360 \
 	-exclude bottom:0-60 -exclude bottom:300-360
 export PLACE_DENSITY = 0.45
+# The macro's M4 supply stripes end beside its pins, so vias are kept off its pin edges.
+export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/place/macro_pin_edges.tcl
 else ifeq ($(PNR_UNIT),coo_frontend)
 export CORE_UTILIZATION = 35
 else ifeq ($(PNR_UNIT),coo_mcc_meta)
