@@ -54,9 +54,10 @@ ifneq ($(filter coo_mcc_% coo_compressor coo_mshr,$(PNR_UNIT)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
-# The front end's register-driven outputs lose 30 ps to 40 ps of hold slack at BC between global
-# routing and the extracted layout, which no smaller margin covered.
-ifeq ($(PNR_UNIT),coo_frontend)
+# The register-driven outputs of the front end and the tag pipeline lose 30 ps to 45 ps of hold
+# slack at BC between global routing and the extracted layout, which no smaller margin covered.
+# With 20 ps the tag pipeline missed hold at BC by 8.2 ps on engine_handoff_op.
+ifneq ($(filter coo_frontend coo_tag_pipe,$(PNR_UNIT)),)
 export HOLD_SLACK_MARGIN = 50
 endif
 
