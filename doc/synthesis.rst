@@ -431,10 +431,10 @@ The floorplan depends on the unit:
 
 * ``coo_regs`` and ``coo_axi_master`` have more port bits than their cells have edge, so their core is fixed at 46 um x 46 um, set by the pins (about 0.1 um of edge per pin on M4 and M5).
 * ``coo_data_ctrl`` has a fixed core of 844 um x 718 um and its macros are placed by ``syn/place/coo_data_ctrl.tcl``. The macros stand in 32 columns of eight, eight columns to a bank. Macro pins sit on one long edge, so the columns are paired pins to pins around a channel of 18 um and stand back to back between channels. A channel carries the bank buses and the 2:1 port selects in front of the macro pins, and a row of 14 um is left between the 2 um row halos so that the channel still gets tap cells. A middle channel of 24 um splits every column in two for the bank registers and the read return.
-* ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge.
+* ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge. Before global routing, ``syn/place/macro_pin_edges.tcl`` blocks the V3 and V4 cut layers along the pin edge of every macro, from the macro's M4 obstruction to 0.2 um outside it, so that every macro pin is reached by an M4 wire from outside the macro (see the unit's note).
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The front end is repaired to 50 ps, because its register-driven outputs lost 30 ps to 40 ps between global routing and the extracted layout at BC (see Unit results). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The front end and the tag pipeline are repaired to 50 ps, because their register-driven outputs lost 30 ps to 45 ps between global routing and the extracted layout at BC (see Unit results). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
@@ -450,7 +450,7 @@ Unit results
 
 Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
 
-The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit, AXI master and write-back buffer keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those six units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The front end and the compaction engine, whose RTL changed, were laid out again with the reset timed. The tag pipeline was laid out again on the current RTL and did not finish, so its figures are those reached before detailed routing. The data controller's figures come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
+The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit, AXI master and write-back buffer keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those six units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The front end and the compaction engine, whose RTL changed, were laid out again with the reset timed. The tag pipeline was laid out again on the current RTL with the via blockages at its macro pin edges and the 50 ps hold margin, and it meets every check. The data controller's figures come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -468,9 +468,9 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - 69,607 with taps, after global routing
+     - 61,341
      - 40
-     - 18,081
+     - 18,113
      - 356 x 256
      - 20%
    * - ``coo_frontend``
@@ -540,12 +540,12 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - +102.1 after global routing
-     - not reached
-     - not reached
-     - +25.6 after global routing
-     - 6,206 after detailed routing
-     - no routed netlist
+     - +119.4
+     - +84.9
+     - +424.8
+     - +6.9
+     - 0
+     - equal
    * - ``coo_frontend``
      - +211.2
      - +94.5
@@ -619,10 +619,10 @@ Reset paths, measured in the same runs:
      - not timed
      - not timed
    * - ``coo_tag_pipe``
-     - not reached
-     - not reached
-     - not reached
-     - not reached
+     - +526.3
+     - +285.9
+     - +763.7
+     - +341.1
    * - ``coo_frontend``
      - +224.3
      - +221.1
@@ -669,7 +669,13 @@ Notes on the units:
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
 * ``coo_mshr`` meets every check with a hold margin of 40 ps, with +14.2 ps hold at BC on the register-driven output ``fill_req_req[145]``. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
 * The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The compaction engine misses the reset's setup at WC by 16.4 ps, because ``rst_n`` enters the steering of its background port and reaches ``bg_next_wdata`` (see its note). Of the units that meet it, the front end's setup at WC is the tightest (+224.3 ps into the request table's error block, ``u_table.u_deps.err_block``), followed by the MSHR file's (+682.0 ps into ``linger_age_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
-* ``coo_tag_pipe`` did not route in any of its three runs, and the miss stands with the figures of the third. That run, at 512 sets on the current RTL with the floorplan described under Flow, passed global routing with 35 tracks of overflow left, and had +102.1 ps setup at WC and +25.6 ps hold at BC after it (+34.6 ps and +20.0 ps after the clock tree). Detailed routing stopped after four rounds with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The first run, at full size with 80 macros placed by the flow's macro placer, had stopped in detailed routing with 11,904 violations at the same edges, and the controller's metadata pipeline shows the same pattern with the same macro (see Controller layout). The M4 supply stripes of ``fakeregfile_128x64`` reach past its M4 obstruction, next to the access path of every pin. The second run, with the columns at the left of the core and ports on the top and bottom edges above them, failed in global routing, because 4,099 nets, most of them port nets, had to cross the columns on M6. The floorplan of the third run removed that crossing. A further run would need routing blockages along the pin edges or a macro whose supply pins stay inside its obstruction, and neither was tried. No routed netlist exists, so no equivalence check ran.
+* ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. Setup at WC is +119.4 ps on a path from input to output (``status_pool_avail[1]`` to ``fg_next_req[344]``), and hold at BC is +6.9 ps on the register-driven output ``mshr_alloc_strb[46]``. Global routing left 42 tracks of overflow on 42 gcell edges, all of them with free tracks, and detailed routing went from 4,693 violations to none in six iterations (4,693, 738, 328, 172, 127 and 0) in under two minutes. ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=4`` took 13 minutes, with a peak of 2.4 GB in detailed routing.
+
+  The three runs before had not routed, and the cause lay in ``fakeregfile_128x64``. Its signal pins sit on M4 at one long edge, and its M4 supply stripes end 0.052 um outside its M4 obstruction, next to the pins. The shorts and spacing faults lay where the router had entered a pin by a via and extended the pin wire by the 0.083 um that the minimum area of M4 needs, towards the inside of the macro and across the stripe ends. The third run, with the same floorplan, stopped after four iterations with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The blockages keep V3 and V4 out of a band from the obstruction to 0.2 um outside each pin edge, so every pin is reached by an M4 wire that comes in from outside and has the minimum area by itself. A test block of four such macros in two facing columns showed the same faults (818 violations at the pin edges, 164 of them shorts to the stripes). M4 blockages over the strip between the pins and the obstruction made it worse (3,355 violations), because the wire was still extended inwards, and the via blockages routed it clean. The first run with the blockages ended global routing with the figures of the third run (35 tracks of overflow, +102.1 ps setup at WC and +25.6 ps hold at BC). The router leaves out 257 places where a supply via of the grid between M4 and M5 lies in a band, because a blockage is no metal, and the DRC check of the final layout finds no violation.
+
+  A first run with the blockages and the 20 ps margin also routed clean, and its routed netlist was proved equal, but it missed hold at BC by 8.2 ps on 63 register-driven outputs (``engine_handoff_op[10]`` the worst, the others bits of ``engine_handoff_op``, ``fg_next_req``, ``mshr_alloc_data``, ``fg_req``, ``engine_handoff_tags``, ``res_res`` and ``res_set_tags``). Those outputs had kept the 20 ps margin after global routing, so the extracted layout took 28 ps or more from them. The 50 ps margin added about 5,200 cells (61,341 against 56,111) and cost 0.3 ps of setup at WC. In the final run the worst setup slack at WC was +4.0 ps after the clock tree and +103.9 ps after global routing, and hold at BC was +50.0 ps after global routing.
+
+  The script takes its bands from the placed macros and their masters, wherever a supply shape of a macro reaches past its obstruction on the pin layer, so it applies unchanged to the controller's metadata pipeline, which has the same macro and the same faults. It was not run there. Of the earlier runs, the first, at full size with 80 macros placed by the flow's macro placer, had stopped in detailed routing with 11,904 violations at the same edges, and the second failed in global routing, because 4,099 nets, most of them port nets, had to cross the columns on M6.
 * ``coo_compactor`` routes clean and its routed netlist is proved equal, but it misses setup at WC by 88.9 ps, hold at BC by 3.2 ps and the reset's setup at WC by 16.4 ps. The setup miss is the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passes through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selects the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and every one of the 300 ends in the report is a bit of ``bg_next_wdata`` (the worst from ``engine_next_sub_base[1]`` to ``bg_next_wdata[64]``). The unit's synthesis put the path 67 ps past its estimate of the layout. The reset's miss runs through the same steering, from ``rst_n`` to ``bg_next_wdata[458]``. The hold miss is on three register-driven outputs of the engine's operation (``engine_op_op[164]``, ``[264]`` and ``[308]``), which had the 20 ps margin after global routing and lost about 24 ps in the extracted layout. The worst setup slack was −115.3 ps after the clock tree and −101.9 ps after global routing.
 
   Two runs on older RTL missed on the same path. The first, on the RTL before the engine turn wait and the lock release bits, missed setup at WC by 81.0 ps and hold at BC by 4.2 ps (114,349 cells). The second tried a late select of the background request that keeps every cycle of the engine and missed setup by 43.2 ps, but that change was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried. The miss stands with this run's figures.
