@@ -54,9 +54,10 @@ ifneq ($(filter coo_mcc_% coo_compressor coo_mshr,$(PNR_UNIT)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
-# The front end's register-driven outputs lose 30 ps to 40 ps of hold slack at BC between global
-# routing and the extracted layout, which no smaller margin covered.
-ifeq ($(PNR_UNIT),coo_frontend)
+# The register-driven outputs of the front end and the tag pipeline lose 30 ps to 45 ps of hold
+# slack at BC between global routing and the extracted layout, which no smaller margin covered.
+# With 20 ps the tag pipeline missed hold at BC by 8.2 ps on engine_handoff_op.
+ifneq ($(filter coo_frontend coo_tag_pipe,$(PNR_UNIT)),)
 export HOLD_SLACK_MARGIN = 50
 endif
 
@@ -89,6 +90,8 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude top:0-60 -exclude top:300-360 \
 	-exclude bottom:0-60 -exclude bottom:300-360
 export PLACE_DENSITY = 0.45
+# The macro's M4 supply stripes end beside its pins, so vias are kept off its pin edges.
+export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/place/macro_pin_edges.tcl
 else ifeq ($(PNR_UNIT),coo_frontend)
 export CORE_UTILIZATION = 35
 else ifeq ($(PNR_UNIT),coo_mcc_meta)
