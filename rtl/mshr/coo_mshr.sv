@@ -61,6 +61,8 @@ module coo_mshr
   end
 
   // T1 MATCH
+  // An entry whose fill has failed takes no more reads. A read that arrives after the last beat
+  // waits for no fill, so it is replayed until the entry is released and then makes its own.
   logic [MSHRS-1:0] match;
   logic [MSHRS-1:0] full;
 
@@ -68,7 +70,7 @@ module coo_mshr
     pipe.lookup_idx = '0;
     for (int i = 0; i < MSHRS; i++) begin
       match[i] = owns[i] && addr_q[i] == pipe.lookup_addr;
-      full[i]  = write_q[i] || &read_valid_q[i];
+      full[i]  = write_q[i] || &read_valid_q[i] || (filled_q[i] && err_q[i]);
       if (match[i]) pipe.lookup_idx |= MSHR_IDX_W'(i);
     end
   end
