@@ -285,10 +285,24 @@ module coo_mshr
   logic take_ready;
   logic take_valid;
 
+  // An entry released from an engine-busy replay is not taken while the engine is busy again or
+  // the turn is another source's, because it would only be refused once more. The wait is read
+  // from a register to keep the engine's status off the take.
+  logic engine_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_wait_q <= 1'b0;
+    end else begin
+      engine_wait_q <= status.engine_busy || status.engine_hold_mshr;
+    end
+  end
+
   // A merged write keeps its INSTALL with allocation disabled, or its data would be lost.
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
-      ready_wait[i]   = state_q[i] == ST_READY && !linger[i];
+      ready_wait[i]   = state_q[i] == ST_READY && !linger[i]
+          && !(reason_q[i] == RSN_ENGINE_BUSY && engine_wait_q);
       release_kind[i] = err_q[i] || (!cfg.alloc_en && !write_q[i]);
     end
   end
@@ -503,6 +517,7 @@ module coo_mshr
               beat_q[i] <= 1'b0;
               filled_q[i] <= 1'b0;
               err_q[i] <= 1'b0;
+              reason_q[i] <= RSN_NONE;
               write_q[i] <= pipe.alloc_write;
               write_open_q[i] <= pipe.alloc_write;
               read_valid_q[i] <= {{(MSHR_TARGETS - 1) {1'b0}}, !pipe.alloc_write};
