@@ -209,7 +209,7 @@ module coo_compactor_chk
   // A claiming source retries an engine-busy replay only in its own turn. Once the turn, the
   // source's claim or the engine state has changed, only the operations already on their way can
   // be replayed as engine busy again: up to the T0 to T3 stages, the source's issue register and
-  // two cycles of registered status.
+  // two cycles of registered status, or for the MSHR file the two INSTALLs taken ahead of T0.
   localparam int unsigned BUSY_RETRIES = 8;
 
   logic [SOURCES-1:0][2**TAG_ID_W-1:0] busy_last;  // last resolution of the op was engine busy
