@@ -142,7 +142,7 @@ When no run fits, the operation is handed untouched to the compaction engine. Th
 Misses and write-backs
 ----------------------
 
-An MSHR owns its line from allocation until a pipeline operation (INSTALL or RELEASE) releases it. Reads that match it are answered from its fill buffer, and writes that match it are replayed until it is free. Releasing through the pipeline means a read merged ahead of the release is always answered, and a read behind it sees no MSHR.
+An MSHR owns its line from allocation until a pipeline operation (INSTALL or RELEASE) releases it. Reads that match it are answered from its fill buffer, and writes that match it are replayed until it is free. Once its fill has failed it takes no further reads either, because a read that arrives after the last beat waits for no fill. Such a read is replayed until the RELEASE and then misses. Releasing through the pipeline means a read merged ahead of the release is always answered, and a read behind it sees no MSHR.
 
 Before an MSHR sends its AR it takes a fill reservation in the write-back buffer (at most 12), and it sends the AR only while no write-back of the same line waits for its B. The remaining 4 write-back entries form the eviction pool for dirty victims that no reservation covers. A write-back entry (data, address and AWID) is freed only at its B response, so a later fill of that line cannot overtake it in memory.
 
@@ -317,10 +317,10 @@ An operation that reaches T3 without a run while the engine is busy is replayed 
 - A source holds a claim from the first RSN_ENGINE_BUSY replay of one of its operations. The claim records that operation's ``tag_id``.
 - The claim ends when a hand-off from that source is accepted, or when the recorded operation resolves with anything other than a replay for RSN_ENGINE_BUSY, RSN_WB_POOL or RSN_SET_LOCKED. Those three never wait for the engine's turn, while any other replay (an MSHR or a same-ID wait, for example) may wait for an operation that itself needs the engine, so the claim is given up.
 - While claims are held, the turn belongs to the first claiming source at or after the rotation start (``turn_valid``, ``turn_src``), and T3 hands off only an operation of that source. Others are replayed as engine busy. An accepted hand-off moves the rotation start past its source.
-- No source retries an engine-busy replay while it holds a claim and the turn is another's. The status interface carries this condition for each source (``engine_hold_mshr``, ``engine_hold_maint``, ``engine_hold_commit``, ``engine_hold_front``). The MSHR and maintenance signals are formed from the claim and turn registers. The commit queue and the request table read registers of their own, one cycle behind the turn, so that no logic of the rotation lies on the front end's paths. An operation that retried before its source saw the wait is refused once more, which costs one T0 slot for each such operation. A source without a claim retries as before, so an operation that waits while its source's claim ended another way still reaches T3 and claims again.
+- No source retries an engine-busy replay while it holds a claim and the turn is another's. The status interface carries this condition for each source (``engine_hold_mshr``, ``engine_hold_maint``, ``engine_hold_commit``, ``engine_hold_front``). The MSHR and maintenance signals are formed from the claim and turn registers. The commit queue and the request table read registers of their own, one cycle behind the turn, so that no logic of the rotation lies on the front end's paths. The wait is checked again each time a waiting operation is presented, not only when its replay ends. The commit queue and the request table check it in every pick, and an MSHR that left REPLAY on the engine is not taken for its INSTALL while the wait holds again. The MSHR file reads the wait from a register. An operation that was presented before its source saw the wait is refused once more, which costs one T0 slot for each such operation. A source without a claim retries as before, so an operation that waits while its source's claim ended another way still reaches T3 and claims again.
 - If the turn is not taken within 32 idle cycles, the rotation start moves past that source and its claim stays. This keeps the engine live when the turn's source cannot reach T3 for reasons of its own. The count stops while the turn's operation was last replayed for the eviction pool, so that such an operation cannot lose the engine turn while it waits for the pool and the pool while it waits for the engine.
 
-The rule holds for every source, because no source's share of T0 can be relied on to leave slots to the sources below it. T0 takes an operation only when T1 moves, and each commit to a set that allocates holds the next operation of that set in T1 for two cycles, so four commits retried whenever the engine is idle can take every slot. With the rule, the operations ahead of the turn's source at T0 are new requests, fills and operations retried on conditions other than the engine, and none of them repeats without some other progress. ``coo_compactor_chk`` asserts the rule as a bound (``a_retry_outside_turn``). After each change of the turn, of the source's claim or of the engine's idle state, at most 8 operations of a claiming source other than the turn's are replayed as engine busy for the second time in a row.
+The rule holds for every source, because no source's share of T0 can be relied on to leave slots to the sources below it. T0 takes an operation only when T1 moves, and each commit to a set that allocates holds the next operation of that set in T1 for two cycles, so four commits retried whenever the engine is idle can take every slot. With the rule, the operations ahead of the turn's source at T0 are new requests, fills and operations retried on conditions other than the engine, and none of them repeats without some other progress. ``coo_compactor_chk`` asserts the rule as a bound (``a_retry_outside_turn``). After each change of the turn, of the source's claim or of the engine's idle state, at most 8 operations of a claiming source other than the turn's are replayed as engine busy for the second time in a row. Only operations presented before the source saw the change can be refused, which are at most 7 for a front-end source (T0 to T3, the issue register and two cycles of registered status), 6 for the MSHR file (T0 to T3 and the two INSTALLs taken ahead of T0) and 1 for maintenance.
 
 Four sources can hand off (the commit queue, the MSHRs, maintenance and the front end), so a claiming source waits for at most the job in progress and one job of each of the other three, provided its retry reaches T3 within 32 cycles of its turn. A turn that waits for the pool is bounded by the pool's own order, not by the engine, because its holder can reach T0 in its own turn of the pool (section Eviction pool). The order among the operations of one source is that source's own. The engine has no first claim on the eviction pool. Its EVICTs wait in the pool's rotation like every other operation (section Eviction pool), and an engine claim survives a pool replay, so an INSTALL that needs both the pool and the engine cannot lose the turn it waits for to the pool.
 
