@@ -23,8 +23,10 @@ module coo_compact_pass #(
     input logic [    SEGS-1:0]             free,
     input logic [    SEGS-1:0][  BITS-1:0] contents,
     input logic [PAY_SEGS-1:0][  BITS-1:0] payload,
-    // Rows read out of the buffer for the write pass, any row in any cycle
-    input logic [   BANKS-1:0][ ROW_W-1:0] write_row
+    // Rows read out of the buffer for the write pass, any two rows and either of them in any cycle
+    input logic [   BANKS-1:0][ ROW_W-1:0] write_row,
+    input logic [   BANKS-1:0][ ROW_W-1:0] write_second_row,
+    input logic [   BANKS-1:0]             write_second
 );
 
   localparam int unsigned CountW = 8;
@@ -57,6 +59,7 @@ module coo_compact_pass #(
   logic [    SEGS-1:0]            moved;
   logic [    ROWS-1:0]            packed_rows;
   logic [   BANKS-1:0][ BITS-1:0] wdata;
+  logic [   BANKS-1:0][ROW_W-1:0] chosen_row;
   logic [   BANKS-1:0][ROW_W-1:0] read_row;
   logic [   BANKS-1:0]            rvalid;
   logic [   BANKS-1:0][ BITS-1:0] rdata;
@@ -147,6 +150,8 @@ module coo_compact_pass #(
       .payload    (held_data),
       .packed_rows(packed_rows),
       .write_row  (write_row),
+      .write_second_row(write_second_row),
+      .write_second(write_second),
       .wdata      (wdata)
   );
 
@@ -256,8 +261,9 @@ module coo_compact_pass #(
     end
     data_lost = 1'b0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (expect_mask[write_row[bank]*BANKS+bank]) begin
-        data_lost |= wdata[bank] != expected[write_row[bank]*BANKS+bank];
+      chosen_row[bank] = write_second[bank] ? write_second_row[bank] : write_row[bank];
+      if (expect_mask[chosen_row[bank]*BANKS+bank]) begin
+        data_lost |= wdata[bank] != expected[chosen_row[bank]*BANKS+bank];
       end
     end
   end

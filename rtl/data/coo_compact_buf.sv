@@ -31,6 +31,8 @@ module coo_compact_buf
     output logic [ROWS-1:0] packed_rows,  // includes the row written this cycle
     // Background writes
     input logic [BANKS-1:0][ROW_W-1:0] write_row,
+    input logic [BANKS-1:0][ROW_W-1:0] write_second_row,
+    input logic [BANKS-1:0] write_second,  // late choice of the second row
     output logic [BANKS-1:0][BITS-1:0] wdata
 );
 
@@ -142,17 +144,27 @@ module coo_compact_buf
 
   // ROW WRITE DATA
   // The row is the request of the next cycle, so its segment is taken as it will be after this
-  // edge, with the same priority as the buffer update above.
+  // edge, with the same priority as the buffer update above. Both rows of a bank are read, and
+  // the choice between them is the last select, because it arrives late.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_write
+    logic [1:0][ROW_W-1:0] rows;
+    logic [1:0][ BITS-1:0] words;
+
+    assign rows = {write_second_row[bank], write_row[bank]};
+
     always_comb begin
-      if (rvalid[bank] && read_row_2[bank] == write_row[bank]) begin
-        wdata[bank] = rdata[bank];
-      end else if (pack_2 && row_2 == write_row[bank] && (pay_2[bank] || move_2[bank])) begin
-        wdata[bank] = pack_data[bank];
-      end else begin
-        wdata[bank] = segs[{write_row[bank], BANK_W'(bank)}];
+      for (int choice = 0; choice < 2; choice++) begin
+        if (rvalid[bank] && read_row_2[bank] == rows[choice]) begin
+          words[choice] = rdata[bank];
+        end else if (pack_2 && row_2 == rows[choice] && (pay_2[bank] || move_2[bank])) begin
+          words[choice] = pack_data[bank];
+        end else begin
+          words[choice] = segs[{rows[choice], BANK_W'(bank)}];
+        end
       end
     end
+
+    assign wdata[bank] = write_second[bank] ? words[1] : words[0];
   end
 
 endmodule

@@ -2,9 +2,11 @@
 module coo_compact_port
   import coo_pkg::*;
 #(
-    parameter  int unsigned NEAR  = 6,             // rows left in every bank for near_end
-    localparam int unsigned ROWS  = SEGS / BANKS,
-    localparam int unsigned ROW_W = $clog2(ROWS)
+    parameter  int unsigned NEAR   = 6,                   // rows left in every bank for near_end
+    localparam int unsigned ROWS   = SEGS / BANKS,
+    localparam int unsigned ROW_W  = $clog2(ROWS),
+    localparam int unsigned BANK_W = $clog2(BANKS),
+    localparam int unsigned SUB_W  = $clog2(SUBARRAYS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,8 +14,12 @@ module coo_compact_port
     input logic load_first,  // request row 0 of every bank at once
     input logic [BANKS-1:0][ROWS-1:0] load_rows,
     input logic [ROWS-1:0] eligible,  // rows that may be requested next cycle
-    input logic [BANKS-1:0] avoid_valid,  // row taken by the next foreground access
-    input logic [BANKS-1:0][ROW_W-1:0] avoid_row,
+    input logic [SUB_W-1:0] sub_base,  // sub-array of row 0 of the set
+    // Foreground access of the next cycle
+    input logic fg_valid,
+    input logic [SUB_W-1:0] fg_sub_base,
+    input logic [SEG_IDX_W-1:0] fg_start,
+    input logic [SIZE_W-1:0] fg_size,
     input logic [BANKS-1:0] grant,
     output logic [BANKS-1:0] valid,
     output logic [BANKS-1:0][ROW_W-1:0] row,
@@ -21,6 +27,9 @@ module coo_compact_port
     output logic [BANKS-1:0] next_valid,  // request of the next cycle
     output logic [BANKS-1:0][ROW_W-1:0] next_row,
     output logic [BANKS-1:0] next_force_grant,
+    output logic [BANKS-1:0][ROW_W-1:0] next_pick,  // rows of the write data
+    output logic [BANKS-1:0][ROW_W-1:0] next_second,
+    output logic [BANKS-1:0] next_second_taken,
     output logic done,
     output logic near_end,  // at most NEAR rows pending in every bank
     output logic last  // every remaining row is requested now
@@ -35,6 +44,7 @@ module coo_compact_port
   logic [BANKS-1:0][ROW_W-1:0] pick;
   logic [BANKS-1:0]            second_found;
   logic [BANKS-1:0][ROW_W-1:0] second;
+  logic [BANKS-1:0][SUB_W-1:0] pick_sub;
   logic [BANKS-1:0]            pick_avoided;
   logic [BANKS-1:0]            steer_found;  // a candidate the foreground leaves free
   logic [BANKS-1:0][ROW_W-1:0] steer;
@@ -44,6 +54,8 @@ module coo_compact_port
   logic                        all_few;
   logic                        last_rows;
   logic [BANKS-1:0]            first_avoided;
+  logic [1:0][ROW_W-1:0]       fg_row;
+  logic [1:0][SUB_W-1:0]       fg_sub;
 
   function automatic logic [ROWS-1:0] row_bit(logic [ROW_W-1:0] index);
     return ROWS'(1) << index;
@@ -72,9 +84,22 @@ module coo_compact_port
     return {first, next};
   endfunction
 
+  // FOREGROUND SUB-ARRAYS
+  // Segment k of the foreground run lies in bank (start + k) mod 4, and row r of the set in
+  // sub-array (base + r) mod 64, so a bank meets the run in its start row or in the row after.
+  // Both sums are formed once from the inputs, and the candidates' own sub-arrays come from
+  // registers, so only an equality compare is left behind the announced access.
+  assign fg_row[0] = fg_start[SEG_IDX_W-1:BANK_W];
+  assign fg_row[1] = fg_row[0] + ROW_W'(1);
+  assign fg_sub[0] = fg_sub_base + SUB_W'(fg_row[0]);
+  assign fg_sub[1] = fg_sub_base + SUB_W'(fg_row[1]);
+
   // NEXT REQUEST
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic at_most_one;
+    logic [BANK_W-1:0] seg_k;
+    logic in_use;
+    logic row_carry;
 
     assign granted[bank] = valid[bank] && grant[bank];
     assign refused[bank] = valid[bank] && !grant[bank];
@@ -87,11 +112,18 @@ module coo_compact_port
         candidates[bank], row[bank]
     );
 
+    assign seg_k = BANK_W'(bank) - fg_start[BANK_W-1:0];
+    assign in_use = fg_valid && SIZE_W'(seg_k) < fg_size;
+    assign row_carry = seg_k > ~fg_start[BANK_W-1:0];
+    assign pick_sub[bank] = sub_base + SUB_W'(pick[bank]);
+
     // The foreground takes one sub-array per bank, so one of two candidates is always free.
-    assign pick_avoided[bank] = avoid_valid[bank] && avoid_row[bank] == pick[bank];
+    assign pick_avoided[bank] = in_use
+        && (row_carry ? fg_sub[1] == pick_sub[bank] : fg_sub[0] == pick_sub[bank]);
     assign steer_found[bank] = pick_avoided[bank] ? second_found[bank] : pick_found[bank];
     assign steer[bank] = pick_avoided[bank] ? second[bank] : pick[bank];
-    assign first_avoided[bank] = avoid_valid[bank] && avoid_row[bank] == '0;
+    assign first_avoided[bank] = in_use
+        && (row_carry ? fg_sub[1] == sub_base : fg_sub[0] == sub_base);
   end
 
   assign all_few   = &few;
@@ -155,6 +187,15 @@ module coo_compact_port
   always_ff @(posedge clk) begin
     near_end <= near_next;
   end
+
+  // WRITE DATA ROWS
+  // The write data are read for both candidates of a bank, and the foreground compare only
+  // chooses between the two words. A bank with a second candidate has two rows left or more, so
+  // it is never at its last row, and every write request other than a steered one is the picked
+  // row. The choice can differ from next_row only where nothing is written.
+  assign next_pick = pick;
+  assign next_second = second;
+  assign next_second_taken = pick_avoided & second_found;
 
   assign done = pending == '0 && valid == '0;
   assign last = others == '0;

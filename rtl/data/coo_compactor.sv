@@ -25,7 +25,6 @@ module coo_compactor
   localparam int unsigned LAYOUT_WAY_LSB = LAYOUT_FREE_LSB + SEGS;  // 256
   localparam int unsigned LAYOUT_NEW_WAY = LAYOUT_WAY_LSB + WAY_W;  // 259
   localparam int unsigned ROW_W = $clog2(ROWS);
-  localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned SUB_W = $clog2(SUBARRAYS);
   localparam int unsigned SOURCES = 2 ** $bits(op_src_t);
   localparam int unsigned SRC_W = $bits(op_src_t);
@@ -127,8 +126,9 @@ module coo_compactor
   logic [BANKS-1:0][$clog2(ROWS)-1:0] port_next_row;
   logic [BANKS-1:0] port_next_force;
   logic writing_next;
-  logic [BANKS-1:0] avoid_valid;
-  logic [BANKS-1:0][ROW_W-1:0] avoid_row;
+  logic [BANKS-1:0][ROW_W-1:0] port_next_pick;
+  logic [BANKS-1:0][ROW_W-1:0] port_next_second;
+  logic [BANKS-1:0] port_next_second_taken;
 
   // Hand-off order
   logic [SOURCES-1:0] claim_q;
@@ -501,24 +501,6 @@ module coo_compactor
 
   assign read_rows = lock_result ? '1 : '0;
 
-  // Segment k of the foreground run lies in bank (start + k) mod 4, and row r of the held set in
-  // sub-array (set + r) mod 64, so each bank has at most one row to steer around.
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_avoid
-    logic [BANK_W-1:0] seg_k;
-    logic row_carry;
-    logic [ROW_W-1:0] next_row;
-    logic [SUB_W-1:0] distance;
-    logic in_use;
-
-    assign seg_k = BANK_W'(bank) - engine.next_start[BANK_W-1:0];
-    assign in_use = engine.next_valid && SIZE_W'(seg_k) < engine.next_size;
-    assign row_carry = seg_k > ~engine.next_start[BANK_W-1:0];
-    assign next_row = engine.next_start[SEG_IDX_W-1:BANK_W] + ROW_W'(row_carry);
-    assign distance = engine.next_sub_base + SUB_W'(next_row) - addr_set(held_op.addr) [SUB_W-1:0];
-    assign avoid_valid[bank] = in_use && distance < SUB_W'(ROWS);
-    assign avoid_row[bank] = distance[ROW_W-1:0];
-  end
-
   assign port_load = lock_result || abort || start_pack;
 
   coo_compact_port u_port (
@@ -528,8 +510,11 @@ module coo_compactor
       .load_first      (lock_result),
       .load_rows       (start_pack ? write_rows : read_rows),
       .eligible        (writing_q ? packed_rows : '1),
-      .avoid_valid     (avoid_valid),
-      .avoid_row       (avoid_row),
+      .sub_base        (addr_set(held_op.addr) [SUB_W-1:0]),
+      .fg_valid        (engine.next_valid),
+      .fg_sub_base     (engine.next_sub_base),
+      .fg_start        (engine.next_start),
+      .fg_size         (engine.next_size),
       .grant           (bg.grant),
       .valid           (port_valid),
       .row             (port_row),
@@ -537,6 +522,9 @@ module coo_compactor
       .next_valid      (port_next_valid),
       .next_row        (port_next_row),
       .next_force_grant(port_next_force),
+      .next_pick       (port_next_pick),
+      .next_second     (port_next_second),
+      .next_second_taken(port_next_second_taken),
       .done            (port_done),
       .near_end        (port_near_end),
       .last            (port_last)
@@ -559,7 +547,9 @@ module coo_compactor
       .held_size  (held_op.size),
       .payload    (held_op.data),
       .packed_rows(packed_rows),
-      .write_row  (port_next_row),
+      .write_row  (port_next_pick),
+      .write_second_row(port_next_second),
+      .write_second(port_next_second_taken),
       .wdata      (bg.next_wdata)
   );
 
