@@ -47,10 +47,11 @@ export PRE_CTS_TCL = $(REPO_ROOT)/syn/reset_timed.tcl
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(REPO_ROOT)/syn/hold_repair.tcl
 
-# The controller's units and the MSHR file are repaired to 40 ps of hold slack. The controller's front
-# end met hold after global routing but missed it at BC by 24.7 ps on a register-driven output after
-# detailed routing, and the MSHR file missed it by 1.8 ps with 20 ps.
-ifneq ($(filter coo_mcc_% coo_compressor coo_mshr,$(PNR_UNIT)),)
+# The controller's units, the MSHR file and the compaction engine are repaired to 40 ps of hold slack.
+# The controller's front end met hold after global routing but missed it at BC by 24.7 ps on a
+# register-driven output after detailed routing. With 20 ps the MSHR file missed it by 1.8 ps, and the
+# compaction engine by 3.2 ps on outputs of its operation that lost about 24 ps after global routing.
+ifneq ($(filter coo_mcc_% coo_compressor coo_mshr coo_compactor,$(PNR_UNIT)),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
