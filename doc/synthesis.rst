@@ -434,7 +434,7 @@ The floorplan depends on the unit:
 * ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge.
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file is repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps from one of its outputs. The front end is repaired to 50 ps, because its register-driven outputs lost 30 ps to 40 ps between global routing and the extracted layout at BC (see Unit results). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file and the compaction engine are repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps and 24 ps from their outputs. The front end is repaired to 50 ps, because its register-driven outputs lost 30 ps to 40 ps between global routing and the extracted layout at BC (see Unit results). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
@@ -486,10 +486,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 146 x 146
      - 45%
    * - ``coo_compactor``
-     - 117,666
+     - 120,343
      - 0
-     - 15,180
-     - 186 x 186
+     - 15,708
+     - 189 x 189
      - 44%
    * - ``coo_wb_buf``
      - 8,439
@@ -561,10 +561,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 0
      - equal
    * - ``coo_compactor``
-     - −88.9
-     - +44.7
-     - +316.2
-     - −3.2
+     - +18.5
+     - +80.2
+     - +366.8
+     - +2.8
      - 0
      - equal
    * - ``coo_wb_buf``
@@ -634,10 +634,10 @@ Reset paths, measured in the same runs:
      - +827.6
      - +361.1
    * - ``coo_compactor``
-     - −16.4
-     - +268.8
-     - +351.8
-     - +293.9
+     - +162.6
+     - +212.5
+     - +466.6
+     - +306.4
    * - ``coo_wb_buf``
      - +721.7
      - +173.0
@@ -668,11 +668,11 @@ Notes on the units:
 
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
 * ``coo_mshr`` meets every check with a hold margin of 40 ps, with +14.2 ps hold at BC on the register-driven output ``fill_req_req[145]``. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
-* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The compaction engine misses the reset's setup at WC by 16.4 ps, because ``rst_n`` enters the steering of its background port and reaches ``bg_next_wdata`` (see its note). Of the units that meet it, the front end's setup at WC is the tightest (+224.3 ps into the request table's error block, ``u_table.u_deps.err_block``), followed by the MSHR file's (+682.0 ps into ``linger_age_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
+* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the compaction engine (+162.6 ps to ``bg_next_row[4]``, through the next request of its background port), followed by the front end (+224.3 ps into the request table's error block, ``u_table.u_deps.err_block``) and the MSHR file (+682.0 ps into ``linger_age_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
 * ``coo_tag_pipe`` did not route in any of its three runs, and the miss stands with the figures of the third. That run, at 512 sets on the current RTL with the floorplan described under Flow, passed global routing with 35 tracks of overflow left, and had +102.1 ps setup at WC and +25.6 ps hold at BC after it (+34.6 ps and +20.0 ps after the clock tree). Detailed routing stopped after four rounds with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The first run, at full size with 80 macros placed by the flow's macro placer, had stopped in detailed routing with 11,904 violations at the same edges, and the controller's metadata pipeline shows the same pattern with the same macro (see Controller layout). The M4 supply stripes of ``fakeregfile_128x64`` reach past its M4 obstruction, next to the access path of every pin. The second run, with the columns at the left of the core and ports on the top and bottom edges above them, failed in global routing, because 4,099 nets, most of them port nets, had to cross the columns on M6. The floorplan of the third run removed that crossing. A further run would need routing blockages along the pin edges or a macro whose supply pins stay inside its obstruction, and neither was tried. No routed netlist exists, so no equivalence check ran.
-* ``coo_compactor`` routes clean and its routed netlist is proved equal, but it misses setup at WC by 88.9 ps, hold at BC by 3.2 ps and the reset's setup at WC by 16.4 ps. The setup miss is the steering of the background port around the next foreground access. The access that the tag pipeline announces (``engine_next_sub_base``, ``engine_next_start``) passes through the distance adder, the compare with the picked row and the second-candidate select of ``coo_compact_port``, and the row then selects the write data of ``bg_next_wdata``. That is a path from input to output with 750 ps for its logic, and every one of the 300 ends in the report is a bit of ``bg_next_wdata`` (the worst from ``engine_next_sub_base[1]`` to ``bg_next_wdata[64]``). The unit's synthesis put the path 67 ps past its estimate of the layout. The reset's miss runs through the same steering, from ``rst_n`` to ``bg_next_wdata[458]``. The hold miss is on three register-driven outputs of the engine's operation (``engine_op_op[164]``, ``[264]`` and ``[308]``), which had the 20 ps margin after global routing and lost about 24 ps in the extracted layout. The worst setup slack was −115.3 ps after the clock tree and −101.9 ps after global routing.
+* ``coo_compactor`` meets every check on the current RTL with a hold margin of 40 ps (``make pnr-unit-coo_compactor PNR_UNIT_CORES=4``, 21 minutes with synthesis and the equivalence check), with +18.5 ps setup at WC and +2.8 ps hold at BC on the register-driven output ``engine_op_op[191]``. The latest path is still the steering of the background port around the next foreground access, from the access that the tag pipeline announces to the write data (``engine_next_sub_base[1]`` to ``bg_next_wdata[404]``), with 750 ps for its logic. The port takes the announced access itself and forms its two sub-array sums, for the start row and the row after it, and compares them with the picked row's sub-array, which comes from registers. The set buffer reads the write data of both candidate rows of every bank, so the compare only chooses between two ready words at the end. The requests of the port are the same in every cycle as before. The worst setup slack was +0.4 ps after the clock tree and −2.1 ps after global routing. The final layout has 120,343 cells, against 117,666 before the change.
 
-  Two runs on older RTL missed on the same path. The first, on the RTL before the engine turn wait and the lock release bits, missed setup at WC by 81.0 ps and hold at BC by 4.2 ps (114,349 cells). The second tried a late select of the background request that keeps every cycle of the engine and missed setup by 43.2 ps, but that change was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). What remains is to move the background port by a cycle, so that the engine registers its next-cycle request and the data controller decodes it a cycle later, or the tag pipeline announces the access a cycle earlier. Both touch the neighbouring units and the hit latencies of the specification, and neither was tried. The miss stands with this run's figures.
+  The unit's synthesis (``make pnr-synth-coo_compactor``) now puts the layout estimate at 1,682 ps with +96.6 ps in the report (103,333 cells). Before the change it missed the clock by 67 ps by the estimate and by 27.2 ps in the report (101,970 cells), and its layout missed setup at WC by 88.9 ps on the same path, the reset's setup by 16.4 ps through the same steering and, with the 20 ps margin, hold at BC by 3.2 ps on three outputs of the engine's operation that lost about 24 ps after global routing. Two runs on older RTL had missed on that path as well, by 81.0 ps and, with a late select of the background request, by 43.2 ps. That late select was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). The 18.5 ps left are small against the spread of synthesis from build to build, so a change on this path needs the unit laid out again.
 
 * ``coo_frontend`` meets every check on the current RTL with a hold margin of 50 ps, with +12.3 ps hold at BC on the register-driven output ``s_axi_rresp[1]`` and +211.2 ps setup at WC from the request table's dependency state (``u_table.u_deps.id_block``) into its issue register. With the 20 ps margin of the other slice units the same netlist missed hold at BC by 4.8 ps on 26 register-driven outputs (``commit_op_op[314]`` the worst, the others bits of ``commit_op_op``, ``s_axi_rdata`` and ``write_req_req``). Those outputs had +27.3 ps after global routing and carry no hold buffer (a register, an inverter and the output buffer), so the extracted layout took about 32 ps from them at BC. Two runs on older RTL with 8 R slots had missed the same way, by 11.5 ps without a margin and by 10.9 ps with 20 ps. The hold buffers of the higher margin add about 12,800 cells (256,617 against 243,858) and cost 8.5 ps of setup at WC.
 
@@ -683,7 +683,7 @@ The same pattern sets the tightest hold slack of every unit. ``clk_port`` has on
 Timing at the unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +248.7 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +366.3 ps, and the compaction engine's steering does not (see the unit's note above). No register was added at a unit boundary, and no RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
+A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +248.7 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +366.3 ps, and the compaction engine's steering (``engine_next_sub_base`` to ``bg_next_wdata``) with +18.5 ps. No register was added at a unit boundary. The engine's write data select was rebuilt for its layout without a change of cycle (see the unit's note above), and no other RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
 
 With the compaction engine's late select of the second run, ``make synth SYNTH_THREADS=2`` failed with −12.8 ps worst report slack (489,154 cells, 67,093 registers, the layout estimate at 1,593 ps). The failing paths lie inside the front end, from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), which the change did not touch. The same command on the RTL without the change passed with +103.2 ps (491,179 cells, the layout estimate at 1,512 ps). Two nets of 16 and 17 loads on the failing path are driven by the smallest inverter with slews above 200 ps, which costs about 210 ps. We read the miss as the variation of the front end's report slack noted under Line storage, but ``make synth`` must pass, so the change was left out of the product.
 

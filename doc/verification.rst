@@ -596,7 +596,7 @@ A line of size 0 holds no segment, so ``a_layout_order`` and ``a_layout_no_rise`
 The pass proof takes the layout and the set buffer (``coo_compact_buf``, with its segment count, entry count and segment width as parameters) at 8 segments, 4 entries and 4 bits per segment, and runs one compaction from reset as the engine does. In the first cycle after reset the locked set, its free map, the contents of its 8 segments and the held line's payload are free, and the set is assumed to meet the set invariant with its free map the complement of its runs, one entry held and the held size no larger than the free segments with the held line's old run counted. The wrapper then reads the 2 rows of each bank into the buffer, computes the layout, packs the rows in ascending order and applies the pointer update as the CCOMMIT does: kept lines take their new starts, the held entry becomes valid with its new start and size, and the free map is replaced. From then on it checks:
 
 - ``a_pass_count``, ``a_pass_overlap``, ``a_pass_valid_free`` and ``a_pass_wrap``: the updated set meets the set invariant;
-- ``a_pass_data``: every segment of a kept line's new run holds the segment of its old run at the same offset, and every segment of the held run holds the payload, as the row writes read it from the buffer, for any row of every bank;
+- ``a_pass_data``: every segment of a kept line's new run holds the segment of its old run at the same offset, and every segment of the held run holds the payload, as the row writes read it from the buffer, for any two rows of every bank and either choice between them;
 - ``a_pass_packed``: every row is marked packed.
 
 The wrapper runs one pass and then holds still, so the bounded run of depth 16, five cycles past the first check, covers every pass of such a set. A copy of the buffer that takes each source segment one place too high ends in a counterexample on ``a_pass_data`` at depth 12, and fails ``a_pass_data`` of ``coo_compactor_chk`` in compactor::test_compact_quiet. The proof covers the layout, the buffer and the pointer update. The row requests, the lock and the CCOMMIT's path through the tag pipeline are left to simulation.
