@@ -687,6 +687,8 @@ A path from an input to an output of one unit keeps 40% of the period (750 ps) f
 
 With the compaction engine's late select of the second run, ``make synth SYNTH_THREADS=2`` failed with −12.8 ps worst report slack (489,154 cells, 67,093 registers, the layout estimate at 1,593 ps). The failing paths lie inside the front end, from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), which the change did not touch. The same command on the RTL without the change passed with +103.2 ps (491,179 cells, the layout estimate at 1,512 ps). Two nets of 16 and 17 loads on the failing path are driven by the smallest inverter with slews above 200 ps, which costs about 210 ps. We read the miss as the variation of the front end's report slack noted under Line storage, but ``make synth`` must pass, so the change was left out of the product.
 
+With the write data chosen at the end instead (see the compaction engine's note), ``make synth SYNTH_THREADS=2`` passed with +9.5 ps worst report slack (516,243 cells, 71,457 registers, the layout estimate at 1,520 ps). Its 20 worst report paths run inside the front end, from the intake queue's head (``u_frontend.u_intake.queue_head``) into the request table's ``data_ready`` bits, and none ends in the compaction engine or in a bank's background write data.
+
 Whole-slice layout
 ~~~~~~~~~~~~~~~~~~
 
