@@ -9,7 +9,7 @@ Environment
 The testbench runs cocotb with cocotbext-axi and cocotbext-apb around ``coo_llc``, with the bound checker modules compiled in. The clock period is 1.876 ns and every measurement counts clock cycles.
 
 - The upstream agent is our own cycle-exact AXI4 master on ``s_axi_*``. It drives every channel from one clock loop, so an AR and an AW accepted in the same cycle reach the model read first. Requests can be held back to a given cycle, which lets a test offer one request per cycle or place two requests in consecutive cycles.
-- Main memory is a cocotbext-axi ``AxiRam`` on ``m_axi_*``. Addresses with bit 39 set answer SLVERR to reads and writes, and addresses with bit 38 set answer SLVERR to writes only. This is how we inject fill errors and write-back errors of lines that were filled normally. A failing address that also has bit 37 set answers DECERR instead of SLVERR. Every test preloads the model and the memory with the same contents.
+- Main memory is a cocotbext-axi ``AxiRam`` on ``m_axi_*``. Addresses with bit 39 set answer SLVERR to reads and writes, and addresses with bit 38 set answer SLVERR to writes only. This is how we inject fill errors and write-back errors of lines that were filled normally. A failing address that also has bit 37 set answers DECERR instead of SLVERR. A test can also make only the next fill of one line fail, with SLVERR or DECERR on both beats (``fail_next_fill``), so that a later fill of the line succeeds. Every test preloads the model and the memory with the same contents.
 - A downstream monitor checks the fill and write-back forms, the uniqueness of ARID and AWID among outstanding transfers, that no fill of a line is issued while its write-back awaits B, that no line has two write-backs open, the outstanding limits (12 fills, 16 write-backs) and that RREADY and BREADY stay high. It also counts fills and write-backs per line, and records when each fill is issued and ends, any fill of a line issued while another fill of it is open, when each write-back is offered, when its W beats and its B complete, and the cycles of error responses. The random and pool suites fail on an overlapping fill.
 - The APB side has a cycle-exact driver for accesses placed on a given cycle and the cocotbext-apb master for ordinary accesses. The master expects PSLVERR exactly where the register model predicts it.
 - Back-pressure comes from pause generators on all five upstream channels (VALID gaps on AW, W and AR, READY gaps on R and B) and on all five channels of the memory model. A test can also hold a downstream channel completely and release it later.
@@ -392,6 +392,12 @@ Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 wit
      - Back-to-back APB transfers with PSEL held: every register and 14 unmapped or unaligned offsets after reset, then reads of every register mixed with writes of CTRL and IRQ_ENABLE under random strobes and refused writes, under 900 random requests. Every transfer completes in its first access cycle, PSLVERR and PRDATA are as the register map predicts, CNT_LINES never falls and stays within the lines requested, and both counters equal the model once idle. A flush held busy by a held B reads BUSY at once and refuses a second command
    * - test_compaction_array_conflicts
      - Six fragmented sets compact in turn while requests arrive every cycle for 200 cycles, starting 12 cycles before to 8 cycles after the growing write: hits and same-size writes to the compacting set, and hits, full-line writes and partial writes to the sets 64 and 128 above it, the set 512 apart and two neighbours. Each set must compact exactly once, at least 20 requests must be accepted while the growing write is open, every read must match the model, and every line must read back, reach memory on a flush and read back again
+   * - test_read_after_failed_fill_under_compaction
+     - Set 311 holds 23 lines of 2 segments and 8 zero lines in all 8 super-blocks, with every free run 2 segments long, and memory answers fills 30 cycles after AR. A two-beat read of the set's absent line (ID 1) misses and its fill fails with SLVERR on both beats, and 14 cycles after the read a full-line write of raw data to a line with no free run beside it compacts the set. The read gets SLVERR on both beats. A second read of the line (ID 2) accepted 12 cycles after the failed fill's last beat must send a fill of its own and return the line's data with OKAY, and the set must compact once
+   * - test_read_after_failed_fill_under_compaction_decerr
+     - As test_read_after_failed_fill_under_compaction, with the fill answered DECERR
+   * - test_read_after_failed_fill
+     - Without a compaction, eight absent lines in turn have their fills fail, alternately with SLVERR and DECERR, and a second read of each is accepted 1 to 8 cycles after the failed fill's last beat. Each second read must send a fill of its own and return the line's data with OKAY
 
 The port checks of top_ports run in the environment's clock loop. They also check the downstream AR and AW channels and the upstream B channel for stable payloads, and flag an X on any VALID or READY output. The exact hit figures are what the slice reaches today, one cycle inside the specification's limits, so that a stage added on the R path fails. The limits are checked as well. The suite runs in about 50 s on one core (``make test-top_ports JOBS=1``).
 

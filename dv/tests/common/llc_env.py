@@ -92,6 +92,24 @@ def marking(access, marked):
     return checked
 
 
+def failing_once(access, faults, marked):
+    """Wrap a memory read so that the next fill of a line in faults fails on both beats with its listed
+    response. Fills are aligned two-beat INCR bursts, so the upper half is the last beat."""
+
+    async def checked(address, *args):
+        line = address & ~(LINE_BYTES - 1)
+        resp = faults.get(line)
+        if resp is None:
+            return await access(address, *args)
+        if address & BEAT_BYTES:
+            del faults[line]
+        if resp == DECERR:
+            marked.append(address)
+        raise ValueError(f"fill of {line:#x} fails once with {resp}")
+
+    return checked
+
+
 class TestFailure(AssertionError):
     pass
 
@@ -529,6 +547,8 @@ class LlcEnv(EnvBase):
         self._delay_responses(self.ram.read_if.r_channel, "r")
         self._delay_responses(self.ram.write_if.b_channel, "b")
         self.ram.read_if._read = marking(self.ram.read_if._read, read_marks)
+        self.fill_faults = {}  # line -> SLVERR or DECERR for both beats of its next fill
+        self.ram.read_if._read = failing_once(self.ram.read_if._read, self.fill_faults, read_marks)
         self.ram.write_if._write = marking(self.ram.write_if._write, write_marks)
         decode_errors(self.ram.read_if.r_channel, "rresp", read_marks)
         decode_errors(self.ram.write_if.b_channel, "bresp", write_marks)
@@ -711,6 +731,10 @@ class LlcEnv(EnvBase):
             self._late_sender = None
         for late in self._late.values():
             late.clear()
+
+    def fail_next_fill(self, addr, resp=SLVERR):
+        """Answer the next fill of the line with resp on both beats, and later fills as usual."""
+        self.fill_faults[addr & ~(LINE_BYTES - 1)] = resp
 
     def hold_downstream(self, channels, held=True):
         """Stall downstream channels completely, or release them."""

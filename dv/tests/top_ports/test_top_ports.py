@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import cover_points
-from coo_model.axi import FIXED, INCR, WRAP, supported
+from coo_model.axi import DECERR, FIXED, INCR, RESP_NAMES, SLVERR, WRAP, supported
 from coo_model.compression import RAW_SIZE
 from coo_model.registers import COMPACT_EN, MAINT_BUSY, OFFSET, REGISTERS, maint_command
 from llc_env import LlcEnv, pauses, sample
@@ -754,4 +754,144 @@ async def test_compaction_array_conflicts(dut):
                       f" expected {env.model.line(line).hex()}")
     env.model.forget_residency(touched)
     await env.read_back(touched)
+    await finish(env, watch)
+
+
+# READS AFTER A FAILED FILL
+FAILED_FILL_SET = 311
+FAILED_FILL_TAG = 0x212  # super-blocks 0x212 to 0x219, the last line of 0x219 never written
+FAILED_FILL_HOLES = (2, 6, 9, 13, 17, 20, 24, 27)  # runs of 2 segments zeroed after the set is written
+FAILED_FILL_GROW = 15  # a run with no free run beside it
+FAILED_FILL_LATENCY = 30
+GROW_AFTER_MISS = 14
+FAILED_FILL_LIMIT = 400
+
+
+def fail_first_fill(env, line, resp):
+    """The line's next fill fails with resp on both beats.
+
+    The model answers reads of the line with resp up to and including the first one accepted, which
+    misses and waits for that fill, and answers later reads from the line's data, because nothing was
+    stored and they miss again.
+    """
+    env.fail_next_fill(line, resp)
+    fails, error_resp = env.model.fill_fails, env.model.fill_error_resp
+    env.model.fill_fails = lambda addr: addr == line or fails(addr)
+    env.model.fill_error_resp = lambda addr: resp if addr == line else error_resp(addr)
+
+    def accepted(request):
+        if request.kind == "read" and request.request.line == line:
+            env.model.fill_fails, env.model.fill_error_resp = fails, error_resp
+            env.on_handshake = None
+
+    env.on_handshake = accepted
+
+
+async def holed_set(env, rng):
+    """Set 311 with 23 lines of 2 segments and 8 zero lines, so every free run has 2 segments."""
+    lines = [address(FAILED_FILL_TAG + run // 4, FAILED_FILL_SET, run % 4) for run in range(31)]
+    built = FragmentedSet(FAILED_FILL_SET, [(line, 2) for line in lines], [lines[run] for run in FAILED_FILL_HOLES])
+    await built.build(env, rng)
+    return built, address(FAILED_FILL_TAG + 7, FAILED_FILL_SET, 3), lines[FAILED_FILL_GROW]
+
+
+async def fill_turnaround(env, rng, line):
+    """Cycles from a fill's AR to its last R beat, taken from a fill of the line that succeeds."""
+    env.preload(line, random_line(rng))
+    await env.wait([env.read(line, identifier=5)])
+    (issued, last), = env.downstream.fill_history[line]
+    return last - issued
+
+
+async def until(env, condition, what):
+    for _ in range(FAILED_FILL_LIMIT):
+        if condition():
+            return
+        await env.cycles(1)
+    env.error(f"{what} did not happen within {FAILED_FILL_LIMIT} cycles")
+    env.check()
+
+
+async def read_after_failed_fill(env, rng, line, resp, turnaround, gap, grow=None):
+    """A two-beat read of the absent line (ID 1) misses and its fill fails with resp. With grow given, a
+    full-line write of raw data to that line is offered 14 cycles after the read. A second read (ID 2) is
+    offered gap cycles after the fill's last beat and must miss, send a fill of its own and return the
+    line's data with OKAY. Returns the cycles from the last beat to the second read's AR handshake.
+    """
+    env.preload(line, random_line(rng))
+    fail_first_fill(env, line, resp)
+    compactions = await env.reg_read("CNT_COMPACTIONS")
+    miss = env.read(line, identifier=1, delay=2)
+    requests = [miss]
+    if grow is not None:
+        requests.append(env.write_line(grow, sized_line(rng, RAW_SIZE), identifier=3, delay=2 + GROW_AFTER_MISS))
+
+    # The fill's last beat is known from its AR, so the second read can be placed on any cycle after it.
+    await until(env, lambda: line in env.downstream.fill_history, f"the fill of {line:#x}")
+    last = env.downstream.fill_history[line][0][0] + turnaround
+    second = env.read(line, identifier=2, delay=last + gap - env.cycle)
+    requests.append(second)
+    await until(env, lambda: all(request.done for request in requests), f"the answers to the reads of {line:#x}")
+    await env.cycles(40)
+
+    fills = env.downstream.fill_history[line]
+    if fills[0][1] != last or not miss.handshake_cycle < last < second.handshake_cycle:
+        env.error(f"the reads of {line:#x} were accepted in cycles {miss.handshake_cycle} and"
+                  f" {second.handshake_cycle}, and the failed fill ended in cycle {fills[0][1]}, expected {last}")
+    if len(fills) != 2 or fills[1][0] <= last:
+        env.error(f"{second.describe()}, accepted in cycle {second.handshake_cycle} after the failed fill's last"
+                  f" beat in {last}, caused no fill of its own, fills (AR, last beat) {fills}")
+    compacted = await env.reg_read("CNT_COMPACTIONS") - compactions
+    if compacted != (grow is not None):
+        env.error(f"set {line >> 8 & 1023} compacted {compacted} times around the failed fill of {line:#x},"
+                  f" expected {int(grow is not None)}")
+    env.log.info("%s fill of %#x: miss accepted in cycle %d, last beat in %d, second read accepted in %d and"
+                 " answered %s in %d", RESP_NAMES[resp], line, miss.handshake_cycle, last, second.handshake_cycle,
+                 "/".join(RESP_NAMES[code] for code in second.resp), second.done_cycle)
+    return second.handshake_cycle - last
+
+
+async def failed_fill_under_compaction(dut, resp):
+    env, watch, rng = await start(dut)
+    env.set_memory_latency(read=(FAILED_FILL_LATENCY, FAILED_FILL_LATENCY))
+    other = address(0x300, 500)
+    turnaround = await fill_turnaround(env, rng, other)
+    built, line, grow = await holed_set(env, rng)
+    if built.layout.store(grow, RAW_SIZE) != "compact":
+        raise AssertionError(f"growing {grow:#x} does not need a compaction")
+    gap = await read_after_failed_fill(env, rng, line, resp, turnaround, 12, grow)
+    env.result(f"failed_fill_{RESP_NAMES[resp].lower()}_second_read_gap", gap, "cycles")
+    await env.read_back(built.lines + [line, other])
+    await finish(env, watch)
+
+
+@cocotb.test()
+async def test_read_after_failed_fill_under_compaction(dut):
+    """The fill of the absent line of set 311 fails with SLVERR while a raw write compacts the set, and a
+    read of the line accepted 12 cycles after the fill's last beat gets a fill of its own and OKAY."""
+    await failed_fill_under_compaction(dut, SLVERR)
+
+
+@cocotb.test()
+async def test_read_after_failed_fill_under_compaction_decerr(dut):
+    """As test_read_after_failed_fill_under_compaction, with the fill answered DECERR."""
+    await failed_fill_under_compaction(dut, DECERR)
+
+
+@cocotb.test()
+async def test_read_after_failed_fill(dut):
+    """Without a compaction, reads accepted 1 to 8 cycles after a failed fill's last beat, one line each,
+    alternately after SLVERR and DECERR, get fills of their own and OKAY."""
+    env, watch, rng = await start(dut)
+    env.set_memory_latency(read=(FAILED_FILL_LATENCY, FAILED_FILL_LATENCY))
+    other = address(0x300, 500)
+    turnaround = await fill_turnaround(env, rng, other)
+    lines = []
+    gaps = []
+    for index, gap in enumerate(range(1, 9)):
+        line = address(0x310 + index, 330 + 7 * index, index % 4)
+        gaps.append(await read_after_failed_fill(env, rng, line, (SLVERR, DECERR)[index % 2], turnaround, gap))
+        lines.append(line)
+    env.result("failed_fill_second_read_gaps", ",".join(str(gap) for gap in gaps), "cycles")
+    await env.read_back(lines + [other])
     await finish(env, watch)
