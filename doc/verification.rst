@@ -121,6 +121,8 @@ Most tests end by reading back the lines they touched and comparing them with th
      - Full-line and strobed two-beat writes and full-line reads (30%) to 11 super-blocks in each of the adjacent sets 825 and 826, which share sub-arrays, with 256 IDs and up to 64 requests pending, offered back to back. Memory answers R and B 1 to 5 cycles after AR and the last W beat. No checker may fire, and every line is read back
    * - test_fg_held_adjacent_write_stream
      - The same stream with writes only, 4,200 of them
+   * - test_retry_outside_turn_slow_writeback
+     - The stream of test_write_stream_slow_writeback with 8,000 writes, seed 2: full-line and strobed two-beat writes to 11 super-blocks in each of sets 825 and 862, with 256 IDs and up to 64 requests pending, offered back to back, while memory answers R 1 to 80 cycles after AR and B 1 to 300 cycles after the last W beat. No checker may fire (``a_retry_outside_turn`` in particular), every request must be answered within a watchdog of 12,000 cycles, and every line is read back
 
 A checker that fires makes the simulator exit nonzero, which the suite runner reports as ``simulator-exit`` for the whole suite and not for the test that was running. Tests aimed at one checker are therefore kept in this suite.
 
