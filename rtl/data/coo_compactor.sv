@@ -36,7 +36,7 @@ module coo_compactor
     IDLE      = 3'd0,
     ANALYZE   = 3'd1,  // residency and usable segments from the held state
     MEASURE   = 3'd2,  // first fit and free segment count
-    CHOOSE    = 3'd3,  // EVICT, LOCK or PLACE, or the verdict on a locked set
+    CHOOSE    = 3'd3,  // EVICT, PLACE or lock, or the verdict on a locked set
     ISSUE     = 3'd4,
     WAIT      = 3'd5,
     POOL_WAIT = 3'd6,
@@ -58,6 +58,9 @@ module coo_compactor
 
   // Compaction progress
   logic lock_q;
+  logic stale_q;  // the set state changed after ANALYZE read it
+  logic lock_reads_q;
+  logic reads_held_q;  // the front end has held the set's reads for a cycle
   logic stall_seen_q;
   logic done_q;
   logic layout_done_q;
@@ -91,17 +94,17 @@ module coo_compactor
   /* verilator lint_on UNUSEDSIGNAL */
   op_t evict_op;
   op_t place_op;
-  op_t lock_op;
   op_t commit_op;
   logic own_result;
   logic result_replay;
-  logic lock_result;
+  logic set_result;
   logic commit_result;
+  logic compact_pick;
   logic compact_ok;
+  logic start_reads;
   logic finish;
   logic start_pack;
   logic send_commit;
-  logic abort;
 
   // Layout and set buffer
   logic [ENTRIES-1:0] entry_valid;
@@ -116,6 +119,7 @@ module coo_compactor
   logic [BANKS-1:0][ROWS-1:0] read_rows;
   logic [BANKS-1:0][ROWS-1:0] write_rows;
   logic [ROWS-1:0] packed_rows;
+  logic [ROWS-1:0] write_ready;
   logic port_load;
   logic port_done;
   logic port_last;
@@ -214,11 +218,6 @@ module coo_compactor
     evict_op.addr = held_op.addr;
     evict_op.evict_mode = need_tag_q ? EVICT_SBLOCK : EVICT_LINE;
 
-    lock_op = '0;
-    lock_op.kind = OP_LOCK;
-    lock_op.src = SRC_ENGINE;
-    lock_op.addr = held_op.addr;
-
     place_op = held_op;
     place_op.kind = OP_PLACE;
     place_op.orig_kind = held_op.kind;
@@ -241,17 +240,29 @@ module coo_compactor
   assign own_result = res.res.valid && res.res.kind == op_q.kind
       && (op_q.kind inside {OP_PLACE, OP_CCOMMIT} || res.res.src == SRC_ENGINE);
   assign result_replay = res.res.res == RES_REPLAY;
-  assign lock_result = state == WAIT && own_result && op_q.kind == OP_LOCK;
   assign commit_result = state == COMPACT && own_result && op_q.kind == OP_CCOMMIT;
 
+  // Resolution of another op of the held set, which carries the set state after it. Reads change
+  // only RRPVs, which the compaction leaves alone.
+  assign set_result = res.res.valid && !own_result && res.res.kind != OP_READ && !result_replay
+      && addr_set(res.res.addr) == addr_set(held_op.addr);
+
+  // The engine locks the set itself, without a pipeline operation. From the next cycle T2 replays
+  // the set's ops, so only those already past T2 can still change the state. The tag pipeline
+  // flags them (set_busy, one cycle late), and their resolutions update the held state, which is
+  // then analysed again. Rows are read once the state is known to be final. A result that
+  // changes the state comes while set_busy is high, so the start needs no term from the result.
+  assign compact_pick = !need_tag_q && !fits_q && cfg.compact_en && enough_q;
   assign compact_ok = enough_q && !need_tag_q;
-  assign abort = state == CHOOSE && lock_q && !compact_ok;
-  // The CCOMMIT is sent when every bank has NEAR rows left to read, so that it reaches T4 in the
-  // cycle of the read pass's last row requests while each bank reads a row per cycle (a cycle to
-  // load its register, four from T0 to T4 and one for the port's request register). Its T4 makes
-  // no data access, so a last row that would meet the foreground there needs no forced grant.
-  assign send_commit = state == COMPACT && layout_done_q && !commit_sent_q
-      && (port_near_end || writing_q);
+  assign start_reads = state == CHOOSE && lock_q && !stale_q && !engine.set_busy && compact_ok;
+
+  // Reads of the set are held from two cycles before the CCOMMIT is sent, so that those already
+  // issued reach T0 ahead of it. The CCOMMIT goes when every bank has 6 rows left to read, so that
+  // it reaches T4 in the cycle of the read pass's last row requests while each bank reads a row
+  // per cycle (a cycle to load its register, four from T0 to T4 and one for the port's request
+  // register). Its T4 makes no data access, so a last row that would meet the foreground there
+  // needs no forced grant.
+  assign send_commit = state == COMPACT && reads_held_q && !commit_sent_q;
   assign start_pack = state == COMPACT && !writing_q && port_done && layout_done_q;
   // Requests are never refused, so the lock ends in the cycle of the last row requests.
   assign finish = state == COMPACT && writing_q && port_last && (port_valid & ~bg.grant) == '0
@@ -292,12 +303,19 @@ module coo_compactor
 
         CHOOSE: begin
           if (lock_q) begin
-            if (compact_ok) begin
+            if (stale_q) begin
+              state <= ANALYZE;
+            end else if (engine.set_busy) begin
+              state <= CHOOSE;
+            end else if (compact_ok) begin
               state <= COMPACT;
             end else begin
               state  <= ANALYZE;
               lock_q <= 1'b0;
             end
+          end else if (compact_pick) begin
+            state  <= ANALYZE;
+            lock_q <= 1'b1;
           end else begin
             state <= ISSUE;
             op_valid_q <= 1'b1;
@@ -308,9 +326,6 @@ module coo_compactor
           if (engine_op.ready) begin
             state <= WAIT;
             op_valid_q <= 1'b0;
-            if (op_q.kind == OP_LOCK) begin
-              lock_q <= 1'b1;
-            end
           end
         end
 
@@ -348,10 +363,6 @@ module coo_compactor
             end
           end
 
-          if (layout_ready) begin
-            layout_done_q <= 1'b1;
-          end
-
           if (start_pack) begin
             writing_q  <= 1'b1;
             pack_q     <= 1'b1;
@@ -369,7 +380,6 @@ module coo_compactor
             done_q <= 1'b1;
             commit_sent_q <= 1'b0;
             commit_done_q <= 1'b0;
-            layout_done_q <= 1'b0;
             writing_q <= 1'b0;
             pack_q <= 1'b0;
           end
@@ -379,6 +389,42 @@ module coo_compactor
           state <= IDLE;
         end
       endcase
+
+      // A result in CHOOSE or COMPACT always belongs to the latest ANALYZE, which comes at least
+      // three cycles after the one before.
+      if (state == ANALYZE || finish) begin
+        layout_done_q <= 1'b0;
+      end else if (layout_ready && lock_q && state inside {CHOOSE, COMPACT}) begin
+        layout_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // STALE STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else if (state == ANALYZE) begin
+      stale_q <= set_result;
+    end else if (state == MEASURE) begin
+      stale_q <= stale_q || set_result;
+    end else if (state == CHOOSE) begin
+      stale_q <= !stale_q && set_result;
+    end else begin
+      stale_q <= 1'b0;
+    end
+  end
+
+  // READ HOLD
+  always_ff @(posedge clk) begin
+    if (!rst_n || finish || !lock_q) begin
+      lock_reads_q <= 1'b0;
+      reads_held_q <= 1'b0;
+    end else begin
+      if (state == COMPACT && layout_done_q && (port_near_end || writing_q)) begin
+        lock_reads_q <= 1'b1;
+      end
+      reads_held_q <= lock_reads_q;
     end
   end
 
@@ -388,7 +434,8 @@ module coo_compactor
       held_op   <= engine.handoff_op;
       held_tags <= engine.handoff_tags;
       held_free <= engine.handoff_free;
-    end else if (state == WAIT && own_result) begin
+    end else if ((state == WAIT && own_result)
+        || (state != IDLE && state != COMPACT && set_result)) begin
       held_tags <= res.set_tags;
       held_free <= res.free_map;
     end
@@ -406,13 +453,7 @@ module coo_compactor
     end
 
     if (state == CHOOSE && !lock_q) begin
-      if (!need_tag_q && fits_q) begin
-        op_q <= place_op;
-      end else if (!need_tag_q && cfg.compact_en && enough_q) begin
-        op_q <= lock_op;
-      end else begin
-        op_q <= evict_op;
-      end
+      op_q <= !need_tag_q && fits_q ? place_op : evict_op;
     end
 
     if (send_commit) begin
@@ -490,7 +531,6 @@ module coo_compactor
   end
 
   // BACKGROUND ROWS
-  // Reads start as soon as the LOCK returns, and a failed check drops them by loading an empty pass.
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int row = 0; row < ROWS; row++) begin
@@ -499,7 +539,7 @@ module coo_compactor
     end
   end
 
-  assign read_rows = lock_result ? '1 : '0;
+  assign read_rows = start_reads ? '1 : '0;
 
   // Segment k of the foreground run lies in bank (start + k) mod 4, and row r of the held set in
   // sub-array (set + r) mod 64, so each bank has at most one row to steer around.
@@ -519,15 +559,22 @@ module coo_compactor
     assign avoid_row[bank] = distance[ROW_W-1:0];
   end
 
-  assign port_load = lock_result || abort || start_pack;
+  assign port_load = start_reads || start_pack;
 
-  coo_compact_port u_port (
+  // Rows are written only after the CCOMMIT has resolved, because reads of the set ahead of it
+  // still read the old rows.
+  assign write_ready = commit_done_q ? packed_rows : '0;
+
+  // Each bank is told when it has 8 rows left, two cycles before the CCOMMIT is due.
+  coo_compact_port #(
+      .NEAR(8)
+  ) u_port (
       .clk             (clk),
       .rst_n           (rst_n),
       .load            (port_load),
-      .load_first      (lock_result),
+      .load_first      (start_reads),
       .load_rows       (start_pack ? write_rows : read_rows),
-      .eligible        (writing_q ? packed_rows : '1),
+      .eligible        (writing_q ? write_ready : '1),
       .avoid_valid     (avoid_valid),
       .avoid_row       (avoid_row),
       .grant           (bg.grant),
@@ -548,7 +595,7 @@ module coo_compactor
       .read_row   (port_row),
       .rvalid     (bg.rvalid),
       .rdata      (bg.rdata),
-      .pack_clear (lock_result),
+      .pack_clear (start_reads),
       .pack       (pack_q),
       .pack_row   (pack_row_q),
       .live       (entry_valid & ~entry_held),
@@ -690,6 +737,7 @@ module coo_compactor
   assign status_out.lock_valid = lock_q;
   assign status_out.lock_ending = lock_ending_q;
   assign status_out.lock_open = lock_open_q;
+  assign status_out.lock_reads = lock_reads_q;
   assign status_out.lock_set = addr_set(held_op.addr);
 
 endmodule

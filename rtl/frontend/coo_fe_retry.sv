@@ -35,12 +35,15 @@ module coo_fe_retry
     // A read also retries when the lingering MSHR it waits on has a free target again.
     assign mshr_ready = ~status.mshr_busy[mshr_idx[i]] | (read[i] & status.mshr_open[mshr_idx[i]]);
 
-    assign set_locked = status.lock_valid && status.lock_set == set[i];
+    // Reads are held only from shortly before the CCOMMIT, because the tag pipeline lets them
+    // through a reservation and through a lock until the CCOMMIT has left T2.
+    assign set_locked = status.lock_valid && status.lock_set == set[i]
+        && (!read[i] || status.lock_reads);
 
     // The pool turn holder is sent in although its set is reserved. The reservation then replays
     // it and takes it out of the rotation. Held here, it would keep the turn that the engine needs
     // to end the reservation, and neither would move again.
-    assign locked = !status.lock_ending && (set_locked || (status.resv_valid
+    assign locked = !status.lock_ending && (set_locked || (status.resv_valid && !read[i]
         && status.resv_set == set[i] && reason[i] != RSN_WB_POOL));
 
     always_comb begin

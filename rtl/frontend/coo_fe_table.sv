@@ -254,7 +254,7 @@ module coo_fe_table
       .set        ({addr_set(aw_line), addr_set(ar_line), entry_set}),
       .reason     ({RSN_NONE, RSN_NONE, reason}),
       .mshr_idx   ({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
-      .read       ({2'b00, ~is_write}),
+      .read       ({2'b01, ~is_write}),
       .waiting    ({2'b00, entry_waiting}),
       .entry      ({RT_IDX_W'(0), RT_IDX_W'(0), entry_index}),
       .clear      (retry_clear_next),

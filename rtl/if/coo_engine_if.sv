@@ -15,6 +15,7 @@ interface coo_engine_if;
   logic      [    SUB_W-1:0] next_sub_base;  // its set modulo 64, the sub-array of row 0
   logic      [SEG_IDX_W-1:0] next_start;
   logic      [   SIZE_W-1:0] next_size;
+  logic                      set_busy;  // an op of the reserved set may still change its state
 
   modport pipe(
       output handoff_valid,
@@ -27,7 +28,8 @@ interface coo_engine_if;
       output next_valid,
       output next_sub_base,
       output next_start,
-      output next_size
+      output next_size,
+      output set_busy
   );
   modport engine(
       input handoff_valid,
@@ -40,6 +42,7 @@ interface coo_engine_if;
       input next_valid,
       input next_sub_base,
       input next_start,
-      input next_size
+      input next_size,
+      input set_busy
   );
 endinterface

@@ -17,6 +17,7 @@ interface coo_status_if;
   logic                    lock_valid;
   logic                    lock_ending;  // held requests of the set may be sent again
   logic                    lock_open;  // the tag pipeline no longer replays the set
+  logic                    lock_reads;  // reads of the lock's set are held as well
   set_idx_t                lock_set;
   logic                    resv_valid;
   set_idx_t                resv_set;
@@ -38,6 +39,7 @@ interface coo_status_if;
       output lock_valid,
       output lock_ending,
       output lock_open,
+      output lock_reads,
       output lock_set,
       output resv_valid,
       output resv_set
@@ -58,6 +60,7 @@ interface coo_status_if;
       input lock_valid,
       input lock_ending,
       input lock_open,
+      input lock_reads,
       input lock_set,
       input resv_valid,
       input resv_set

@@ -65,6 +65,7 @@ module coo_tag_pipe
   logic       [ MSHR_IDX_W-1:0] t2_mshr_idx;
   logic                         t2_mshr_full;
   logic                         t2_same_id_q;
+  logic                         commit_passed_q;  // reads of the locked set are replayed too
   logic       [      MSHRS-1:0] mshr_claims;
   logic       [     WB_CNT_W:0] pool_claims;
   logic       [   WB_CNT_W-1:0] t4_pool_claims;  // still to be allocated by the op in T4
@@ -265,6 +266,40 @@ module coo_tag_pipe
     end
   end
 
+  // COMPACTION LOCK
+  // Reads of the locked set pass until the CCOMMIT has left T2. Until then they see the old layout,
+  // and the engine writes no row before the CCOMMIT has resolved.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !status.lock_valid) begin
+      commit_passed_q <= 1'b0;
+    end else if (advance && t2.valid && t2.op.kind == OP_CCOMMIT) begin
+      commit_passed_q <= 1'b1;
+    end
+  end
+
+  // The engine takes the set state from the resolutions of the reserved set, and waits for ops
+  // that passed T2 before its lock and may still change that state.
+  logic t3_set_watch;
+  logic t4_set_watch;
+  logic set_busy_q;
+
+  assign t3_set_watch = t3_valid && t3_plan.changes && t3_plan.res != RES_REPLAY
+      && !(t3_op.kind inside {OP_READ, OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT})
+      && addr_set(t3_op.addr) == status.resv_set;
+  assign t4_set_watch = t4_valid && t4_ret.changes && t4_ret.res != RES_REPLAY
+      && !(t4_op.kind inside {OP_READ, OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT})
+      && t4_set == status.resv_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_busy_q <= 1'b0;
+    end else begin
+      set_busy_q <= status.resv_valid && (t3_set_watch || t4_set_watch);
+    end
+  end
+
+  assign engine.set_busy = set_busy_q;
+
   coo_tp_decide u_decide (
       .op          (t2.op),
       .from_engine (t2.from_engine),
@@ -278,6 +313,7 @@ module coo_tag_pipe
       .mshr_full   (t2_mshr_full),
       .mshr_free   (mshr.free_vec & ~mshr_claims),
       .lock_valid  (status.lock_valid && !status.lock_open),
+      .read_lock   (commit_passed_q),
       .lock_set    (status.lock_set),
       .resv_valid  (status.resv_valid && !status.lock_open),
       .resv_set    (status.resv_set),

@@ -18,6 +18,7 @@ module coo_tp_decide
     input  logic                         mshr_full,
     input  logic       [      MSHRS-1:0] mshr_free,     // free_vec less T3 and T4 claims
     input  logic                         lock_valid,
+    input  logic                         read_lock,     // the CCOMMIT has left T2
     input  set_idx_t                     lock_set,
     input  logic                         resv_valid,
     input  set_idx_t                     resv_set,
@@ -36,6 +37,7 @@ module coo_tp_decide
   logic      [      WAYS-1:0]               free_ways;
   logic      [     WAY_W-1:0]               free_way;
   logic                                     locked;
+  logic                                     read_locked;
   logic                                     reserved;
   logic                                     same_id;
   logic                                     grows;
@@ -213,6 +215,7 @@ module coo_tp_decide
 
   // CREDITS AND LOCKS
   assign locked = lock_valid && lock_set == set && !from_engine;
+  assign read_locked = locked && read_lock;
   assign reserved = resv_valid && resv_set == set && !from_engine;
 
   // A copy with the read's own table entry is its own earlier pass and is never matched.
@@ -284,7 +287,7 @@ module coo_tp_decide
 
   // T3 checks the need against the pool once the first fit has found a run, so an op that goes
   // to the engine never waits for the pool.
-  assign plan.by_lock = locked;
+  assign plan.by_lock = op.kind == OP_READ ? read_locked : locked;
 
   // OUTCOME
   always_comb begin
@@ -323,7 +326,7 @@ module coo_tp_decide
       end
 
       OP_READ: begin
-        if (locked) begin
+        if (read_locked) begin
           plan.res    = RES_REPLAY;
           plan.reason = RSN_SET_LOCKED;
         end else if (same_id) begin
@@ -469,8 +472,8 @@ module coo_tp_decide
   logic read_update;
   logic write_update;
 
-  assign read_update = line_hit && !locked
-      && ((op.kind == OP_READ && !same_id) || (op.kind == OP_PWRITE && !mshr_hit));
+  assign read_update = line_hit && ((op.kind == OP_READ && !same_id && !read_locked)
+      || (op.kind == OP_PWRITE && !mshr_hit && !locked));
   assign write_update = in_place_ok && !locked && !mshr_hit && op.kind inside {OP_WRITE, OP_COMMIT};
 
   always_comb begin

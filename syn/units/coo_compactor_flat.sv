@@ -16,6 +16,7 @@ module coo_compactor_flat
     input  logic      [$clog2(SUBARRAYS)-1:0]               engine_next_sub_base,
     input  logic      [        SEG_IDX_W-1:0]               engine_next_start,
     input  logic      [           SIZE_W-1:0]               engine_next_size,
+    input  logic                                            engine_set_busy,
     output logic                                            engine_op_valid,
     output op_t                                             engine_op_op,
     input  logic                                            engine_op_ready,
@@ -43,6 +44,7 @@ module coo_compactor_flat
     output logic                                            status_lock_valid,
     output logic                                            status_lock_ending,
     output logic                                            status_lock_open,
+    output logic                                            status_lock_reads,
     output set_idx_t                                        status_lock_set,
     output logic                                            status_resv_valid,
     output set_idx_t                                        status_resv_set,
@@ -69,6 +71,7 @@ module coo_compactor_flat
   assign engine.next_sub_base = engine_next_sub_base;
   assign engine.next_start = engine_next_start;
   assign engine.next_size = engine_next_size;
+  assign engine.set_busy = engine_set_busy;
 
   assign engine_op_valid = engine_op.valid;
   assign engine_op_op = engine_op.op;
@@ -100,6 +103,7 @@ module coo_compactor_flat
   assign status_lock_valid = status.lock_valid;
   assign status_lock_ending = status.lock_ending;
   assign status_lock_open = status.lock_open;
+  assign status_lock_reads = status.lock_reads;
   assign status_lock_set = status.lock_set;
   assign status_resv_valid = status.resv_valid;
   assign status_resv_set = status.resv_set;

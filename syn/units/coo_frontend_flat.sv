@@ -81,6 +81,7 @@ module coo_frontend_flat
     input  logic                       status_lock_valid,
     input  logic                       status_lock_ending,
     input  logic                       status_lock_open,
+    input  logic                       status_lock_reads,
     input  set_idx_t                   status_lock_set,
     input  logic                       status_resv_valid,
     input  set_idx_t                   status_resv_set,
@@ -146,6 +147,7 @@ module coo_frontend_flat
   assign status.lock_valid = status_lock_valid;
   assign status.lock_ending = status_lock_ending;
   assign status.lock_open = status_lock_open;
+  assign status.lock_reads = status_lock_reads;
   assign status.lock_set = status_lock_set;
   assign status.resv_valid = status_resv_valid;
   assign status.resv_set = status_resv_set;

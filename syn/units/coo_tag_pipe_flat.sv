@@ -64,6 +64,7 @@ module coo_tag_pipe_flat
     output logic        [        $clog2(SUBARRAYS)-1:0] engine_next_sub_base,
     output logic        [                SEG_IDX_W-1:0] engine_next_start,
     output logic        [                   SIZE_W-1:0] engine_next_size,
+    output logic                                        engine_set_busy,
     output logic                                        status_init_done,
     output logic                                        status_pool_turn_valid,
     output op_src_t                                     status_pool_turn_src,
@@ -79,6 +80,7 @@ module coo_tag_pipe_flat
     input  logic                                        status_lock_valid,
     input  logic                                        status_lock_ending,
     input  logic                                        status_lock_open,
+    input  logic                                        status_lock_reads,
     input  set_idx_t                                    status_lock_set,
     input  logic                                        status_resv_valid,
     input  set_idx_t                                    status_resv_set,
@@ -164,6 +166,7 @@ module coo_tag_pipe_flat
   assign engine_next_sub_base = engine.next_sub_base;
   assign engine_next_start = engine.next_start;
   assign engine_next_size = engine.next_size;
+  assign engine_set_busy = engine.set_busy;
 
   // The pipeline drives part of the status and reads all of it.
   assign status_init_done = status.init_done;
@@ -181,6 +184,7 @@ module coo_tag_pipe_flat
   assign status.lock_valid = status_lock_valid;
   assign status.lock_ending = status_lock_ending;
   assign status.lock_open = status_lock_open;
+  assign status.lock_reads = status_lock_reads;
   assign status.lock_set = status_lock_set;
   assign status.resv_valid = status_resv_valid;
   assign status.resv_set = status_resv_set;
