@@ -30,6 +30,7 @@ module coo_compactor_chk
     input logic                                   lock_valid,
     input logic                                   lock_ending,
     input logic                                   lock_open,
+    input logic                                   lock_reads,
     input set_idx_t                               lock_set,
     input logic      [  BANKS-1:0]                bg_valid,
     input logic      [  BANKS-1:0]                bg_force,
@@ -118,14 +119,8 @@ module coo_compactor_chk
   else $error("engine operation while another awaits its resolution");
 
   a_op_kind :
-  assert property (op_valid |-> op.kind inside {OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT})
+  assert property (op_valid |-> op.kind inside {OP_EVICT, OP_PLACE, OP_CCOMMIT})
   else $error("engine operation of kind %0d", op.kind);
-
-  a_lock_fields :
-  assert property (op_valid && op.kind == OP_LOCK |-> op.src == SRC_ENGINE && addr_set(
-      op.addr
-  ) == resv_set && !lock_valid)
-  else $error("LOCK with a wrong source or set, or while a lock is held");
 
   a_commit_fields :
   assert property (op_valid && op.kind == OP_CCOMMIT |-> placeable(
@@ -134,6 +129,11 @@ module coo_compactor_chk
       op.addr
   ) == lock_set && lock_valid)
   else $error("CCOMMIT with a wrong original kind, source or set, or outside the lock");
+
+  // The front end stops sending reads of the set two cycles before the CCOMMIT can be granted.
+  a_commit_reads_held :
+  assert property (op_valid && op.kind == OP_CCOMMIT |-> lock_reads && $past(lock_reads))
+  else $error("CCOMMIT sent before the reads of the set were held");
 
   a_evict_fields :
   assert property (op_valid && op.kind == OP_EVICT |-> op.src == SRC_ENGINE && addr_set(
@@ -260,7 +260,7 @@ module coo_compactor_chk
   end
 
   // LAYOUT INPUTS
-  logic layout_pending;
+  logic [2:0] calc_age;  // cycles since the last calc, saturating
   logic layout_in_use;
   layout_set_t layout_set;
   layout_set_t calc_set;  // inputs of the result in flight
@@ -281,18 +281,20 @@ module coo_compactor_chk
     end
   end
 
+  // A result is checked only against the latest calc, because the engine may start the layout
+  // again before the previous result is out.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      layout_pending <= 1'b0;
-      layout_in_use  <= 1'b0;
+      calc_age <= '1;
+      layout_in_use <= 1'b0;
     end else begin
       if (layout_calc) begin
-        layout_pending <= 1'b1;
-      end else if (layout_ready) begin
-        layout_pending <= 1'b0;
+        calc_age <= '0;
+      end else if (calc_age != '1) begin
+        calc_age <= calc_age + 3'd1;
       end
 
-      if (layout_calc) begin
+      if (pass_start) begin
         layout_in_use <= 1'b1;
       end else if (!lock_valid) begin
         layout_in_use <= 1'b0;
@@ -302,7 +304,7 @@ module coo_compactor_chk
 
   // Check a result only if the lock is still held at ready. The engine drops the lock before then
   // when the set fails its size or tag check, and such a set may break the layout's input rules.
-  assign layout_check = layout_ready && layout_pending && lock_valid;
+  assign layout_check = layout_ready && calc_age == 3'd3 && lock_valid;
 
   // LAYOUT AFTER COMPACTION
   logic [SumW-1:0] live_count;
@@ -426,10 +428,10 @@ module coo_compactor_chk
   else $error("layout inputs changed before the engine finished with the result");
 
   // DATA AFTER THE PASS
-  // Every segment read in the pass is kept as it returns, from the LOCK's result until two cycles
-  // into the write pass, when the last read has returned and returns of the writes begin. The
-  // packed buffer is compared with those segments when the pass is done. Segments that were never
-  // written read as unknown, so they are compared with case inequality.
+  // Every segment read in the pass is kept as it returns, from the start of the read pass until
+  // two cycles into the write pass, when the last read has returned and returns of the writes
+  // begin. The packed buffer is compared with those segments when the pass is done. Segments
+  // that were never written read as unknown, so they are compared with case inequality.
   logic [         1:0] writing_q;
   logic                snapshot_valid;
   logic [SEG_BITS-1:0] old_segs       [SEGS];
@@ -515,6 +517,7 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .lock_valid      (status_out.lock_valid),
     .lock_ending     (status_out.lock_ending),
     .lock_open       (status_out.lock_open),
+    .lock_reads      (status_out.lock_reads),
     .lock_set        (status_out.lock_set),
     .bg_valid        (bg.valid),
     .bg_force        (bg.force_grant),
@@ -533,7 +536,7 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .layout_used     (u_layout.used),
     .layout_free     (u_layout.free_map),
     .layout_moved    (u_layout.moved),
-    .pass_start      (lock_result),
+    .pass_start      (start_reads),
     .writing         (writing_q),
     .read_valid      (u_buf.rvalid),
     .read_row        (u_buf.read_row_2),
