@@ -9,6 +9,7 @@ module tb_compactor
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                                 compact_en,
+    input  logic                                 set_busy,
     // Hand-off
     input  logic                                 handoff_valid,
     input  logic       [                    3:0] handoff_kind,
@@ -116,6 +117,7 @@ module tb_compactor
   assign engine.next_sub_base = fg_next_set[$clog2(SUBARRAYS)-1:0];
   assign engine.next_start = fg_next_start;
   assign engine.next_size = fg_next_size;
+  assign engine.set_busy = set_busy;
   assign cfg = '{alloc_en: 1'b1, comp_en: 1'b1, compact_en: compact_en};
 
   // OPERATIONS

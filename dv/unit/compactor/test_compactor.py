@@ -32,7 +32,7 @@ LOCK_LIMIT = 48
 LOCK_BOUND = 40  # worst case of the row steering, from the sum in the microarchitecture
 HIT_LOSS_LIMIT = 2
 
-OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT, OP_COMMIT, OP_INSTALL = 1, 2, 3, 4, 5, 6
+OP_EVICT, OP_PLACE, OP_CCOMMIT, OP_COMMIT, OP_INSTALL = 1, 2, 4, 5, 6
 OP_READ, OP_WRITE = 9, 10
 SRC_ENGINE, SRC_COMMIT, SRC_MSHR, SRC_FRONT = 1, 2, 3, 5
 RES_DONE, RES_REPLAY = 0, 5
@@ -149,6 +149,7 @@ class Bench:
         self.res_plan = {}
         self.ops = []
         self.grant_delay = 0
+        self.set_busy = 0
         self.pending_grant = None
         self.lock_history = []
         self.stall_history = []
@@ -164,7 +165,7 @@ class Bench:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("compact_en", "handoff_valid", "handoff_kind", "handoff_src", "handoff_tag_id",
+        for name in ("compact_en", "set_busy", "handoff_valid", "handoff_kind", "handoff_src", "handoff_tag_id",
                      "handoff_addr", "handoff_size", "handoff_data", "handoff_dirty", "handoff_tags",
                      "handoff_free", "op_ready", "res_valid", "res_src", "res_kind", "res_res",
                      "res_reason", "res_addr", "res_tags", "res_free", "res_tag_id", "fg_valid", "fg_write",
@@ -180,6 +181,7 @@ class Bench:
         await FallingEdge(dut.clk)
         self.cycle += 1
 
+        dut.set_busy.value = self.set_busy
         dut.handoff_valid.value = 0
         if handoff is not None:
             dut.handoff_valid.value = 1
@@ -409,26 +411,22 @@ async def compact_once(bench, case, set_index, traffic, aimed=False, stall_repla
 
     await bench.step(handoff)
     ways = [way.copy() for way in case.ways]
-    lock_grant = None
+    lock_start = None
     commit = None
     replay_cycle = None
     for _ in range(200):
         await bench.step()
+        if lock_start is None and int(dut.lock_valid.value):
+            lock_start = bench.cycle
+            if stall_replay:
+                replay_cycle = lock_start + rng.randint(5, 16)
+                bench.res_plan[replay_cycle] = {
+                    "src": SRC_FRONT, "kind": OP_READ, "res": RES_REPLAY, "reason": RSN_SET_LOCKED,
+                    "addr": line_address(rng.getrandbits(TAG_BITS), set_index, 0)}
         while bench.ops:
             cycle, op = bench.ops.pop(0)
             resolution = cycle + 4
-            if op["kind"] == OP_LOCK:
-                assert lock_grant is None, "second LOCK in one compaction"
-                assert op["src"] == SRC_ENGINE and op["addr"] == held_addr, f"LOCK fields {op}"
-                lock_grant = cycle
-                bench.res_plan[resolution] = {"src": SRC_ENGINE, "kind": OP_LOCK, "res": RES_DONE,
-                                              "addr": held_addr, "tags": pack_tags(ways), "free": case.free}
-                if stall_replay:
-                    replay_cycle = resolution + rng.randint(1, 12)
-                    bench.res_plan[replay_cycle] = {
-                        "src": SRC_FRONT, "kind": OP_READ, "res": RES_REPLAY, "reason": RSN_SET_LOCKED,
-                        "addr": line_address(rng.getrandbits(TAG_BITS), set_index, 0)}
-            elif op["kind"] == OP_CCOMMIT:
+            if op["kind"] == OP_CCOMMIT:
                 assert commit is None, "second CCOMMIT in one compaction"
                 commit = (cycle, op)
                 ways, free = apply_commit(ways, op, case)
@@ -440,7 +438,7 @@ async def compact_once(bench, case, set_index, traffic, aimed=False, stall_repla
                 raise AssertionError(f"unexpected engine operation {op}")
         if bench.done_cycles:
             break
-    assert lock_grant is not None, "the engine never locked the set"
+    assert lock_start is not None, "the engine never locked the set"
     assert commit is not None, "the engine never sent CCOMMIT"
     assert bench.done_cycles, "compaction did not finish within 200 cycles"
     done = bench.done_cycles[0]
@@ -453,7 +451,7 @@ async def compact_once(bench, case, set_index, traffic, aimed=False, stall_repla
     bench.worst_set = None
 
     check_commit(case, commit[1], held_addr, handoff)
-    check_lock(bench, lock_grant, done, replay_cycle)
+    check_lock(bench, lock_start, done, replay_cycle)
     free = commit_free(commit[1])
     check_invariant(ways, free, SEGS)
 
@@ -470,7 +468,7 @@ async def compact_once(bench, case, set_index, traffic, aimed=False, stall_repla
             bench.read_run(set_index, line.start, line.size, f"way {way} line {line_index}")
     await bench.drain()
     bench.traffic_sets = []
-    return done - (lock_grant + 2)
+    return done - lock_start
 
 
 def commit_free(op):
@@ -522,15 +520,15 @@ def check_commit(case, op, held_addr, handoff):
     assert used + case.size <= SEGS
 
 
-def check_lock(bench, grant, done, replay_cycle):
+def check_lock(bench, start, done, replay_cycle):
     for cycle, lock in bench.lock_history:
-        expected = int(grant < cycle < done)
-        assert lock == expected, f"cycle {cycle}: lock {lock}, expected {expected} (grant {grant}, done {done})"
+        expected = int(start <= cycle < done)
+        assert lock == expected, f"cycle {cycle}: lock {lock}, expected {expected} (start {start}, done {done})"
     for cycle, stall in bench.stall_history:
         expected = int(replay_cycle is not None and replay_cycle < cycle < done)
         assert stall == expected, f"cycle {cycle}: compaction stall {stall}, expected {expected}"
-    interval = done - (grant + 2)
-    assert interval <= LOCK_LIMIT, f"lock held {interval} cycles from the LOCK's T2, limit {LOCK_LIMIT}"
+    interval = done - start
+    assert interval <= LOCK_LIMIT, f"lock held {interval} cycles, limit {LOCK_LIMIT}"
     assert bench.max_access_stalls <= HIT_LOSS_LIMIT, (
         f"a foreground access waited {bench.max_access_stalls} cycles, limit {HIT_LOSS_LIMIT}")
     assert bench.stall_cycles <= HIT_LOSS_LIMIT, (
@@ -550,7 +548,7 @@ async def run_cases(dut, count, traffic, aimed=False, full=False, worst_traffic=
         worst = max(worst, interval)
         dut._log.info(f"case {index}: {scenarios[index % 3]} size {size} set {set_index}, "
                       f"lock {interval} cycles, {bench.stall_cycles} foreground stall cycles")
-    dut._log.info(f"longest lock {worst} cycles from the LOCK's T2")
+    dut._log.info(f"longest lock {worst} cycles")
     return worst
 
 
@@ -582,7 +580,7 @@ async def test_compact_aimed(dut):
 async def test_compact_worst_traffic(dut):
     """Full sets compacted while every foreground access takes the sub-array of the row the engine needs most."""
     worst = await run_cases(dut, 12, traffic=True, full=True, worst_traffic=True)
-    assert worst <= LOCK_BOUND, f"lock held {worst} cycles from the LOCK's T2, bound {LOCK_BOUND}"
+    assert worst <= LOCK_BOUND, f"lock held {worst} cycles, bound {LOCK_BOUND}"
 
 
 @cocotb.test()
@@ -641,27 +639,43 @@ async def test_evict_when_disabled(dut):
 
 @cocotb.test()
 async def test_lock_check_fails(dut):
-    """A LOCK that returns too few free segments drops the lock and goes back to eviction."""
+    """A write that passed T2 before the lock and takes every free segment but one makes the engine
+    drop the lock and go back to eviction. No row is read while the tag pipeline shows such an
+    operation in flight."""
     bench = Bench(dut)
     await bench.start()
     case = Case(bench.rng, 4, "new_line")
     set_index = bench.rng.randrange(SETS)
-    addr, (cycle, op) = await first_op_after_handoff(bench, case, set_index, 1)
-    assert op["kind"] == OP_LOCK, f"{op}"
-
-    # Operations ahead of the LOCK took every free segment but one.
-    keep = next(seg for seg in range(SEGS) if (case.free >> seg) & 1)
-    bench.res_plan[cycle + 4] = {"src": SRC_ENGINE, "kind": OP_LOCK, "res": RES_DONE, "addr": addr,
-                                 "tags": pack_tags(case.ways), "free": 1 << keep}
+    addr = line_address(case.tag, set_index, case.held_line)
+    handoff = {"kind": case.kind, "src": SOURCE_OF[case.kind], "tag_id": 1, "addr": addr,
+               "size": case.size, "data": 0, "dirty": 0, "tags": pack_tags(case.ways), "free": case.free}
+    bench.ops.clear()
+    await bench.step(handoff)
     for _ in range(20):
         await bench.step()
+        if int(dut.lock_valid.value):
+            break
+    assert int(dut.lock_valid.value), "the engine never locked the set"
+    assert not bench.ops, f"engine operation before the lock: {bench.ops}"
+
+    keep = next(seg for seg in range(SEGS) if (case.free >> seg) & 1)
+    other = line_address(case.tag ^ 1, set_index, 0)
+    bench.set_busy = 1
+    bench.res_plan[bench.cycle + 6] = {"src": SRC_FRONT, "kind": OP_WRITE, "res": RES_DONE, "addr": other,
+                                       "tags": pack_tags(case.ways), "free": 1 << keep}
+    for _ in range(6):
+        await bench.step()
+        assert int(dut.bg_valid.value) == 0, "row read while an operation of the set was in flight"
+    bench.set_busy = 0
+    for _ in range(20):
+        await bench.step()
+        assert int(dut.bg_valid.value) == 0, "row read after the set lost its free segments"
         if bench.ops:
             break
     assert bench.ops, "no operation after the failed check"
     _, op = bench.ops.pop(0)
     assert op["kind"] == OP_EVICT and op["addr"] == addr, f"{op}"
     assert int(dut.lock_valid.value) == 0, "lock still held after the failed check"
-    assert int(dut.bg_valid.value) == 0, "background requests after the failed check"
 
 
 @cocotb.test()
