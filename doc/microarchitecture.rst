@@ -130,9 +130,9 @@ Operations
    * - EVICT, PLACE
      - engine
      - evicts lines or a super-block for space, then places the held operation
-   * - LOCK, CCOMMIT
+   * - CCOMMIT
      - engine
-     - LOCK returns the set's final state before compaction. CCOMMIT writes every start pointer, the free map and the held line's entry in one tag write
+     - writes every start pointer, the free map and the held line's entry of a compacted set in one tag write
    * - MAINT
      - registers
      - cleans or flushes one super-block, each dirty line taking a victim cycle and a write-back entry from the pool
@@ -287,16 +287,25 @@ Compaction
 
 When the held operation's size fits in the set's free segments but no run fits, we compact the set in place instead of evicting. The held line's old run counts as free when a WRITE or COMMIT grows a valid line. With compaction disabled (``compact_en`` 0) the engine keeps evicting single lines until a run fits.
 
-The engine issues a LOCK for the held address. From the cycle after the LOCK's grant in T0 the engine drives ``lock_valid`` and ``lock_set``, so every younger operation to the set is replayed at T2 with RSN_SET_LOCKED. An older one may be replayed too, which is harmless. When the LOCK leaves T4 every older operation has made its data access, and the set state on its resolution is final. The engine checks that state again before it moves anything. If the usable free segments are now fewer than the held size, or the line needs a tag and no way is free, it drops the lock and returns to eviction.
+The engine locks the set itself, without a pipeline operation. When it decides to compact, it drives ``lock_valid`` and ``lock_set`` from the next cycle, and T2 then replays every operation to the set with RSN_SET_LOCKED, except reads (see below) and the engine's own operations. Only operations that passed T2 before the lock can still change the set state, and the engine waits for them:
+
+- Its copy of the set state follows every resolution of the set that is not a read or a replay, from the hand-off on.
+- The tag pipeline raises ``set_busy`` on ``coo_engine_if`` (registered) while an operation of the reserved set that is not a read and not the engine's, and that changes the set state, is in T3 or T4.
+- Under the lock the engine analyses the state again (ANALYZE, MEASURE and CHOOSE). In CHOOSE, cycle 2 of the lock, ``set_busy`` covers every operation that was still in T2 before the lock. The engine starts the row reads if ``set_busy`` is low and no such resolution came during the analysis. It waits while ``set_busy`` alone is high, and analyses again after such a resolution.
+- If the usable free segments are now fewer than the held size, or the line needs a tag and no way is free, it drops the lock and returns to eviction.
+
+Every operation of the set that writes the array has then made its access, and the set state is final.
+
+Reads of the set go on during the lock until the CCOMMIT has left T2. They see the old layout, change nothing but an RRPV (which the CCOMMIT keeps), and make their data access before the CCOMMIT's T4, while the rows still hold the old layout. The engine therefore requests no row write until the CCOMMIT has resolved. The tag pipeline replays reads of the set from the cycle after the CCOMMIT leaves T2. The request table holds writes to the set from the hand-off on and reads from ``lock_reads``, which the engine raises two cycles before it sends the CCOMMIT. Reads that the front end issued before it saw ``lock_reads`` thus reach T0 ahead of the CCOMMIT, and any read behind the CCOMMIT is replayed.
 
 Compaction then runs as four overlapping steps:
 
-- The 16 rows of each bank are read into a 1 KiB set buffer on the background port, one row per bank per cycle. The reads start in the cycle after the LOCK's resolution, before the check has finished, and a failed check discards them.
+- The 16 rows of each bank are read into a 1 KiB set buffer on the background port, one row per bank per cycle, from the cycle after the check.
 - ``coo_compact_layout`` computes the new layout in four pipeline stages. Every valid line except the held one keeps its order by old start and is packed from segment 0, so its new start is the sum of the sizes of the valid lines below it. The held line takes ``[used, used + size)``, where ``used`` is the total size of the packed lines. A held line without a resident super-block takes the lowest free way.
 - ``coo_compact_buf`` packs the buffer in place, one row of four segments per cycle in ascending order, with the held operation's payload written into its run. This is safe because a packed segment never comes from below its new position.
 - Every segment whose contents change is written back, taking rows in any order as soon as they are packed. Segments that become free are not written.
 
-The CCOMMIT is sent once the layout is known and every bank has 6 rows left to read. Each bank reads a row per cycle until its last one, so the CCOMMIT's T4 then falls in the cycle of the read pass's last row requests (a cycle to load the engine's op register, four from T0 to T4 and one for the port's request register). The CCOMMIT makes no data access in T4, so a last row whose sub-array a stream of hits takes in every other cycle is read there without a forced grant. A pipeline stall that delays the CCOMMIT moves its T4 off that cycle, and the row is then forced as before. The CCOMMIT still completes long before the writes. The engine unlocks when the writes and the CCOMMIT are both done, pulses ``compaction_done`` and goes idle.
+The engine raises ``lock_reads`` once the layout is known and every bank has 8 rows left to read, and sends the CCOMMIT two cycles later, with 6 rows left. Each bank reads a row per cycle until its last one, so the CCOMMIT's T4 then falls in the cycle of the read pass's last row requests (a cycle to load the engine's op register, four from T0 to T4 and one for the port's request register). The CCOMMIT makes no data access in T4, so a last row whose sub-array a stream of hits takes in every other cycle is read there without a forced grant. A pipeline stall that delays the CCOMMIT moves its T4 off that cycle, and the row is then forced as before. The write pass requests a packed row only after the CCOMMIT has resolved, which costs nothing while the CCOMMIT keeps that timing. The engine unlocks when the writes and the CCOMMIT are both done, pulses ``compaction_done`` and goes idle.
 
 The layout module has a ``SEGS`` parameter (64 in the product, 8 for proofs) and is checked at 8 segments against the model in the unit testbench.
 
@@ -363,7 +372,7 @@ The register block counts ``compaction_stall`` ORed with the front end's ``lock_
 Lock timing
 ~~~~~~~~~~~
 
-Cycles are counted from the cycle in which the LOCK is granted in T0.
+Cycles are counted from the first cycle of ``lock_valid``, four cycles after the engine takes the held operation in the cycle of its T4. The specification's interval starts there too, because T2 replays the set from that cycle on.
 
 .. list-table::
    :header-rows: 1
@@ -371,37 +380,33 @@ Cycles are counted from the cycle in which the LOCK is granted in T0.
    * - Cycle
      - Step
    * - 0
-     - LOCK granted in T0
-   * - 1
-     - ``lock_valid`` asserted
-   * - 2
-     - LOCK in T2, start of the interval the specification limits
-   * - 4
-     - LOCK resolution with the final set state
-   * - 5 to 20
-     - row reads, check and layout (layout ready in cycle 9)
-   * - 16
-     - CCOMMIT granted in T0 once every bank has 6 rows left to read (resolved in cycle 20, in the cycle of the read pass's last row requests)
-   * - 22 to 39
-     - packing, one row per cycle (row 0 written into the buffer in cycle 24, row 15 packed in cycle 37)
-   * - 25 to 40
+     - ``lock_valid`` asserted, second analysis of the set state (ANALYZE, MEASURE, CHOOSE)
+   * - 3 to 18
+     - row reads, one row per bank per cycle (layout ready in cycle 4)
+   * - 12
+     - ``lock_reads``, the request table holds reads of the set
+   * - 14
+     - CCOMMIT granted in T0 (resolved in cycle 18, in the cycle of the read pass's last row requests)
+   * - 20 to 37
+     - packing, one row per cycle (row 0 written into the buffer in cycle 22, row 15 packed in cycle 35)
+   * - 23 to 38
      - row writes, one row per bank per cycle
-   * - 36
+   * - 34
      - ``lock_ending``, the front end sends the set's held requests again
-   * - 40
+   * - 38
      - ``lock_open``, the tag pipeline no longer replays the set, and the first released request is in T2
-   * - 41
+   * - 39
      - ``lock_valid`` low and ``compaction_done`` pulse
 
-The engine leaves COMPACT in the cycle of its last row requests, because a request is never refused. The set's own operations are let in a few cycles before that (section Own set). With no foreground traffic the lock lasts 39 cycles from the LOCK's T2 (measured on sets that are full after compaction). Foreground traffic can lengthen it in one place only. During packing one row becomes eligible per cycle, and a bank whose only packed row is the avoided one writes nothing in that cycle. Its backlog then never exceeds two rows, so it ends the pass at most one cycle late. The worst case is the sum below, measured at 40 cycles by ``compactor::test_compact_worst_traffic``, where every foreground access takes the sub-array of the row the engine needs most.
+The engine leaves COMPACT in the cycle of its last row requests, because a request is never refused. The set's own operations are let in a few cycles before that (section Own set). With no foreground traffic the lock lasts 39 cycles when row 15 is written, and ``compactor::test_compact_quiet`` measured up to 38. Foreground traffic can lengthen it in one place only. During packing one row becomes eligible per cycle, and a bank whose only packed row is the avoided one writes nothing in that cycle. Its backlog then never exceeds two rows, so it ends the pass at most one cycle late. A write that passed T2 before the lock adds a second analysis (3 cycles) and its own time in the pipeline. The worst case without such a write is the sum below, measured at 40 cycles by ``compactor::test_compact_worst_traffic`` (``make test-compactor``), where every foreground access takes the sub-array of the row the engine needs most.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Cycles
-   * - LOCK from T2 to its resolution
-     - 2
+   * - second analysis of the set state
+     - 3
    * - read pass, 16 rows per bank, last rows forced in the same cycle
      - 16
    * - last read data, packing start and first packed row
@@ -410,23 +415,19 @@ The engine leaves COMPACT in the cycle of its last row requests, because a reque
      - 16
    * - write lag behind an avoided packed row
      - 1
-   * - last row requests to ``lock_valid`` low
-     - 1
    * - Total
      - 40
 
 Hits in other sets
 ~~~~~~~~~~~~~~~~~~
 
-A hit in another set is delayed by the pipeline slots that the compaction takes from the stream. When hits are offered at one per cycle a lost slot is never made up, so every later hit of the stream is late by the sum of the slots lost so far. A request to the locked set that is held in the front end gives its slot to the stream and takes a slot back when it re-enters, so it moves the stream's hits without changing the sum. The worst case is the sum below.
+A hit in another set is delayed by the pipeline slots that the compaction takes from the stream. When hits are offered at one per cycle a lost slot is never made up, so every later hit of the stream is late by the sum of the slots lost so far. The lock itself takes no slot, and reads of the set keep their slots until shortly before the CCOMMIT. The worst case is the sum below.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Cycles
-   * - LOCK's T0 slot
-     - 1
    * - CCOMMIT's T0 slot
      - 1
    * - forced row of the read pass, unless it falls in the CCOMMIT's T4
@@ -436,14 +437,16 @@ A hit in another set is delayed by the pipeline slots that the compaction takes 
    * - T1 wait of a request to the set directly behind the operation handed to the engine, which counts as allocating until its T3
      - 2
    * - Total
-     - 5, or 6 when a stall moves the CCOMMIT's T4
+     - 4, or 5 when a stall moves the CCOMMIT's T4
 
-Without requests to the set in flight the sum is 3. The stream of ``test_lock_shared_subarray_other_sets``, which also sends four requests to the set, took 4 cycles more than without the compaction, and the sweep of ``test_lock_rows_still_needed`` took 3 (``make test-top_bounds``). With requests to the set in every cycle up to the LOCK, ``test_lock_stream_with_own_set_in_flight`` measured 7 cycles, 2 more than the parts above account for, and the 2 were not traced. All three exceed the specification's 2 cycles, which is a known issue. Meeting the limit needs the LOCK to take no slot of its own (the handed-off operation could lock the set in its T4) and a cycle without foreground access for the write pass's forced row as well.
+Without requests to the set in flight the sum is 2, which meets the specification's limit, unless a stall of another operation (a victim read or a write-back wait) moves the CCOMMIT's T4 and a read row is forced as well. A request to the set that the front end holds gives its slot to the stream only when the stream has a request waiting, and it takes a slot back when it re-enters. At full rate it can thus cost one slot, and so can a write to the set that T2 replays, because it is sent again after the lock. Writes are held from the hand-off on and reads only from ``lock_reads``.
+
+``test_lock_shared_subarray_other_sets`` and the three sweeps of ``test_lock_rows_still_needed``, which send four reads to the set during the lock, measured no cycle added to hits in other sets (``make test-top_bounds``). All four reads pass before ``lock_reads``, and the stream, which runs 3 cycles over its unloaded latency without the compaction, was not lengthened by the slots that the compaction took. With requests to the set in every cycle up to the lock, ``test_lock_stream_with_own_set_in_flight`` measured 5 cycles, of which the T1 wait takes 2, the CCOMMIT 1 and a forced row of the write pass 1. The specification's 2 cycles are therefore met only while no request to the set is in flight at the hand-off or held during the lock.
 
 Own set
 ~~~~~~~
 
-The front end holds every request to a set from the cycle after the engine takes an operation of that set, and the pipeline replays younger operations to the set from the LOCK's T2 on. The held requests are sent again before the lock ends, timed from the packing of the highest row that the write pass changes (cycle P, 37 when row 15 is written):
+The front end holds every write to a set from the cycle after the engine takes an operation of that set, and every read from ``lock_reads`` on. The pipeline replays the set's writes from the first cycle of ``lock_valid`` and its reads from the cycle after the CCOMMIT leaves T2. The held requests are sent again before the lock ends, timed from the packing of the highest row that the write pass changes (cycle P, 35 when row 15 is written):
 
 - The last row requests come at most 4 cycles after P (3, and 1 more when a bank's only packed row was avoided), and the macros take them in their own cycle. An operation that passes T2 from P + 3 on therefore makes its data access after them.
 - The engine raises ``lock_ending`` in cycle P − 1, and the request table sends its held requests from that cycle, so that they reach T2 in cycle P + 3. The commit queue, whose operations reach T2 a cycle sooner, sends its held commits a cycle later.
@@ -459,24 +462,24 @@ After the release the set's waiting requests re-enter in age order, except that 
 
    * - Part
      - Cycles
-   * - engine takes the operation to the LOCK's grant in T0 (the front end holds the set from the first of these)
+   * - engine takes the operation to ``lock_valid`` (the front end holds the set's writes from the first of these)
      - 3
-   * - LOCK's grant to the release of the held requests (P − 1 with row 15 packed in cycle 37)
-     - 36
+   * - ``lock_valid`` to the release of the held requests (P − 1 with row 15 packed in cycle 35)
+     - 34
    * - release to T2, against handshake to T2 of a request that is not held (4 each)
      - 0
    * - reads of the set first after the release, for a commit
      - 4
    * - T1 waits behind woken operations of the set that allocate and are older, 2 each
      - 2 per operation
-   * - Total for a read with no allocating operation ahead
-     - 39
+   * - Total for a write with no allocating operation ahead
+     - 37
    * - Total for a commit with two allocating operations ahead
-     - 47
+     - 45
 
-Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a read behind at most four woken operations that allocate and for a commit behind at most two. A commit behind three such operations (49 cycles) or a read behind five (49 cycles) exceeds it, so the specification's limit is not met for every mix of woken requests. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
+A read is held only from cycle 12 of the lock, when ``lock_reads`` reaches the request table, so a read whose handshake falls in that cycle reaches T2 in cycle P + 3 instead of cycle 16 and waits 22 cycles plus its T1 waits. Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a write behind at most five woken operations that allocate and for a commit behind at most three. A commit behind four such operations (49 cycles) or a write behind six (49 cycles) exceeds it, so the specification's limit is not met for every mix of woken requests. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
 
-``test_lock_woken_requests_of_every_kind`` wakes 52 requests of every kind (23 lines of 2 segments and 8 zero lines with holes of 2), and its worst request waited 45 cycles more than in the same stream without the compaction (``make test-top_bounds``). ``test_review_lock_wait_woken_requests`` measured 44 cycles on its own mix (``make test-top_review``). ``test_lock_stream_with_own_set_in_flight`` measured 46 cycles for a write held from the engine's hand-off with the worst traffic (``make test-top_bounds``).
+``test_lock_woken_requests_of_every_kind`` wakes 52 requests of every kind (23 lines of 2 segments and 8 zero lines with holes of 2), and its worst request waited 37 cycles more than in the same stream without the compaction (``make test-top_bounds``). ``test_review_lock_wait_woken_requests`` measured 41 cycles on its own mix (``make test-top_review``). ``test_lock_stream_with_own_set_in_flight`` measured 43 cycles for a write held from the engine's hand-off with the worst traffic (``make test-top_bounds``).
 
 Register block
 --------------
