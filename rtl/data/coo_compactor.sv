@@ -72,6 +72,7 @@ module coo_compactor
   logic [$clog2(ROWS)-1:0] last_write_row;
   logic [$clog2(ROWS)-1:0] last_write_row_q;
   logic lock_ending_q;
+  logic commit_late_q;  // rows were packed before the CCOMMIT resolved
   logic [1:0] ending_age_q;
   logic lock_open_q;
 
@@ -511,13 +512,19 @@ module coo_compactor
     end
   end
 
+  // Rows packed before the CCOMMIT has resolved are written only after it, in a batch that can
+  // outlast that margin. The held requests are then released only when the lock ends.
   always_ff @(posedge clk) begin
     if (!rst_n || finish || !lock_q) begin
       lock_ending_q <= 1'b0;
       ending_age_q  <= '0;
       lock_open_q   <= 1'b0;
+      commit_late_q <= 1'b0;
     end else begin
-      if (commit_done_q && writing_q
+      if (pack_q && !commit_done_q) begin
+        commit_late_q <= 1'b1;
+      end
+      if (commit_done_q && !commit_late_q && writing_q
           && (!pack_q || {1'b0, pack_row_q} + (ROW_W + 1)'(2) >= {1'b0, last_write_row_q})) begin
         lock_ending_q <= 1'b1;
       end
