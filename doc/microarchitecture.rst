@@ -450,6 +450,7 @@ The front end holds every write to a set from the cycle after the engine takes a
 
 - The last row requests come at most 4 cycles after P (3, and 1 more when a bank's only packed row was avoided), and the macros take them in their own cycle. An operation that passes T2 from P + 3 on therefore makes its data access after them.
 - The engine raises ``lock_ending`` in cycle P − 1, and the request table sends its held requests from that cycle, so that they reach T2 in cycle P + 3. The commit queue, whose operations reach T2 a cycle sooner, sends its held commits a cycle later.
+- If a row was packed before the CCOMMIT resolved, the rows packed by then are written together once it has, and the write pass can end later than P + 4. The engine then raises no ``lock_ending``, and the held requests are released when ``lock_valid`` falls, in the cycle after the last row requests.
 - The engine raises ``lock_open`` four cycles after ``lock_ending``. From then on the tag pipeline neither replays the set for the lock nor holds its allocations for the reservation, although ``lock_valid`` stays high until the cycle after the last row requests.
 - Nothing is released before the CCOMMIT has resolved, so every released operation sees the new layout.
 
