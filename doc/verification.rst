@@ -123,6 +123,8 @@ Most tests end by reading back the lines they touched and comparing them with th
      - The same stream with writes only, 4,200 of them
    * - test_retry_outside_turn_slow_writeback
      - The stream of test_write_stream_slow_writeback with 8,000 writes, seed 2: full-line and strobed two-beat writes to 11 super-blocks in each of sets 825 and 862, with 256 IDs and up to 64 requests pending, offered back to back, while memory answers R 1 to 80 cycles after AR and B 1 to 300 cycles after the last W beat. No checker may fire (``a_retry_outside_turn`` in particular), every request must be answered within a watchdog of 12,000 cycles, and every line is read back
+   * - test_retry_outside_turn_released_installs
+     - Three trials, each on 16 sets of 23 lines of 2 segments and 8 zero lines with holes of 2. Reads of the absent line of 14 sets miss one per cycle, and memory answers each fill with raw data 40 cycles after its AR, so that every INSTALL needs a compaction. A full-line write of raw data that compacts the 15th set is offered 36 to 52 cycles after the first read, so the INSTALLs are replayed as engine busy, and a second one 4 cycles later to the last set gives the front end a claim. When the engine goes idle, every waiting INSTALL is released at once and the turn passes to the front end after the first hand-off. No checker may fire (``a_retry_outside_turn`` in particular), every read must return the model's data, every request must be answered within a watchdog of 3,000 cycles, each trial must count 16 compactions, and every line is read back
 
 A checker that fires makes the simulator exit nonzero, which the suite runner reports as ``simulator-exit`` for the whole suite and not for the test that was running. Tests aimed at one checker are therefore kept in this suite.
 
