@@ -52,6 +52,7 @@ module coo_tag_pipe
   logic                         t1_line_hit;
   logic                         t1_in_place;
   logic                         t1_ahead;
+  logic                         t1_stale;
   logic                         t1_same_id;  // older same-ID read in T3 to T7 now
   logic                         t1_same_id_q;  // seen while held in T1
 
@@ -65,6 +66,7 @@ module coo_tag_pipe
   logic       [ MSHR_IDX_W-1:0] t2_mshr_idx;
   logic                         t2_mshr_full;
   logic                         t2_same_id_q;
+  logic                         t2_stale;  // decided before an older placement of its set
   logic       [      MSHRS-1:0] mshr_claims;
   logic       [     WB_CNT_W:0] pool_claims;
   logic       [   WB_CNT_W-1:0] t4_pool_claims;  // still to be allocated by the op in T4
@@ -83,6 +85,10 @@ module coo_tag_pipe
   logic                         pool_turn_expire;
   retire_t                      t3_retire;
   set_state_t                   t3_state_out;
+  logic                         t3_stale;
+  set_state_t                   t3_rebased;
+  set_state_t                   t3_forward;
+  set_state_t                   t2_forward;
 
   // T4
   logic                         t4_valid;
@@ -96,12 +102,14 @@ module coo_tag_pipe
   logic                         own_access;
   logic                         own_ready;
   logic                         victim_done;
+  logic                         t4_stale;
 
   // T5 TO T7
   logic                         t5_valid;
   set_idx_t                     t5_set;
   set_state_t                   t5_state;
   logic                         t5_counted;
+  logic                         t5_loaded;
   logic       [ LINE_CNT_W-1:0] t3_lines_before;
   logic       [  SEG_CNT_W-1:0] t3_free_before;
   logic       [ LINE_CNT_W-1:0] t4_lines_before;
@@ -185,12 +193,15 @@ module coo_tag_pipe
       .t2_orig_kind  (t2.op.orig_kind),
       .t2_addr       (t2.op.addr),
       .t2_line_hit   (t2_line_hit),
+      .t2_sblock_hit (|t2_match),
       .t2_in_place   (t2_in_place),
       .t3_valid      (t3_valid),
+      .t3_kind       (t3_op.kind),
       .t3_addr       (t3_op.addr),
       .t3_alloc      (t3_plan.alloc),
+      .t3_evicts     (t3_plan.evict_sblock || t3_plan.evict_line),
       .t3_line_busy  (t3_plan.line_busy),
-      .t3_state      (t3_state),
+      .t3_state      (t3_forward),
       .t4_valid      (t4_valid),
       .t4_addr       (t4_op.addr),
       .t4_line_busy  (t4_ret.line_busy),
@@ -203,6 +214,7 @@ module coo_tag_pipe
       .line_hit      (t1_line_hit),
       .in_place      (t1_in_place),
       .ahead_same_set(t1_ahead),
+      .stale         (t1_stale),
       .stall         (t1_stall)
   );
 
@@ -323,6 +335,32 @@ module coo_tag_pipe
       .retire     (t3_retire),
       .state_out  (t3_state_out)
   );
+
+  // REBASE ON THE FINAL ROW
+  // An op that passed a placement takes the row that the op ahead of it leaves, or the row last
+  // written when that op is of another set, and applies its own RRPV update again.
+  always_comb begin
+    t3_rebased = t3_state_out;
+    if (t4_valid && t4_set == addr_set(t3_op.addr)) begin
+      t3_rebased = t4_final;
+    end else if (t5_loaded && t5_set == addr_set(t3_op.addr)) begin
+      t3_rebased = t5_state;
+    end
+    if (t3_plan.changes) begin
+      t3_rebased.tags[t3_plan.way].rrpv = '0;
+    end
+  end
+
+  // An op that passed a placement is forwarded as it will be rebased, from T3 as it is, and from T2
+  // as the state of T3 and beyond with its RRPV update.
+  assign t3_forward = t3_stale ? t3_rebased : t3_state;
+
+  always_comb begin
+    t2_forward = t2_stale ? t1_state : t2_state_out;
+    if (t2_stale && t2_plan.changes) begin
+      t2_forward.tags[t2_plan.way].rrpv = '0;
+    end
+  end
 
   // T4 SEQUENCE
   // The placed run leaves the free map here, to keep the shift off the first-fit path of T3.
@@ -485,6 +523,7 @@ module coo_tag_pipe
       t3_valid <= 1'b0;
       t4_valid <= 1'b0;
       t5_valid <= 1'b0;
+      t5_loaded <= 1'b0;
       t5_hist  <= '0;
       t6_hist  <= '0;
       t7_hist  <= '0;
@@ -501,6 +540,7 @@ module coo_tag_pipe
         t7_hist  <= t6_hist;
       end
       t5_valid <= t4_done;
+      t5_loaded <= t5_loaded || t4_done;
     end
   end
 
@@ -517,7 +557,8 @@ module coo_tag_pipe
     if (t1_move) begin
       t2.from_engine <= t1.from_engine;
       t2.op          <= t1.op;
-      t2_state       <= t1_ahead ? t2_state_out : t1_state;
+      t2_stale       <= t1_stale;
+      t2_state       <= t1_ahead ? t2_forward : t1_state;
       t2_match       <= t1_match;
       t2_line_hit    <= t1_line_hit;
       t2_in_place    <= t1_in_place;
@@ -532,8 +573,10 @@ module coo_tag_pipe
       t3_op    <= t2.op;
       t3_plan  <= t2_plan;
       t3_state <= t2_state_out;
+      t3_stale <= t2_stale;
       t4_op    <= t3_op;
-      t4_state <= t3_state_out;
+      t4_state <= t3_stale ? t3_rebased : t3_state_out;
+      t4_stale <= t3_stale;
     end
   end
 
@@ -554,7 +597,7 @@ module coo_tag_pipe
     if (t4_done) begin
       t5_set          <= t4_set;
       t5_state        <= t4_final;
-      t5_counted      <= t4_ret.changes && t4_op.kind != OP_INIT;
+      t5_counted      <= t4_ret.changes && t4_op.kind != OP_INIT && !t4_stale;
       t5_lines_before <= t4_lines_before;
       t5_free_before  <= t4_free_before;
     end

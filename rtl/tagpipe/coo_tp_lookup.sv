@@ -13,10 +13,13 @@ module coo_tp_lookup
     input  op_kind_t                t2_orig_kind,
     input  line_addr_t              t2_addr,
     input  logic                    t2_line_hit,
+    input  logic                    t2_sblock_hit,
     input  logic                    t2_in_place,
     input  logic                    t3_valid,
+    input  op_kind_t                t3_kind,
     input  line_addr_t              t3_addr,
     input  logic                    t3_alloc,
+    input  logic                    t3_evicts,
     input  logic                    t3_line_busy,
     input  set_state_t              t3_state,
     input  logic                    t4_valid,
@@ -31,6 +34,7 @@ module coo_tp_lookup
     output logic                    line_hit,
     output logic                    in_place,        // write hit that keeps its run
     output logic                    ahead_same_set,
+    output logic                    stale,           // passes an older allocation of its set
     output logic                    stall
 );
 
@@ -41,6 +45,12 @@ module coo_tp_lookup
   logic                     t3_set_hit;
   logic                     t4_set_hit;
   logic                     t5_set_hit;
+  logic                     t2_alloc;
+  logic                     t2_blocks;
+  logic                     t3_blocks;
+  logic                     t2_passable;
+  logic                     t3_passable;
+  logic                     passes;
   logic                     set_stall;
   logic                     line_stall;
   logic                     t2_line_busy;
@@ -54,8 +64,14 @@ module coo_tp_lookup
   assign t4_set_hit = t4_valid && addr_set(t4_addr) == set;
   assign t5_set_hit = t5_valid && t5_set == set;
 
+  // ALLOCATIONS AHEAD
+  // The T2 op is judged by kind alone, because its exact outcome is too late for the arbiter.
+  assign t2_alloc  = may_allocate(t2_kind) && !t2_in_place;
+  assign t2_blocks = t2_set_hit && t2_alloc;
+  assign t3_blocks = t3_set_hit && t3_alloc;
+
   // FORWARD MUX
-  // An allocating op in T3 stalls this one, so only in-place T3 states are taken.
+  // Only ops that cannot allocate pass an allocation, and they skip its state.
   always_comb begin
     if (t3_set_hit && !t3_alloc) begin
       state = t3_state;
@@ -93,13 +109,23 @@ module coo_tp_lookup
     in_place &= t1_kind inside {OP_WRITE, OP_COMMIT};
   end
 
-  assign ahead_same_set = t2_set_hit;
+  assign ahead_same_set = t2_set_hit && !t2_alloc;
 
   // INTERLOCKS
-  // The T2 op is judged by kind alone, because its exact outcome is too late for the arbiter.
-  assign set_stall = (t2_set_hit && may_allocate(
-      t2_kind
-  ) && !t2_in_place) || (t3_set_hit && t3_alloc);
+  // A read, merge read or release passes a placement of another line of its set that evicts
+  // nothing, because such a placement changes no tag or line entry that the op decides on. A
+  // placement in T2 evicts nothing when its super-block is resident. The op passing takes the
+  // final row of the op ahead in T4 and applies its RRPV update again. Every other op waits until
+  // the allocation reaches T4, where its state is final.
+  assign t2_passable = t2_kind inside {OP_WRITE, OP_COMMIT, OP_INSTALL, OP_PLACE}
+      && t2_sblock_hit && t2_addr != t1_addr;
+  assign t3_passable = t3_kind inside {OP_WRITE, OP_COMMIT, OP_INSTALL, OP_PLACE}
+      && !t3_evicts && t3_addr != t1_addr;
+  assign passes = !may_allocate(t1_kind) && (!t2_blocks || t2_passable)
+      && (!t3_blocks || t3_passable);
+
+  assign set_stall = (t2_blocks || t3_blocks) && !passes;
+  assign stale = passes && (t2_blocks || t3_blocks);
 
   assign t2_line_busy = ((t2_kind inside {OP_READ, OP_PWRITE}) && !t2_line_hit)
       || (t2_kind inside {OP_INSTALL, OP_RELEASE})
