@@ -310,6 +310,54 @@ async def test_random_stream(dut):
 
 
 @cocotb.test()
+async def test_reads_pass_placements(dut):
+    """Reads of a set pass the placements of other lines ahead of them, unless a placement evicts."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    await bench.wait_init()
+    model = TagModel()
+    rng = bench.rng
+    set_index = 40
+    for tag in range(4):
+        for line in range(2):
+            bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", make_addr(tag, set_index, line), size=1,
+                                                     tag_id=2 * tag + line))
+    await bench.drain()
+
+    # Every third op places a new line in a resident super-block, so nothing waits in T1.
+    bench.ready_cycles.clear()
+    for number in range(24):
+        if number % 3 == 0:
+            placed = number // 3
+            op = front_op(bench, "WRITE", make_addr(placed % 4, set_index, 2 + placed // 4), size=2,
+                          tag_id=number)
+        else:
+            op = front_op(bench, "READ", make_addr(rng.randrange(4), set_index, rng.randrange(2)),
+                          tag_id=number, axi_id=number)
+        bench.queues[FRONT_PORT].append(op)
+    first = bench.cycle + 1
+    await bench.drain()
+    assert bench.ready_cycles == list(range(first, first + 24)), f"ops waited: {bench.ready_cycles}"
+
+    # A new super-block in a full set evicts one, so the reads behind it wait and those of the victim miss.
+    set_index = 41
+    for tag in range(8):
+        bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", make_addr(tag, set_index, 0), size=1,
+                                                 tag_id=tag))
+    for tag in range(8, 12):
+        bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", make_addr(tag, set_index, 1), size=1,
+                                                 tag_id=tag))
+        for other in range(8):
+            bench.queues[FRONT_PORT].append(front_op(bench, "READ", make_addr(other, set_index, 0),
+                                                     tag_id=8 * tag + other - 48, axi_id=8 * tag + other))
+    await bench.drain(500)
+    for record in bench.resolutions:
+        check(model, record)
+    misses = [record for record in bench.resolutions if record["res"]["res"] == RES["MISS"]]
+    assert misses, "no read found its super-block evicted"
+
+
+@cocotb.test()
 async def test_install_victims(dut):
     """INSTALLs that evict dirty super-blocks pay the first victim with their reservation."""
     bench = Bench(dut, 3)
