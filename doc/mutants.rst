@@ -50,6 +50,10 @@ m027   Its line set the pool need of a clean fill dropped with
        allocation disabled. Pool claims now count only operations that
        take pool entries, so nothing read that value and the line was
        removed. m036 was drawn from the tag pipeline in its place.
+m025   Its line held every operation in T1 behind an allocating
+       operation of its set in T2 or T3. Reads now pass placements that
+       evict nothing, and the line was rewritten. m080 was drawn from
+       the tag pipeline's control lines in its place.
 m038   Its line loaded a refilled word into the free-list cache from the
        beat register by a computed offset. The allocator now selects each
        entry's word through its own multiplexer, so the line is gone.
