@@ -89,6 +89,7 @@ Forwarding follows these rules:
 - An operation in T1 takes its set state from the youngest older operation to the same set in T4 or T5, or from the arrays.
 - An older operation in T2 or T3 that only changes RRPV values and line entries in place (a read hit, a write that does not grow its line, a replay) is forwarded too.
 - Behind an older operation in T2 or T3 that allocates (takes a tag or a run, evicts), the operation waits in T1 until that one reaches T4. This costs at most 2 cycles and only hits operations to the same set directly behind an allocation. Read hits never allocate, so a stream of hits to one set runs at one per cycle.
+- A READ, PWRITE or RELEASE does not wait behind a WRITE, COMMIT, INSTALL or PLACE of another line that evicts nothing (in T2, one whose super-block is resident). Such a placement changes only its own line entry, the RRPV values and the free map, none of which the passing operation decides on. The passing operation is marked, and as it enters T4 it takes the row that the operation ahead of it leaves (or the row last written, when that operation is of another set) and applies its own RRPV update again. While it is in T2 or T3 it is forwarded in that rebased form, so the operations behind it do not wait for it.
 - An operation waits in T1 while an older miss, INSTALL or RELEASE of the same line, or the engine's PLACE or CCOMMIT of an INSTALL, is in T2 to T4. A second miss to a line therefore always finds the first one's MSHR.
 
 An operation that cannot complete is replayed. It returns to its source with a reason, and the source retries when a condition it re-checks every cycle holds (a free MSHR, a given MSHR freed, its own turn of the eviction pool with the pool full, the engine idle, the set neither locked nor reserved). No retry waits on a one-cycle event, so no wake-up is lost. A read that misses or replays is decided in T2, and a younger read with the same ID that reaches T2 while such an older read is in T3 to T7 is replayed too, which keeps per-ID response order without ever holding a hit behind a miss.
@@ -433,7 +434,7 @@ A hit in another set is delayed by the pipeline slots that the compaction takes 
      - 0 or 1
    * - forced row of the write pass
      - 1
-   * - T1 wait of a request to the set directly behind the operation handed to the engine, which counts as allocating until its T3
+   * - T1 wait of a request to the set directly behind the operation handed to the engine, which counts as allocating until its T3 (none for a read, a PWRITE or a RELEASE when the handed-off operation evicts nothing)
      - 2
    * - Total
      - 5, or 6 when a stall moves the CCOMMIT's T4
@@ -452,7 +453,7 @@ The front end holds every request to a set from the cycle after the engine takes
 
 ``coo_compactor_chk`` asserts that no row request of the pass comes two or more cycles after ``lock_open``.
 
-After the release the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table still holds reads of the set. A read takes one slot, while an operation that allocates holds the next operation of the set in T1 for two more. A request waits, beyond the same request in a stream without the compaction, for the parts below.
+After the release the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table still holds reads of the set. Each takes one slot. Reads and the first passes of partial writes pass an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so they are not held behind the woken writes. A WRITE, COMMIT or INSTALL that follows an allocating operation of the set is held in T1 until that operation reaches T4, which costs 2 cycles when it follows directly and 1 when one operation lies between. Every younger request of the set waits with it. A request waits, beyond the same request in a stream without the compaction, for the parts below.
 
 .. list-table::
    :header-rows: 1
@@ -467,16 +468,16 @@ After the release the set's waiting requests re-enter in age order, except that 
      - 0
    * - reads of the set first after the release, for a commit
      - 4
-   * - T1 waits behind woken operations of the set that allocate and are older, 2 each
-     - 2 per operation
-   * - Total for a read with no allocating operation ahead
+   * - T1 waits of older woken writes, commits and INSTALLs that follow an allocating operation of the set, 2 each
+     - 2 per write
+   * - Total for a read with no held write ahead
      - 39
-   * - Total for a commit with two allocating operations ahead
+   * - Total for a commit with two such writes ahead
      - 47
 
-Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a read behind at most four woken operations that allocate and for a commit behind at most two. A commit behind three such operations (49 cycles) or a read behind five (49 cycles) exceeds it, so the specification's limit is not met for every mix of woken requests. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
+Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a read behind at most four such held writes and for a commit behind at most two. A commit behind three (49 cycles) or a read behind five (49 cycles) exceeds it, so the specification's limit is not met for every mix of woken requests. Five waits of 2 cycles need five allocating woken writes, commits or INSTALLs of the set, each followed directly by another write, commit or INSTALL. A write with one request between it and the allocating operation ahead waits 1 cycle, and one with more waits none. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
 
-``test_lock_woken_requests_of_every_kind`` wakes 52 requests of every kind (23 lines of 2 segments and 8 zero lines with holes of 2), and its worst request waited 45 cycles more than in the same stream without the compaction (``make test-top_bounds``). ``test_review_lock_wait_woken_requests`` measured 44 cycles on its own mix (``make test-top_review``). ``test_lock_stream_with_own_set_in_flight`` measured 46 cycles for a write held from the engine's hand-off with the worst traffic (``make test-top_bounds``).
+``test_lock_woken_requests_of_every_kind`` wakes 52 requests of every kind (23 lines of 2 segments and 8 zero lines with holes of 2), and its worst request waited 40 cycles more than in the same stream without the compaction (``make test-top_bounds``, seed 1010, with either simulator). ``test_review_lock_wait_woken_requests`` measured 44 cycles on its own mix, in which four growing partial writes commit one behind the other (``make test-top_review``). ``test_lock_stream_with_own_set_in_flight`` measured 46 cycles for a write held from the engine's hand-off with the worst traffic (``make test-top_bounds``).
 
 Register block
 --------------
