@@ -568,3 +568,185 @@ async def test_lock_woken_requests_of_every_kind(dut):
         env.error(f"limit missed: own-set wait {max(added)} cycles beyond the stream without the"
                   f" compaction, limit {OWN_SET_WAIT_LIMIT}")
     await finish(env)
+
+
+# WOKEN REQUESTS DRAWN ONE BY ONE
+DRAWN_TRIALS = 32
+READ_SHARE = 0.8
+
+
+def drawn_stream(rng, keys, contents, count=52):
+    """(kind, key, ID, payload) of requests whose kind, line and ID are each drawn on their own, 80% reads
+    and 20% writes, each half of one form and half of the other. The write count thus varies from trial to
+    trial, unlike the fixed mix of woken_stream."""
+    contents = dict(contents)
+    stream = []
+    for _ in range(count):
+        if rng.random() < READ_SHARE:
+            kind = rng.choice(("single-beat read", "two-beat read"))
+        else:
+            kind = rng.choice(("full-line write", "partial write"))
+        key = rng.choice(keys)
+        identifier = rng.randint(2, 9)
+        if kind == "single-beat read":
+            payload = 32 * rng.randrange(2)
+        elif kind == "two-beat read":
+            payload = None
+        elif kind == "full-line write":
+            payload = sized_line(rng, 2)
+            contents[key] = payload
+        else:
+            payload, contents[key] = two_segment_partial(rng, contents[key])
+        stream.append((kind, key, identifier, payload))
+    return stream
+
+
+@cocotb.test()
+async def test_lock_woken_drawn_mix(dut):
+    """The sets and streams of test_lock_woken_requests_of_every_kind, with each request's kind drawn on
+    its own, so that some trials wake more writes ahead of a read than the fixed mix holds.
+
+    Each request's cycles from its address handshake to its last R beat or its B may exceed those of its
+    counterpart in the stream without the compaction by at most 48. Only trials where the growing write
+    compacts exactly once and the one beside a hole never are compared. Reads are checked against the
+    reference model throughout.
+    """
+    env, rng = await start(dut, watchdog=4000)
+    added = []
+    worst_case = None
+    for trial in range(DRAWN_TRIALS):
+        set_index = 3 + 32 * trial
+        fitting_set = set_index + 16
+        holes, compacting_run, fitting_run = holed_runs(rng)
+        contents_seed = rng.getrandbits(32)
+        compacting = await holed_set(env, contents_seed, set_index, 0x280 + 16 * (trial % 8), holes)
+        fitting = await holed_set(env, contents_seed, fitting_set, 0x280 + 16 * (trial % 8), holes)
+        if compacting.layout.store(compacting.lines[compacting_run], RAW_SIZE) != "compact":
+            raise AssertionError(f"growing run {compacting_run} of set {set_index} does not compact it")
+        if fitting.layout.store(fitting.lines[fitting_run], RAW_SIZE, own_free=True) != "fit":
+            raise AssertionError(f"growing run {fitting_run} of set {fitting_set} does not fit in place")
+        others = [key for key in range(HOLED_LINES) if key not in (compacting_run, fitting_run)]
+        contents = {key: env.model.line(compacting.lines[key]) for key in range(HOLED_LINES)}
+        stream = drawn_stream(rng, others, contents)
+
+        fitting_cycles, fitting_count = await run_woken_stream(env, rng, fitting.lines, fitting.lines[fitting_run],
+                                                               stream)
+        compacting_cycles, compacting_count = await run_woken_stream(env, rng, compacting.lines,
+                                                                     compacting.lines[compacting_run], stream)
+        trial_added = [loaded - reference for loaded, reference in zip(compacting_cycles, fitting_cycles)]
+        worst = max(range(len(stream)), key=lambda index: trial_added[index])
+        kind, key, identifier, _ = stream[worst]
+        writes_ahead = sum(1 for entry in stream[:worst] if entry[0].endswith("write"))
+        env.log.info("trial %d, sets %d and %d: %d and %d compactions, worst %s %d of run %d with ID %d behind %d"
+                     " writes, %d cycles against %d, added %d", trial, set_index, fitting_set, compacting_count,
+                     fitting_count, kind, worst, key, identifier, writes_ahead, compacting_cycles[worst],
+                     fitting_cycles[worst], trial_added[worst])
+        if compacting_count == 1 and fitting_count == 0:
+            added += trial_added
+            if worst_case is None or trial_added[worst] > worst_case[0]:
+                worst_case = (trial_added[worst], f"{kind} with ID {identifier} in trial {trial}")
+        else:
+            env.log.warning("trial %d left out: %d compactions with the compacting write, %d without", trial,
+                            compacting_count, fitting_count)
+        await env.read_back(compacting.lines + fitting.lines)
+
+    if worst_case is None:
+        env.error(f"none of {DRAWN_TRIALS} trials compacted exactly once, so no wait was measured")
+    else:
+        env.result("lock_woken_drawn_added", worst_case[0], "cycles")
+        if worst_case[0] > OWN_SET_WAIT_LIMIT:
+            env.error(f"limit missed: own-set wait {worst_case[0]} cycles beyond the stream without the compaction"
+                      f" ({worst_case[1]}, limit {OWN_SET_WAIT_LIMIT})")
+    await finish(env)
+
+
+# HITS IN OTHER SETS WHILE A HOLED SET COMPACTS
+HOLED_STREAM_CYCLES = range(2, 98)
+HOLED_STREAM_SIZE = 4  # 16-byte reads
+ALIAS_DISTANCE = 64  # sets this far apart map every row to the same sub-array
+
+
+async def holed_lock_under_stream(env, rng, set_index, first_tag, stream_lines):
+    """Hits to stream_lines offered one per cycle in turn after a full-line write that grows a line of a
+    holed set, against the same stream after a growing write with a hole above it in a set with the same
+    contents and sub-arrays. Returns the stream's latencies with and without the compaction."""
+    holes, compacting_run, _ = holed_runs(rng)
+    fitting_run = rng.choice([run for run in range(HOLED_LINES - 1) if run not in holes and run + 1 in holes])
+    contents_seed = rng.getrandbits(32)
+    fitting_set = set_index + ALIAS_DISTANCE
+    compacting = await holed_set(env, contents_seed, set_index, first_tag, holes)
+    fitting = await holed_set(env, contents_seed, fitting_set, first_tag, holes)
+    if compacting.layout.store(compacting.lines[compacting_run], RAW_SIZE) != "compact":
+        raise AssertionError(f"growing run {compacting_run} of set {set_index} does not compact it")
+    if fitting.layout.store(fitting.lines[fitting_run], RAW_SIZE, own_free=True) != "fit":
+        raise AssertionError(f"growing run {fitting_run} of set {fitting_set} does not fit in place")
+    live = [run for run in range(HOLED_LINES) if run not in holes and run not in (compacting_run, fitting_run)]
+    own_at = dict(zip(OWN_HIT_CYCLES, rng.sample(live, len(OWN_HIT_CYCLES))))
+
+    async def stream(lines, grow):
+        compactions = await env.reg_read("CNT_COMPACTIONS")
+        first = env.cycle + 4
+        write = env.write_line(grow, sized_line(rng, RAW_SIZE), identifier=1, delay=first - env.cycle)
+        reads = []
+        for cycle in HOLED_STREAM_CYCLES:
+            if cycle in own_at:
+                line, identifier = lines[own_at[cycle]], 2 + cycle % 4
+            else:
+                line, identifier = stream_lines[cycle % len(stream_lines)], 16 + cycle % 32
+            reads.append(env.read(line, identifier, length=0, size=HOLED_STREAM_SIZE, delay=first + cycle - env.cycle))
+        await env.wait(reads + [write])
+        await env.cycles(60)
+        if write.handshake_cycle != first:
+            env.error(f"the growing write to {grow:#x} was accepted in cycle {write.handshake_cycle},"
+                      f" offered in {first}")
+        counted = await env.reg_read("CNT_COMPACTIONS") - compactions
+        hits = [offered_latency(read) for cycle, read in zip(HOLED_STREAM_CYCLES, reads) if cycle not in own_at]
+        return hits, counted
+
+    without, fitting_count = await stream(fitting.lines, fitting.lines[fitting_run])
+    loaded, compacting_count = await stream(compacting.lines, compacting.lines[compacting_run])
+    if compacting_count != 1 or fitting_count != 0:
+        env.error(f"CNT_COMPACTIONS advanced by {compacting_count} for the growing write to set {set_index} and by"
+                  f" {fitting_count} for the one to set {fitting_set}, expected 1 and 0")
+    await env.read_back(compacting.lines + fitting.lines)
+    return loaded, without
+
+
+@cocotb.test()
+async def test_lock_holed_set_shared_subarray(dut):
+    """Hits to other sets that share one sub-array of a set whose free segments lie in holes of 2.
+
+    The set holds 23 lines of 2 segments and 8 zero lines. For row 15, 0 and 8 of three such sets, four
+    empty neighbours that share the row's sub-array take raw lines up to the sharing row, and the last
+    of each is read by 16-byte hits offered one per cycle in turn from 2 cycles after a full-line write
+    that grows a line with no hole beside it, except in cycles 18, 21, 24 and 27, where a hit to the set
+    takes the stream's place. Each hit may take at most 2 cycles more than in the same stream after a
+    growing write with a hole above it, in a set 64 away with the same contents, which needs no
+    compaction.
+    """
+    env, rng = await start(dut, watchdog=4000)
+    touched = []
+    problems = []
+    for trial, (set_index, row, distances) in enumerate(((330, 15, (1, 5, 9, 14)), (458, 0, (-1, -4, -10, -15)),
+                                                         (586, 8, (-7, -2, 3, 8)))):
+        stream_lines = []
+        for index, distance in enumerate(distances):
+            neighbour, neighbour_row = shared_row(set_index, row, distance)
+            lines = await raw_rows(env, rng, neighbour, 0x300 + 4 * index, neighbour_row + 1)
+            stream_lines.append(lines[-1])
+            touched += lines
+        loaded, without = await holed_lock_under_stream(env, rng, set_index, 0x40 + 8 * trial, stream_lines)
+        added = [with_compaction - reference for with_compaction, reference in zip(loaded, without)]
+        env.log.info("set %d, row %d: longest hit %d cycles with the compaction and %d without, added %s", set_index,
+                     row, max(loaded), max(without), added)
+        env.result(f"lock_holed_row{row}_other_set_added", max(added), "cycles")
+        late = [value for value in added if value > OTHER_SET_ADDED_LIMIT]
+        if late:
+            problems.append(f"limit missed: hits to other sets, {max(added)} cycles added by the compaction of set"
+                            f" {set_index} with holes of 2 and row {row} held by other hits (limit"
+                            f" {OTHER_SET_ADDED_LIMIT}, {len(late)} hits over)")
+
+    await env.read_back(touched)
+    for problem in problems:
+        env.error(problem)
+    await finish(env)
