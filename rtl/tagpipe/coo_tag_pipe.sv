@@ -86,6 +86,9 @@ module coo_tag_pipe
   retire_t                      t3_retire;
   set_state_t                   t3_state_out;
   logic                         t3_stale;
+  free_map_t                    t3_freed;  // tail freed in place by T2
+  set_state_t                   t3_base;  // row left by the op ahead
+  set_state_t                   t3_place_state;
   set_state_t                   t3_rebased;
   set_state_t                   t3_forward;
   set_state_t                   t2_forward;
@@ -102,7 +105,6 @@ module coo_tag_pipe
   logic                         own_access;
   logic                         own_ready;
   logic                         victim_done;
-  logic                         t4_stale;
 
   // T5 TO T7
   logic                         t5_valid;
@@ -329,36 +331,63 @@ module coo_tag_pipe
   coo_tp_place u_place (
       .op         (t3_op),
       .plan       (t3_plan),
-      .state      (t3_state),
+      .state      (t3_place_state),
       .engine_ok  (engine_ok),
       .pool_refuse(pool_refuse),
       .retire     (t3_retire),
       .state_out  (t3_state_out)
   );
 
-  // REBASE ON THE FINAL ROW
+  // ROW AHEAD
   // An op that passed a placement takes the row that the op ahead of it leaves, or the row last
-  // written when that op is of another set, and applies its own RRPV update again.
+  // written when that op is of another set. Its first fit runs on that row's free map.
   always_comb begin
-    t3_rebased = t3_state_out;
+    t3_base = t3_state;
     if (t4_valid && t4_set == addr_set(t3_op.addr)) begin
-      t3_rebased = t4_final;
+      t3_base = t4_final;
     end else if (t5_loaded && t5_set == addr_set(t3_op.addr)) begin
-      t3_rebased = t5_state;
-    end
-    if (t3_plan.changes) begin
-      t3_rebased.tags[t3_plan.way].rrpv = '0;
+      t3_base = t5_state;
     end
   end
 
-  // An op that passed a placement is forwarded as it will be rebased, from T3 as it is, and from T2
-  // as the state of T3 and beyond with its RRPV update.
-  assign t3_forward = t3_stale ? t3_rebased : t3_state;
+  assign t3_place_state.tags = t3_state.tags;
+  assign t3_place_state.free = t3_stale ? t3_base.free : t3_state.free;
+
+  // REBASE ON THE ROW AHEAD
+  // Such an op changes only its way's RRPV, its own line entry and the free map.
+  always_comb begin
+    t3_rebased = t3_base;
+    if (t3_retire.changes) begin
+      t3_rebased.tags[t3_plan.way].rrpv = t3_state_out.tags[t3_plan.way].rrpv;
+      t3_rebased.tags[t3_plan.way].lines[addr_sb_line(t3_op.addr)] =
+          t3_state_out.tags[t3_plan.way].lines[addr_sb_line(t3_op.addr)];
+      t3_rebased.free = t3_state_out.free;
+    end
+  end
+
+  // An op that passed a placement is forwarded on the row ahead with its own update of T2. Only a
+  // read or an in-place write is forwarded from T2 or T3, and the tail that a write in place frees
+  // is its only change to the free map. The T3 form leaves the first fit out of the T1 path.
+  always_comb begin
+    t3_forward = t3_state;
+    if (t3_stale) begin
+      t3_forward = t3_base;
+      if (t3_plan.changes) begin
+        t3_forward.tags[t3_plan.way].rrpv = t3_state.tags[t3_plan.way].rrpv;
+        t3_forward.tags[t3_plan.way].lines[addr_sb_line(t3_op.addr)] =
+            t3_state.tags[t3_plan.way].lines[addr_sb_line(t3_op.addr)];
+        t3_forward.free = t3_base.free | t3_freed;
+      end
+    end
+  end
 
   always_comb begin
     t2_forward = t2_stale ? t1_state : t2_state_out;
     if (t2_stale && t2_plan.changes) begin
       t2_forward.tags[t2_plan.way].rrpv = '0;
+      t2_forward.tags[t2_plan.way].lines[addr_sb_line(t2.op.addr)] =
+          t2_state_out.tags[t2_plan.way].lines[addr_sb_line(t2.op.addr)];
+      t2_forward.free = t1_state.free | (t2_state_out.free & ~t2_state.free);
     end
   end
 
@@ -574,9 +603,9 @@ module coo_tag_pipe
       t3_plan  <= t2_plan;
       t3_state <= t2_state_out;
       t3_stale <= t2_stale;
+      t3_freed <= t2_state_out.free & ~t2_state.free;
       t4_op    <= t3_op;
       t4_state <= t3_stale ? t3_rebased : t3_state_out;
-      t4_stale <= t3_stale;
     end
   end
 
@@ -597,7 +626,7 @@ module coo_tag_pipe
     if (t4_done) begin
       t5_set          <= t4_set;
       t5_state        <= t4_final;
-      t5_counted      <= t4_ret.changes && t4_op.kind != OP_INIT && !t4_stale;
+      t5_counted      <= t4_ret.changes && t4_op.kind != OP_INIT;
       t5_lines_before <= t4_lines_before;
       t5_free_before  <= t4_free_before;
     end
@@ -605,14 +634,15 @@ module coo_tag_pipe
 
   // OCCUPANCY DELTAS
   // The state before an op is counted as it enters T2, because an op written in place already
-  // carries its own update into T3. The state after is counted from the row written in the
-  // cycle before, to keep the counts off the T4 paths.
+  // carries its own update into T3. An op that passed a placement counts from the row ahead. The
+  // state after is counted from the row written in the cycle before, to keep the counts off the
+  // T4 paths.
   always_ff @(posedge clk) begin
     if (advance) begin
       t3_lines_before <= valid_lines(t2_state.tags);
       t3_free_before  <= SEG_CNT_W'($countones(t2_state.free));
-      t4_lines_before <= t3_lines_before;
-      t4_free_before  <= t3_free_before;
+      t4_lines_before <= t3_stale ? valid_lines(t3_base.tags) : t3_lines_before;
+      t4_free_before  <= t3_stale ? SEG_CNT_W'($countones(t3_base.free)) : t3_free_before;
     end
   end
 

@@ -50,6 +50,7 @@ module coo_tp_lookup
   logic                     t3_blocks;
   logic                     t2_passable;
   logic                     t3_passable;
+  logic                     places_resident;
   logic                     passes;
   logic                     set_stall;
   logic                     line_stall;
@@ -71,7 +72,7 @@ module coo_tp_lookup
   assign t3_blocks = t3_set_hit && t3_alloc;
 
   // FORWARD MUX
-  // Only ops that cannot allocate pass an allocation, and they skip its state.
+  // An op that passes an allocation skips its state.
   always_comb begin
     if (t3_set_hit && !t3_alloc) begin
       state = t3_state;
@@ -112,16 +113,18 @@ module coo_tp_lookup
   assign ahead_same_set = t2_set_hit && !t2_alloc;
 
   // INTERLOCKS
-  // A read, merge read or release passes a placement of another line of its set that evicts
-  // nothing, because such a placement changes no tag or line entry that the op decides on. A
-  // placement in T2 evicts nothing when its super-block is resident. The op passing takes the
-  // final row of the op ahead in T4 and applies its RRPV update again. Every other op waits until
-  // the allocation reaches T4, where its state is final.
+  // A placement of another line of the set that evicts nothing changes only its own line entry,
+  // the RRPV values and the free map. A placement in T2 evicts nothing when its super-block is
+  // resident. A read, merge read or release decides on none of these, and neither does a write,
+  // commit or INSTALL into a resident super-block, whose first fit in T3 takes the free map of
+  // the row ahead. Such an op passes the placement and is rebased on the row ahead as it enters
+  // T4. Every other op waits until the allocation reaches T4, where its state is final.
   assign t2_passable = t2_kind inside {OP_WRITE, OP_COMMIT, OP_INSTALL, OP_PLACE}
       && t2_sblock_hit && t2_addr != t1_addr;
   assign t3_passable = t3_kind inside {OP_WRITE, OP_COMMIT, OP_INSTALL, OP_PLACE}
       && !t3_evicts && t3_addr != t1_addr;
-  assign passes = !may_allocate(t1_kind) && (!t2_blocks || t2_passable)
+  assign places_resident = t1_kind inside {OP_WRITE, OP_COMMIT, OP_INSTALL} && |match;
+  assign passes = (!may_allocate(t1_kind) || places_resident) && (!t2_blocks || t2_passable)
       && (!t3_blocks || t3_passable);
 
   assign set_stall = (t2_blocks || t3_blocks) && !passes;
