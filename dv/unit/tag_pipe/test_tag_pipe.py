@@ -358,6 +358,53 @@ async def test_reads_pass_placements(dut):
 
 
 @cocotb.test()
+async def test_writes_pass_placements(dut):
+    """Writes and commits into resident super-blocks pass the placements of other lines ahead of them."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    await bench.wait_init()
+    model = TagModel()
+    rng = bench.rng
+    set_index = 42
+    for tag in range(4):
+        for line in range(2):
+            bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", make_addr(tag, set_index, line), size=1,
+                                                     tag_id=2 * tag + line))
+    await bench.drain()
+
+    # Each group places a new line, grows an old one to a new run and writes a third in place, so
+    # every write follows an allocation directly and nothing waits in T1.
+    bench.ready_cycles.clear()
+    for group in range(8):
+        placed = make_addr(group % 4, set_index, 2 + group // 4)
+        grown = make_addr(group % 4, set_index, group // 4)
+        kept = make_addr((group + 2) % 4, set_index, group // 4)
+        for number, (addr, size) in enumerate(((placed, 2), (grown, 2), (kept, 1))):
+            bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", addr, size=size, tag_id=3 * group + number))
+    first = bench.cycle + 1
+    await bench.drain()
+    assert bench.ready_cycles == list(range(first, first + 24)), f"ops waited: {bench.ready_cycles}"
+    for record in bench.resolutions:
+        check(model, record)
+    bench.resolutions.clear()
+
+    # Reads, writes and commits of every size to the same super-blocks, with data-array stalls.
+    bench.stall_rate = 0.2
+    for number in range(160):
+        kind = rng.choice(["READ", "WRITE", "WRITE", "COMMIT"])
+        addr = make_addr(rng.randrange(4), set_index, rng.randrange(4))
+        op = front_op(bench, kind, addr, size=rng.choice([0, 1, 2, 3]), tag_id=number % 64, axi_id=number)
+        if kind == "COMMIT":
+            op["src"] = SRC["COMMIT"]
+            bench.queues[COMMIT_PORT].append(op)
+        else:
+            bench.queues[FRONT_PORT].append(op)
+    await bench.drain(2000)
+    for record in bench.resolutions:
+        check(model, record)
+
+
+@cocotb.test()
 async def test_install_victims(dut):
     """INSTALLs that evict dirty super-blocks pay the first victim with their reservation."""
     bench = Bench(dut, 3)
