@@ -261,7 +261,7 @@ The limits that release 1.0 missed, the eviction pool's wait in cycles and the l
    * - W2
      - The lock wakes as many requests as the channels bring in its time: reads, full-line writes, growing partial writes and one that finds the commit queue full
      - target missed
-     - Improved, open for some mixes. The held requests are released before the lock ends, so that they reach T2 as the tag pipeline stops replaying the set, and the worst of the 52 requests waits 44 cycles beyond the same stream on a packed set. The sum of parts (Cooma-LLC microarchitecture, section Own set) is 47 for a commit behind two woken operations that allocate and 49 behind three, so the limit is not met for every mix
+     - Improved, open for some mixes. The held requests are released before the lock ends, so that they reach T2 as the tag pipeline stops replaying the set, and the worst of the 52 requests waits 45 cycles beyond the same stream on a packed set. The sum of parts (Cooma-LLC microarchitecture, section Own set) is 48 for a commit behind five COMMITs that enter after the release and 49 behind six, so the limit is not met for every mix
      - top_review::test_review_lock_wait_woken_requests
    * - W3
      - Hits at one per cycle to the sets that share row 15's sub-array take 3 cycles more than without the compaction. The trace shows no replay of hits to the locked set. The stream loses the LOCK's and the CCOMMIT's slots and a forced row in each pass
@@ -271,7 +271,7 @@ The limits that release 1.0 missed, the eviction pool's wait in cycles and the l
    * - W4
      - The same stream with requests to the compacting set in flight when the LOCK is decided
      - target missed
-     - Open for other sets, a known issue. Hits to other sets take 7 cycles more, and a write to the set waits 46 cycles, within its limit. The request behind the handed-off operation waits 2 cycles in T1, and the LOCK, the CCOMMIT and the write pass's forced row each take a slot
+     - Open for other sets, a known issue. Hits to other sets take 3 cycles more, and a write to the set waits 40 cycles, within its limit. The writes to the set keep their size and pass the handed-off operation, and the LOCK, the CCOMMIT and the write pass's forced row each take a slot
      - top_bounds::test_lock_stream_with_own_set_in_flight
    * - W5
      - The pool turn holder keeps its turn while one compaction of its set follows another, so the other waiters get no entries in that time. The bound in grants holds, but none in cycles (P2)
@@ -326,7 +326,7 @@ Top-level traffic found the first four cases below after release 1.0, and the fi
    * - H3
      - 52 requests woken by the compaction of a set of 2-segment lines wait up to 52 cycles beyond the same stream without it, because each woken operation of the set that allocates holds the next one in T1 for two cycles
      - target missed
-     - Improved, open for some mixes. The held requests are released before the lock ends, so that they reach T2 as the tag pipeline stops replaying the set. The worst measured wait is 45 cycles, and the sum of parts (Cooma-LLC microarchitecture, section Own set) is 49 behind three woken operations that allocate
+     - Improved, open for some mixes. The held requests are released before the lock ends, so that they reach T2 as the tag pipeline stops replaying the set, and woken operations into resident super-blocks pass the allocations ahead of them. The worst measured wait is 45 cycles, and the sum of parts (Cooma-LLC microarchitecture, section Own set) is 49 for a read behind ten partial writes whose COMMITs enter after the release
      - top_bounds::test_lock_woken_requests_of_every_kind
    * - H4
      - An INSTALL's victim read is stalled by a forced background row, and a B response frees a write-back entry in that cycle, so the stalled access names another entry and ``a_fg_held`` fires. No data went astray

@@ -89,7 +89,7 @@ Forwarding follows these rules:
 - An operation in T1 takes its set state from the youngest older operation to the same set in T4 or T5, or from the arrays.
 - An older operation in T2 or T3 that only changes RRPV values and line entries in place (a read hit, a write that does not grow its line, a replay) is forwarded too.
 - Behind an older operation in T2 or T3 that allocates (takes a tag or a run, evicts), the operation waits in T1 until that one reaches T4. This costs at most 2 cycles and only hits operations to the same set directly behind an allocation. Read hits never allocate, so a stream of hits to one set runs at one per cycle.
-- A READ, PWRITE or RELEASE does not wait behind a WRITE, COMMIT, INSTALL or PLACE of another line that evicts nothing (in T2, one whose super-block is resident). Such a placement changes only its own line entry, the RRPV values and the free map, none of which the passing operation decides on. The passing operation is marked, and as it enters T4 it takes the row that the operation ahead of it leaves (or the row last written, when that operation is of another set) and applies its own RRPV update again. While it is in T2 or T3 it is forwarded in that rebased form, so the operations behind it do not wait for it.
+- A READ, PWRITE or RELEASE, and a WRITE, COMMIT or INSTALL whose super-block is resident, does not wait behind a WRITE, COMMIT, INSTALL or PLACE of another line that evicts nothing (in T2, one whose super-block is resident). Such a placement changes only its own line entry, the RRPV values and the free map. The passing operation takes no tag and evicts nothing, so its T2 decision depends on none of these. Its first fit in T3 runs on the free map of the row ahead, which is the row that the operation in T4 leaves, or the row last written when that operation is of another set. As it enters T4 its way's RRPV, its own line entry and the free map of its fit are applied to that row. A passing read or in-place write is forwarded from T2 or T3 as the row ahead with its own T2 update, so the operations behind it do not wait for it.
 - An operation waits in T1 while an older miss, INSTALL or RELEASE of the same line, or the engine's PLACE or CCOMMIT of an INSTALL, is in T2 to T4. A second miss to a line therefore always finds the first one's MSHR.
 
 An operation that cannot complete is replayed. It returns to its source with a reason, and the source retries when a condition it re-checks every cycle holds (a free MSHR, a given MSHR freed, its own turn of the eviction pool with the pool full, the engine idle, the set neither locked nor reserved). No retry waits on a one-cycle event, so no wake-up is lost. A read that misses or replays is decided in T2, and a younger read with the same ID that reaches T2 while such an older read is in T3 to T7 is replayed too, which keeps per-ID response order without ever holding a hit behind a miss.
@@ -434,12 +434,12 @@ A hit in another set is delayed by the pipeline slots that the compaction takes 
      - 0 or 1
    * - forced row of the write pass
      - 1
-   * - T1 wait of a request to the set directly behind the operation handed to the engine, which counts as allocating until its T3 (none for a read, a PWRITE or a RELEASE when the handed-off operation evicts nothing)
+   * - T1 wait of a request to the set directly behind the operation handed to the engine, which counts as allocating until its T3 (none when the handed-off operation evicts nothing and the request passes it, see Tag pipeline)
      - 2
    * - Total
      - 5, or 6 when a stall moves the CCOMMIT's T4
 
-Without requests to the set in flight the sum is 3. The stream of ``test_lock_shared_subarray_other_sets``, which also sends four requests to the set, took 4 cycles more than without the compaction, and the sweep of ``test_lock_rows_still_needed`` took 3 (``make test-top_bounds``). With requests to the set in every cycle up to the LOCK, ``test_lock_stream_with_own_set_in_flight`` measured 7 cycles, 2 more than the parts above account for, and the 2 were not traced. All three exceed the specification's 2 cycles, which is a known issue. Meeting the limit needs the LOCK to take no slot of its own (the handed-off operation could lock the set in its T4) and a cycle without foreground access for the write pass's forced row as well.
+Without requests to the set in flight the sum is 3. The stream of ``test_lock_shared_subarray_other_sets``, which also sends four requests to the set, took 4 cycles more than without the compaction, and the sweep of ``test_lock_rows_still_needed`` took 3 (``make test-top_bounds``). With requests to the set in every cycle up to the LOCK, ``test_lock_stream_with_own_set_in_flight`` measured 3 cycles. Its writes to the set keep their size and pass the handed-off operation, so they take no T1 wait. All three exceed the specification's 2 cycles, which is a known issue. Meeting the limit needs the LOCK to take no slot of its own (the handed-off operation could lock the set in its T4) and a cycle without foreground access for the write pass's forced row as well.
 
 Own set
 ~~~~~~~
@@ -453,7 +453,9 @@ The front end holds every request to a set from the cycle after the engine takes
 
 ``coo_compactor_chk`` asserts that no row request of the pass comes two or more cycles after ``lock_open``.
 
-After the release the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table still holds reads of the set. Each takes one slot. Reads and the first passes of partial writes pass an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so they are not held behind the woken writes. A WRITE, COMMIT or INSTALL that follows an allocating operation of the set is held in T1 until that operation reaches T4, which costs 2 cycles when it follows directly and 1 when one operation lies between. Every younger request of the set waits with it. A request waits, beyond the same request in a stream without the compaction, for the parts below.
+After the release the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table still holds reads of the set. Each takes one pipeline slot. An operation into a resident super-block passes an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so the woken requests are not held behind the woken writes. An operation still waits in T1 behind an eviction, behind an allocation of its own line, or when it places a new super-block, for 2 cycles when it follows directly and 1 when one operation lies between, and every younger request of the set waits with it.
+
+The held requests re-enter at one per cycle while the stream goes on offering one per cycle, so the backlog does not shrink before the stream ends. Every operation that takes a slot without a request of its own (the COMMIT of a partial write, an INSTALL) therefore delays every younger request of the set by one cycle. A request waits, beyond the same request in a stream without the compaction, for the parts below.
 
 .. list-table::
    :header-rows: 1
@@ -468,16 +470,18 @@ After the release the set's waiting requests re-enter in age order, except that 
      - 0
    * - reads of the set first after the release, for a commit
      - 4
-   * - T1 waits of older woken writes, commits and INSTALLs that follow an allocating operation of the set, 2 each
-     - 2 per write
-   * - Total for a read with no held write ahead
+   * - slots of older operations of the set without a request of their own that enter after the release, 1 each
+     - 1 per operation
+   * - T1 waits of older woken operations behind an eviction or an allocation of their own line, 2 each
+     - 2 per wait
+   * - Total for a read with no such operation ahead
      - 39
-   * - Total for a commit with two such writes ahead
-     - 47
+   * - Total for a commit with five COMMITs ahead
+     - 48
 
-Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a read behind at most four such held writes and for a commit behind at most two. A commit behind three (49 cycles) or a read behind five (49 cycles) exceeds it, so the specification's limit is not met for every mix of woken requests. Five waits of 2 cycles need five allocating woken writes, commits or INSTALLs of the set, each followed directly by another write, commit or INSTALL. A write with one request between it and the allocating operation ahead waits 1 cycle, and one with more waits none. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
+Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a read behind at most nine such operations and for a commit behind at most five. A read behind ten partial writes whose COMMITs enter after the release, or a commit behind six, exceeds it, so the specification's limit is not met for every mix of woken requests. In the drawn mix of the lock tests a tenth of the requests are partial writes. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
 
-``test_lock_woken_requests_of_every_kind`` wakes 52 requests of every kind (23 lines of 2 segments and 8 zero lines with holes of 2), and its worst request waited 40 cycles more than in the same stream without the compaction (``make test-top_bounds``, seed 1010, with either simulator). ``test_review_lock_wait_woken_requests`` measured 44 cycles on its own mix, in which four growing partial writes commit one behind the other (``make test-top_review``). ``test_lock_stream_with_own_set_in_flight`` measured 46 cycles for a write held from the engine's hand-off with the worst traffic (``make test-top_bounds``).
+``test_lock_woken_requests_of_every_kind`` wakes 52 requests of every kind (23 lines of 2 segments and 8 zero lines with holes of 2), and its worst request waited 40 cycles more than in the same stream without the compaction. ``test_lock_woken_drawn_mix`` draws the kind of each of the 52 on its own, and its worst request waited 45 cycles more, a two-beat read behind eight partial writes whose COMMITs entered after the release. ``test_lock_stream_with_own_set_in_flight`` measured 40 cycles for a write held from the engine's hand-off with the worst traffic. These three come from ``make test-top_bounds`` (seed 1010) and are the same with either simulator. ``test_review_lock_wait_woken_requests`` measured 45 cycles on its own mix, in which four growing partial writes commit one behind the other (``make test-top_review``).
 
 Register block
 --------------
