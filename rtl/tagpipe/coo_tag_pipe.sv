@@ -52,6 +52,7 @@ module coo_tag_pipe
   logic                         t1_line_hit;
   logic                         t1_in_place;
   logic                         t1_ahead;
+  logic                         t1_stale;
   logic                         t1_same_id;  // older same-ID read in T3 to T7 now
   logic                         t1_same_id_q;  // seen while held in T1
 
@@ -66,6 +67,7 @@ module coo_tag_pipe
   logic                         t2_mshr_full;
   logic                         t2_same_id_q;
   logic                         commit_passed_q;  // reads of the locked set are replayed too
+  logic                         t2_stale;  // decided before an older placement of its set
   logic       [      MSHRS-1:0] mshr_claims;
   logic       [     WB_CNT_W:0] pool_claims;
   logic       [   WB_CNT_W-1:0] t4_pool_claims;  // still to be allocated by the op in T4
@@ -84,6 +86,13 @@ module coo_tag_pipe
   logic                         pool_turn_expire;
   retire_t                      t3_retire;
   set_state_t                   t3_state_out;
+  logic                         t3_stale;
+  free_map_t                    t3_freed;  // tail freed in place by T2
+  set_state_t                   t3_base;  // row left by the op ahead
+  set_state_t                   t3_place_state;
+  set_state_t                   t3_rebased;
+  set_state_t                   t3_forward;
+  set_state_t                   t2_forward;
 
   // T4
   logic                         t4_valid;
@@ -103,6 +112,7 @@ module coo_tag_pipe
   set_idx_t                     t5_set;
   set_state_t                   t5_state;
   logic                         t5_counted;
+  logic                         t5_loaded;
   logic       [ LINE_CNT_W-1:0] t3_lines_before;
   logic       [  SEG_CNT_W-1:0] t3_free_before;
   logic       [ LINE_CNT_W-1:0] t4_lines_before;
@@ -186,12 +196,15 @@ module coo_tag_pipe
       .t2_orig_kind  (t2.op.orig_kind),
       .t2_addr       (t2.op.addr),
       .t2_line_hit   (t2_line_hit),
+      .t2_sblock_hit (|t2_match),
       .t2_in_place   (t2_in_place),
       .t3_valid      (t3_valid),
+      .t3_kind       (t3_op.kind),
       .t3_addr       (t3_op.addr),
       .t3_alloc      (t3_plan.alloc),
+      .t3_evicts     (t3_plan.evict_sblock || t3_plan.evict_line),
       .t3_line_busy  (t3_plan.line_busy),
-      .t3_state      (t3_state),
+      .t3_state      (t3_forward),
       .t4_valid      (t4_valid),
       .t4_addr       (t4_op.addr),
       .t4_line_busy  (t4_ret.line_busy),
@@ -204,6 +217,7 @@ module coo_tag_pipe
       .line_hit      (t1_line_hit),
       .in_place      (t1_in_place),
       .ahead_same_set(t1_ahead),
+      .stale         (t1_stale),
       .stall         (t1_stall)
   );
 
@@ -353,12 +367,65 @@ module coo_tag_pipe
   coo_tp_place u_place (
       .op         (t3_op),
       .plan       (t3_plan),
-      .state      (t3_state),
+      .state      (t3_place_state),
       .engine_ok  (engine_ok),
       .pool_refuse(pool_refuse),
       .retire     (t3_retire),
       .state_out  (t3_state_out)
   );
+
+  // ROW AHEAD
+  // An op that passed a placement takes the row that the op ahead of it leaves, or the row last
+  // written when that op is of another set. Its first fit runs on that row's free map.
+  always_comb begin
+    t3_base = t3_state;
+    if (t4_valid && t4_set == addr_set(t3_op.addr)) begin
+      t3_base = t4_final;
+    end else if (t5_loaded && t5_set == addr_set(t3_op.addr)) begin
+      t3_base = t5_state;
+    end
+  end
+
+  assign t3_place_state.tags = t3_state.tags;
+  assign t3_place_state.free = t3_stale ? t3_base.free : t3_state.free;
+
+  // REBASE ON THE ROW AHEAD
+  // Such an op changes only its way's RRPV, its own line entry and the free map.
+  always_comb begin
+    t3_rebased = t3_base;
+    if (t3_retire.changes) begin
+      t3_rebased.tags[t3_plan.way].rrpv = t3_state_out.tags[t3_plan.way].rrpv;
+      t3_rebased.tags[t3_plan.way].lines[addr_sb_line(t3_op.addr)] =
+          t3_state_out.tags[t3_plan.way].lines[addr_sb_line(t3_op.addr)];
+      t3_rebased.free = t3_state_out.free;
+    end
+  end
+
+  // An op that passed a placement is forwarded on the row ahead with its own update of T2. Only a
+  // read or an in-place write is forwarded from T2 or T3, and the tail that a write in place frees
+  // is its only change to the free map. The T3 form leaves the first fit out of the T1 path.
+  always_comb begin
+    t3_forward = t3_state;
+    if (t3_stale) begin
+      t3_forward = t3_base;
+      if (t3_plan.changes) begin
+        t3_forward.tags[t3_plan.way].rrpv = t3_state.tags[t3_plan.way].rrpv;
+        t3_forward.tags[t3_plan.way].lines[addr_sb_line(t3_op.addr)] =
+            t3_state.tags[t3_plan.way].lines[addr_sb_line(t3_op.addr)];
+        t3_forward.free = t3_base.free | t3_freed;
+      end
+    end
+  end
+
+  always_comb begin
+    t2_forward = t2_stale ? t1_state : t2_state_out;
+    if (t2_stale && t2_plan.changes) begin
+      t2_forward.tags[t2_plan.way].rrpv = '0;
+      t2_forward.tags[t2_plan.way].lines[addr_sb_line(t2.op.addr)] =
+          t2_state_out.tags[t2_plan.way].lines[addr_sb_line(t2.op.addr)];
+      t2_forward.free = t1_state.free | (t2_state_out.free & ~t2_state.free);
+    end
+  end
 
   // T4 SEQUENCE
   // The placed run leaves the free map here, to keep the shift off the first-fit path of T3.
@@ -521,6 +588,7 @@ module coo_tag_pipe
       t3_valid <= 1'b0;
       t4_valid <= 1'b0;
       t5_valid <= 1'b0;
+      t5_loaded <= 1'b0;
       t5_hist  <= '0;
       t6_hist  <= '0;
       t7_hist  <= '0;
@@ -537,6 +605,7 @@ module coo_tag_pipe
         t7_hist  <= t6_hist;
       end
       t5_valid <= t4_done;
+      t5_loaded <= t5_loaded || t4_done;
     end
   end
 
@@ -553,7 +622,8 @@ module coo_tag_pipe
     if (t1_move) begin
       t2.from_engine <= t1.from_engine;
       t2.op          <= t1.op;
-      t2_state       <= t1_ahead ? t2_state_out : t1_state;
+      t2_stale       <= t1_stale;
+      t2_state       <= t1_ahead ? t2_forward : t1_state;
       t2_match       <= t1_match;
       t2_line_hit    <= t1_line_hit;
       t2_in_place    <= t1_in_place;
@@ -568,8 +638,10 @@ module coo_tag_pipe
       t3_op    <= t2.op;
       t3_plan  <= t2_plan;
       t3_state <= t2_state_out;
+      t3_stale <= t2_stale;
+      t3_freed <= t2_state_out.free & ~t2_state.free;
       t4_op    <= t3_op;
-      t4_state <= t3_state_out;
+      t4_state <= t3_stale ? t3_rebased : t3_state_out;
     end
   end
 
@@ -598,14 +670,15 @@ module coo_tag_pipe
 
   // OCCUPANCY DELTAS
   // The state before an op is counted as it enters T2, because an op written in place already
-  // carries its own update into T3. The state after is counted from the row written in the
-  // cycle before, to keep the counts off the T4 paths.
+  // carries its own update into T3. An op that passed a placement counts from the row ahead. The
+  // state after is counted from the row written in the cycle before, to keep the counts off the
+  // T4 paths.
   always_ff @(posedge clk) begin
     if (advance) begin
       t3_lines_before <= valid_lines(t2_state.tags);
       t3_free_before  <= SEG_CNT_W'($countones(t2_state.free));
-      t4_lines_before <= t3_lines_before;
-      t4_free_before  <= t3_free_before;
+      t4_lines_before <= t3_stale ? valid_lines(t3_base.tags) : t3_lines_before;
+      t4_free_before  <= t3_stale ? SEG_CNT_W'($countones(t3_base.free)) : t3_free_before;
     end
   end
 
