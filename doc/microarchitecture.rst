@@ -422,7 +422,7 @@ The engine leaves COMPACT in the cycle of its last row requests, because a reque
 Hits in other sets
 ~~~~~~~~~~~~~~~~~~
 
-A hit in another set is delayed by the pipeline slots that the compaction takes from the stream. When hits are offered at one per cycle a lost slot is never made up, so every later hit of the stream is late by the sum of the slots lost so far. The lock itself takes no slot, and reads of the set keep their slots until shortly before the CCOMMIT. The worst case is the sum below.
+A hit in another set is delayed by the pipeline slots that the compaction takes from the stream. When hits are offered at one per cycle a lost slot is never made up, so every later hit of the stream is late by the sum of the slots lost so far. The lock itself takes no slot, reads of the set keep their slots until shortly before the CCOMMIT, and a request into a resident super-block passes the handed-off operation in T1 when that operation evicts nothing (section Tag pipeline). The parts are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -435,14 +435,16 @@ A hit in another set is delayed by the pipeline slots that the compaction takes 
      - 0 or 1
    * - forced row of the write pass
      - 1
-   * - T1 wait of a request to the set directly behind the operation handed to the engine, which counts as allocating until its T3 (none when the handed-off operation evicts nothing and the request passes it, see Tag pipeline)
-     - 2
-   * - Total
-     - 4, or 5 when a stall moves the CCOMMIT's T4
+   * - T1 wait of a request to the set directly behind a handed-off operation that evicts, or behind one that allocates the request's own line
+     - 0 or 2
+   * - slot taken back by a request to the set that the front end held or T2 replayed, when the stream had no request waiting as it was held
+     - 1 each
+   * - Total without requests to the set
+     - 2, or 3 when a stall moves the CCOMMIT's T4
 
-Without requests to the set in flight the sum is 2, which meets the specification's limit, unless a stall of another operation (a victim read or a write-back wait) moves the CCOMMIT's T4 and a read row is forced as well. A request to the set that the front end holds gives its slot to the stream only when the stream has a request waiting, and it takes a slot back when it re-enters. At full rate it can thus cost one slot, and so can a write to the set that T2 replays, because it is sent again after the lock. Writes are held from the hand-off on and reads only from ``lock_reads``.
+A request to the set that the front end holds gives its slot to the stream only when the stream has a request waiting, and it takes a slot back when it re-enters. At full rate it can thus cost one slot, and so can a write to the set that T2 replays, because it is sent again after the lock. Writes are held from the hand-off on and reads only from ``lock_reads``. A stall of another operation (a victim read or a write-back wait) can move the CCOMMIT's T4 off the read pass's last rows, which are then forced as well. The specification's 2 cycles therefore hold while no stall moves the CCOMMIT, no request to the set waits behind an evicting hand-off and no request of the set is held or replayed at a moment when the stream has none waiting. They are not met on paper for every pattern.
 
-``test_lock_shared_subarray_other_sets`` and the three sweeps of ``test_lock_rows_still_needed``, which send four reads to the set during the lock, measured no cycle added to hits in other sets (``make test-top_bounds``). All four reads pass before ``lock_reads``, and the stream, which runs 3 cycles over its unloaded latency without the compaction, was not lengthened by the slots that the compaction took. With requests to the set in every cycle up to the lock, ``test_lock_stream_with_own_set_in_flight`` measured 5 cycles, of which the T1 wait takes 2, the CCOMMIT 1 and a forced row of the write pass 1. The specification's 2 cycles are therefore met only while no request to the set is in flight at the hand-off or held during the lock.
+In every lock test the limit is met (``make test-top_bounds``). The hits of ``test_lock_shared_subarray_other_sets``, the three sweeps of ``test_lock_rows_still_needed`` and the holed set of ``test_lock_holed_set_shared_subarray`` with row 15, 0 or 8 held took no cycle more than without the compaction. In the first and the last the stream sends four reads to the set during the lock, which pass before ``lock_reads``. With requests to the set in every cycle up to the hand-off, ``test_lock_stream_with_own_set_in_flight`` measured 2 cycles.
 
 Own set
 ~~~~~~~
@@ -459,7 +461,7 @@ The front end holds every write to a set from the cycle after the engine takes a
 
 After the release the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table still holds reads of the set. Each takes one pipeline slot. An operation into a resident super-block passes an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so the woken requests are not held behind the woken writes. An operation still waits in T1 behind an eviction, behind an allocation of its own line, or when it places a new super-block, for 2 cycles when it follows directly and 1 when one operation lies between, and every younger request of the set waits with it.
 
-The held requests re-enter at one per cycle while the stream goes on offering one per cycle, so the backlog does not shrink before the stream ends. Every operation that takes a slot without a request of its own (the COMMIT of a partial write, an INSTALL) therefore delays every younger request of the set by one cycle. A request waits, beyond the same request in a stream without the compaction, for the parts below.
+The held requests re-enter at one per cycle while the stream goes on offering one per cycle, so the backlog does not shrink before the stream ends. Every operation that takes a slot without a request of its own (the COMMIT of a partial write, an INSTALL) therefore delays every younger request of the set by one cycle. A write waits, beyond the same request in a stream without the compaction, for the parts below. A read is held only from ``lock_reads`` (cycle 12), so a read whose handshake falls in that cycle reaches T2 in cycle P + 3 instead of cycle 16 and waits 22 cycles before the last two parts.
 
 .. list-table::
    :header-rows: 1
@@ -474,18 +476,32 @@ The held requests re-enter at one per cycle while the stream goes on offering on
      - 0
    * - reads of the set first after the release, for a commit
      - 4
-   * - slots of older operations of the set without a request of their own that enter after the release, 1 each
-     - 1 per operation
-   * - T1 waits of older woken operations behind an eviction or an allocation of their own line, 2 each
-     - 2 per wait
-   * - Total for a read with no such operation ahead
-     - 39
-   * - Total for a commit with five COMMITs ahead
+   * - slots of older operations of the set without a request of their own that enter after the release
+     - 1 each
+   * - T1 waits of older woken operations behind an eviction or an allocation of their own line
+     - 2 each
+   * - Total for a write with no such operation ahead
+     - 37
+   * - Total for a commit with seven such operations ahead
      - 48
 
-Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a read behind at most nine such operations and for a commit behind at most five. A read behind ten partial writes whose COMMITs enter after the release, or a commit behind six, exceeds it, so the specification's limit is not met for every mix of woken requests. In the drawn mix of the lock tests a tenth of the requests are partial writes. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
+Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a write behind at most eleven such operations, for a commit behind at most seven and for a read behind at most 26. A write behind twelve partial writes whose COMMITs enter after the release, or a commit behind eight, exceeds it, so the specification's limit is not met on paper for every mix of woken requests. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
 
-``test_lock_woken_requests_of_every_kind`` wakes 52 requests of every kind (23 lines of 2 segments and 8 zero lines with holes of 2), and its worst request waited 40 cycles more than in the same stream without the compaction. ``test_lock_woken_drawn_mix`` draws the kind of each of the 52 on its own, and its worst request waited 45 cycles more, a two-beat read behind eight partial writes whose COMMITs entered after the release. ``test_lock_stream_with_own_set_in_flight`` measured 40 cycles for a write held from the engine's hand-off with the worst traffic. These three come from ``make test-top_bounds`` (seed 1010) and are the same with either simulator. ``test_review_lock_wait_woken_requests`` measured 45 cycles on its own mix, in which four growing partial writes commit one behind the other (``make test-top_review``).
+The measured waits below are beyond the same stream without the compaction, at seed 1010 of ``make test-top_bounds`` and seed 606 of ``make test-top_review``, and the ``top_bounds`` figures are the same with either simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Worst wait
+   * - ``test_lock_woken_requests_of_every_kind``, 52 requests of every kind on a set of 2-segment lines with holes of 2
+     - 35
+   * - ``test_lock_woken_drawn_mix``, the same with the kind of each request drawn on its own
+     - 39
+   * - ``test_lock_stream_with_own_set_in_flight``, a write held from the hand-off with hits at full rate on the set's sub-arrays
+     - 41
+   * - ``test_review_lock_wait_woken_requests``, four growing partial writes committing one behind the other among the woken requests
+     - 46
 
 Register block
 --------------
