@@ -261,17 +261,17 @@ The limits that release 1.0 missed, the eviction pool's wait in cycles and the l
    * - W2
      - The lock wakes as many requests as the channels bring in its time: reads, full-line writes, growing partial writes and one that finds the commit queue full
      - target missed
-     - Improved, open for some mixes. The held requests are released before the lock ends, so that they reach T2 as the tag pipeline stops replaying the set, and the worst of the 52 requests waits 45 cycles beyond the same stream on a packed set. The sum of parts (Cooma-LLC microarchitecture, section Own set) is 48 for a commit behind five COMMITs that enter after the release and 49 behind six, so the limit is not met for every mix
+     - Improved, then met in the tests. The held requests are released before the lock ends, and woken operations pass the allocations of other lines ahead of them (row K1). Open on paper for some mixes
      - top_review::test_review_lock_wait_woken_requests
    * - W3
      - Hits at one per cycle to the sets that share row 15's sub-array take 3 cycles more than without the compaction. The trace shows no replay of hits to the locked set. The stream loses the LOCK's and the CCOMMIT's slots and a forced row in each pass
      - target missed
-     - Open, a known issue. The CCOMMIT is sent when every bank has 6 rows left to read, so its T4, which makes no data access, meets the read pass's last rows. Making the last rows wait for the CCOMMIT instead lengthened the lock to 42 cycles against its bound of 40 in compactor::test_compact_worst_traffic, so that variant was dropped. With 16 R slots (H2) the stream without the compaction runs at one per cycle, and the stream with it takes 4 cycles more, and 3 more when it sweeps the set's sub-arrays
+     - Fixed (row K4). The lock takes no slot and reads of the set keep theirs until shortly before the CCOMMIT, so the stream loses the CCOMMIT's slot and at most one forced row
      - top_bounds::test_lock_shared_subarray_other_sets, top_bounds::test_lock_rows_still_needed
    * - W4
      - The same stream with requests to the compacting set in flight when the LOCK is decided
      - target missed
-     - Open for other sets, a known issue. Hits to other sets take 3 cycles more, and a write to the set waits 40 cycles, within its limit. The writes to the set keep their size and pass the handed-off operation, and the LOCK, the CCOMMIT and the write pass's forced row each take a slot
+     - Fixed for this stream (rows K1 and K4). Hits to other sets take 2 cycles more and a write to the set waits 41 cycles
      - top_bounds::test_lock_stream_with_own_set_in_flight
    * - W5
      - The pool turn holder keeps its turn while one compaction of its set follows another, so the other waiters get no entries in that time. The bound in grants holds, but none in cycles (P2)
@@ -326,7 +326,7 @@ Top-level traffic found the first four cases below after release 1.0, and the fi
    * - H3
      - 52 requests woken by the compaction of a set of 2-segment lines wait up to 52 cycles beyond the same stream without it, because each woken operation of the set that allocates holds the next one in T1 for two cycles
      - target missed
-     - Improved, open for some mixes. The held requests are released before the lock ends, so that they reach T2 as the tag pipeline stops replaying the set, and woken operations into resident super-blocks pass the allocations ahead of them. The worst measured wait is 45 cycles, and the sum of parts (Cooma-LLC microarchitecture, section Own set) is 49 for a read behind ten partial writes whose COMMITs enter after the release
+     - Improved, then met in the tests (row K1). Open on paper for some mixes
      - top_bounds::test_lock_woken_requests_of_every_kind
    * - H4
      - An INSTALL's victim read is stalled by a forced background row, and a B response frees a write-back entry in that cycle, so the stalled access names another entry and ``a_fg_held`` fires. No data went astray
@@ -338,6 +338,46 @@ Top-level traffic found the first four cases below after release 1.0, and the fi
      - sign-off gap
      - Fixed. The exception is taken back before the clock tree, whose step writes the constraints for every later step, and the final checks report and check the reset paths at both corners
      - ``make pnr``
+
+Lock slots, failed fills and the retry bound
+--------------------------------------------
+
+Top-level traffic found the first four cases below after the lock release changes, and the fifth is the compaction engine's layout, which had missed its timing since release 1.0. Each fix was worked through with a test that fails before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - 52 requests woken by one compaction, each of a kind drawn on its own, wait up to 54 cycles beyond the same stream without it, because each woken operation of the set that allocates still holds the next one in T1 for two cycles
+     - target missed
+     - Improved, met in the tests. An operation into a resident super-block passes an allocation of another line that evicts nothing, and takes its first fit from the row ahead, so only evictions, allocations of the operation's own line and new super-blocks hold the set in T1. The worst measured wait is 39 cycles. By the sum of parts (Cooma-LLC microarchitecture, section Own set) a write behind twelve COMMITs that enter after the release, or a commit behind eight, waits 49
+     - top_bounds::test_lock_woken_drawn_mix, tag_pipe::test_reads_pass_placements, tag_pipe::test_writes_pass_placements
+   * - K2
+     - MSHRs released together from an engine-busy replay stay ready and are presented one after another after the first has taken the engine, so up to 31 INSTALLs are refused a second time while the turn and the claims stand still, and ``a_retry_outside_turn`` fires
+     - checker failure
+     - Fixed. A ready MSHR whose last replay was for the engine is not taken while the engine is busy or the turn is another source's, and the bound of 8 is stated with the refusals each source can still take
+     - top_checkers::test_retry_outside_turn_released_installs
+   * - K3
+     - A read accepted after its line's fill has failed merges into the MSHR of that fill while its RELEASE waits for a compaction of the set, and is answered with the fill's error without a fill of its own
+     - data error
+     - Fixed. An MSHR whose fill has failed counts as full, so a later read is replayed until the MSHR is released and then misses
+     - top_ports::test_read_after_failed_fill, top_ports::test_read_after_failed_fill_under_compaction, top_ports::test_read_after_failed_fill_under_compaction_decerr
+   * - K4
+     - Hits in other sets take up to 5 cycles more during a compaction of a set with holes of 2, because the LOCK and the CCOMMIT take slots, held reads of the set return their slots later and a forced row of the write pass stalls the stream
+     - target missed
+     - Improved, met in the tests. The engine locks the set itself without a LOCK operation, reads of the set pass until the CCOMMIT has left T2, and rows are written only after it has resolved. The sum of parts (Cooma-LLC microarchitecture, section Hits in other sets) is 2 without requests to the set, 3 when a stall moves the CCOMMIT's T4, and one more for each request of the set held at a moment when the stream has none waiting
+     - top_bounds::test_lock_holed_set_shared_subarray, top_bounds::test_lock_stream_with_own_set_in_flight
+   * - K5
+     - The compaction engine's unit layout misses setup at WC by 88.9 ps on the steering of its background port, the reset's setup by 16.4 ps on the same path and hold at BC by 3.2 ps
+     - timing
+     - Fixed. The set buffer reads the write data of both candidate rows and the steering chooses between them at the end, and the engine's hold is repaired to a margin of 40 ps
+     - ``make pnr-unit-coo_compactor``
 
 Model findings
 --------------
