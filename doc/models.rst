@@ -91,7 +91,7 @@ The same-ID check at T2 matches only delayed copies of reads older than the read
 
 It checks that every operation at T4 works on exactly the state in the tag RAM (so it saw every older write), the set invariant on the RAM (free segments and runs of valid lines cover the set exactly once, and every valid line has its tag), one MSHR per line, no line cached while an MSHR owns it, the order of same-ID read answers, that an MSHR is never freed with a target unanswered, deadlock, and that every request and every MSHR can always drain (no lost wake-up).
 
-Model B leaves out RRIP, dirty bits and write-backs (model A covers them), partial writes and the commit queue, the compaction engine and the LOCK, a second set, RELEASE, and INIT. Fills take one segment and only writes grow a line. With super-blocks of 2 lines the run did not finish within five minutes (more than 50 million states), so each super-block holds 1 line, and sibling lines sharing a tag are left to the tests and the assertions.
+Model B leaves out RRIP, dirty bits and write-backs (model A covers them), partial writes and the commit queue, the compaction engine and its lock, a second set, RELEASE, and INIT. Fills take one segment and only writes grow a line. With super-blocks of 2 lines the run did not finish within five minutes (more than 50 million states), so each super-block holds 1 line, and sibling lines sharing a tag are left to the tests and the assertions.
 
 We checked that the model can fail. Without forwarding from T5 it reports an operation that missed an older write.
 

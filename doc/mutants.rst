@@ -247,11 +247,12 @@ waived rows.
 Known-issue row
 ---------------
 
-m079 is written by hand, not drawn. It checks that a known issue excuses
-only the errors its entry names. The fault drops the data of every write
-that is stored in place, so the read-back of
-``top_bounds::test_lock_stream_with_own_set_in_flight`` finds stale data in
-the lines of the compacting set that were written while its requests were
-in flight at the LOCK. The row runs that test alone, and because the test
-is listed in ``dv/known_issues.txt`` for its two missed limits, the row is
-killed only when the stale data still fail the suite.
+m079 is written by hand, not drawn. The fault drops the data of every
+write that is stored in place, and the row runs
+``top_bounds::test_lock_stream_with_own_set_in_flight`` alone, whose
+read-back finds stale data in the lines of the compacting set that were
+written while its requests were in flight at the lock. While the test of a
+row is listed in ``dv/known_issues.txt``, the row is killed only when the
+stale data still fail the suite, which checks that an entry excuses only
+the errors it names. No test is listed now, so the row is killed as any
+other.

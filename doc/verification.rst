@@ -256,17 +256,17 @@ The capacity runs read their lines instead of writing them, and the run without 
    * - test_lock_with_shared_subarray_held
      - Raw lines of four neighbouring sets whose rows share one sub-array with row 15, 0 or 8 of a compacting set are read at one request per cycle for 96 cycles from just after the growing write. Hits to the compacting set, offered 18 to 27 cycles after the write, may wait at most 48 cycles beyond unloaded
    * - test_lock_shared_subarray_other_sets
-     - The stream of test_lock_with_shared_subarray_held for row 15 of one set. Each hit to another set may take at most 2 cycles more than in the same stream with a write that needs no compaction. It fails the limit for other sets and is listed as a known issue
+     - The stream of test_lock_with_shared_subarray_held for row 15 of one set. Each hit to another set may take at most 2 cycles more than in the same stream with a write that needs no compaction.
    * - test_lock_rows_still_needed
-     - The same stream sweeps the 16 sub-arrays of the compacting set's rows in ascending order from row 0 or 8, or descending from row 15. Hits to the compacting set may wait at most 48 cycles, and each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction. It fails the limit for other sets and is listed as a known issue
+     - The same stream sweeps the 16 sub-arrays of the compacting set's rows in ascending order from row 0 or 8, or descending from row 15. Hits to the compacting set may wait at most 48 cycles, and each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction.
    * - test_lock_stream_with_own_set_in_flight
-     - The stream of test_lock_shared_subarray_other_sets, with a request to the compacting set in every cycle from 8 to 18 after the growing write, reads and full-line writes that keep their size in turn, so that the pipeline and the issue register hold requests to the set when the engine decides on the LOCK. Each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction, and each request to the set may wait at most 48 cycles beyond its unloaded latency. It fails the limit for other sets and is listed as a known issue
+     - The stream of test_lock_shared_subarray_other_sets, with a request to the compacting set in every cycle from 8 to 18 after the growing write, reads and full-line writes that keep their size in turn, so that the pipeline and the issue register hold requests to the set when the engine decides to lock the set. Each other hit may take at most 2 cycles more than in the same stream with a write that needs no compaction, and each request to the set may wait at most 48 cycles beyond its unloaded latency.
    * - test_lock_woken_requests_of_every_kind
      - A set holds 23 lines of 2 segments and 8 zero lines, written in order and then zeroed so that every free run has 2 segments. A full-line write grows a line with no free run beside it to 4 segments, which compacts the set, and 52 requests to the other lines of the set follow one per cycle from 8 cycles after its AW handshake: 21 single-beat and 21 two-beat reads, 5 full-line writes of 2-segment data and 5 two-beat writes that strobe 16 bytes and keep the line at 2 segments, with IDs 2 to 9. The same stream runs first on a set with the same contents whose growing write fits beside a hole. Each request's cycles from its address handshake to its last R beat or its B may exceed those in the stream without the compaction by at most 48. Sixteen trials draw the holes, lines, order and IDs from the seed, and only trials with exactly one compaction, read from CNT_COMPACTIONS, are compared
    * - test_lock_woken_drawn_mix
      - The sets and streams of test_lock_woken_requests_of_every_kind, except that each request is drawn on its own as a read with probability 0.8 and as a write otherwise, each half of one form and half of the other. The number of writes thus varies from trial to trial, and some trials wake more writes ahead of a read than the fixed mix holds. The same limit of 48 cycles applies over 32 trials
    * - test_lock_holed_set_shared_subarray
-     - For row 15, 0 and 8 of three sets that each hold 23 lines of 2 segments and 8 zero lines with holes of 2, four empty neighbours whose rows share the row's sub-array take raw lines up to the sharing row. The last line of each is read by 16-byte hits offered one per cycle in turn for 96 cycles from 2 cycles after a full-line write that grows a line with no hole beside it, and hits to the set take the stream's place 18, 21, 24 and 27 cycles after the write. The same stream runs first in the set 64 away, which holds the same contents and maps its rows to the same sub-arrays, after a growing write with a hole above it that needs no compaction. Each hit to another set may take at most 2 cycles more than its counterpart there. It fails the limit for other sets and is listed as a known issue
+     - For row 15, 0 and 8 of three sets that each hold 23 lines of 2 segments and 8 zero lines with holes of 2, four empty neighbours whose rows share the row's sub-array take raw lines up to the sharing row. The last line of each is read by 16-byte hits offered one per cycle in turn for 96 cycles from 2 cycles after a full-line write that grows a line with no hole beside it, and hits to the set take the stream's place 18, 21, 24 and 27 cycles after the write. The same stream runs first in the set 64 away, which holds the same contents and maps its rows to the same sub-arrays, after a growing write with a hole above it that needs no compaction. Each hit to another set may take at most 2 cycles more than its counterpart there.
 
 .. list-table:: top_buffers
    :header-rows: 1
@@ -320,7 +320,7 @@ The other unit suites each drive one unit with its checker bound.
      - Checks
    * - compactor
      - test_compact_quiet, test_compact_traffic, test_compact_full, test_compact_aimed, test_compact_worst_traffic, test_place_when_run_fits, test_evict_when_disabled, test_lock_check_fails, test_layout_small, test_handoff_rotation
-     - The engine on the data array controller, against a layout model. Random sets are compacted without traffic, beside traffic to sets that share their sub-arrays, full after compaction, with every foreground access on one row of the set, and with every foreground access on the row the engine needs most, where the lock must end within 40 cycles of the LOCK's T2. A held operation that finds a run is placed without a lock, COMPACT_EN 0 evicts a line, a LOCK that returns too few free segments goes back to eviction, the layout at 8 segments matches the model, and engine-busy sources are served in rotation
+     - The engine on the data array controller, against a layout model. Random sets are compacted without traffic, beside traffic to sets that share their sub-arrays, full after compaction, with every foreground access on one row of the set, and with every foreground access on the row the engine needs most, where the lock must end within 40 cycles of its first cycle. A held operation that finds a run is placed without a lock, COMPACT_EN 0 evicts a line, a lock whose second analysis finds too few free segments goes back to eviction, the layout at 8 segments matches the model, and engine-busy sources are served in rotation
    * - compressor
      - every_class_back_to_back, compression_disabled, comp_en_per_line, random_three_requesters, request_taken_at_grant, reset_drops_lines_in_flight
      - The shared compressor and its arbiter against the reference model, with lines of every class, ``comp_en`` low and changing per line, random lines from all three requesters, and a reset in the middle of the pipeline
