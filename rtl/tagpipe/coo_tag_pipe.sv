@@ -86,20 +86,23 @@ module coo_tag_pipe
   logic                         pool_turn_expire;
   retire_t                      t3_retire;
   set_state_t                   t3_state_out;
+  free_map_t                    t3_run;  // run the placement takes
   logic                         t3_stale;
   free_map_t                    t3_freed;  // tail freed in place by T2
+  logic                         base_t4;  // row ahead is the one T4 leaves
+  logic                         base_t5;  // row ahead is the one last written
   set_state_t                   t3_base;  // row left by the op ahead
   set_state_t                   t3_place_state;
   set_state_t                   t3_rebased;
   set_state_t                   t3_forward;
+  set_state_t                   t3_final;
   set_state_t                   t2_forward;
 
   // T4
   logic                         t4_valid;
   op_t                          t4_op;
   retire_t                      t4_ret;
-  set_state_t                   t4_state;
-  set_state_t                   t4_final;
+  set_state_t                   t4_final;  // row the op in T4 leaves
   set_idx_t                     t4_set;
   logic                         victim_phase;
   logic       [  SB_LINE_W-1:0] victim_sel;
@@ -371,17 +374,32 @@ module coo_tag_pipe
       .engine_ok  (engine_ok),
       .pool_refuse(pool_refuse),
       .retire     (t3_retire),
+      .run        (t3_run),
       .state_out  (t3_state_out)
   );
 
   // ROW AHEAD
   // An op that passed a placement takes the row that the op ahead of it leaves, or the row last
-  // written when that op is of another set. Its first fit runs on that row's free map.
+  // written when that op is of another set. Its first fit runs on that row's free map. The set
+  // compares are made as the op enters T3, so only a select of registers lies ahead of the fit.
+  // The op in T4 leaves for T5 only when T3 advances, so the compare of T5 is made with the set
+  // of T4 when T4 is valid.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      base_t4 <= 1'b0;
+      base_t5 <= 1'b0;
+    end else if (advance) begin
+      base_t4 <= t3_valid && addr_set(t3_op.addr) == addr_set(t2.op.addr);
+      base_t5 <= t4_valid ? t4_set == addr_set(t2.op.addr)
+          : t5_loaded && t5_set == addr_set(t2.op.addr);
+    end
+  end
+
   always_comb begin
     t3_base = t3_state;
-    if (t4_valid && t4_set == addr_set(t3_op.addr)) begin
+    if (base_t4) begin
       t3_base = t4_final;
-    end else if (t5_loaded && t5_set == addr_set(t3_op.addr)) begin
+    end else if (base_t5) begin
       t3_base = t5_state;
     end
   end
@@ -427,11 +445,15 @@ module coo_tag_pipe
     end
   end
 
-  // T4 SEQUENCE
-  // The placed run leaves the free map here, to keep the shift off the first-fit path of T3.
-  assign t4_final.tags = t4_state.tags;
-  assign t4_final.free = t4_state.free & ~run_mask(t4_ret.clear_start, t4_ret.clear_size);
+  // ROW LEFT IN T4
+  // The placed run leaves the free map as the op enters T4. The row that T4 leaves is then a
+  // register, which keeps the run's shift off the first fit of a passing op behind it.
+  always_comb begin
+    t3_final = t3_stale ? t3_rebased : t3_state_out;
+    t3_final.free = t3_final.free & ~t3_run;
+  end
 
+  // T4 SEQUENCE
   // Dirty victims are read one per cycle ahead of the op's own access, which comes last.
   assign t4_set = addr_set(t4_op.addr);
   assign victim_phase = t4_valid && t4_ret.victims != '0;
@@ -641,7 +663,7 @@ module coo_tag_pipe
       t3_stale <= t2_stale;
       t3_freed <= t2_state_out.free & ~t2_state.free;
       t4_op    <= t3_op;
-      t4_state <= t3_stale ? t3_rebased : t3_state_out;
+      t4_final <= t3_final;
     end
   end
 

@@ -86,8 +86,6 @@ package coo_tp_pkg;
     logic                              mshr_alloc;
     logic                              mshr_new;
     logic [MSHR_IDX_W-1:0]             mshr_idx;
-    logic [SEG_IDX_W-1:0]              clear_start;   // run taken from the free map at T4
-    logic [SIZE_W-1:0]                 clear_size;
     logic access;                                     // own foreground access
     logic                              pass;          // own access goes to the write-back buffer
     fg_req_t                           access_req;

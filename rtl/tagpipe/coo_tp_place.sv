@@ -12,6 +12,7 @@ module coo_tp_place
     input  logic       engine_ok,    // engine idle and no hand-off in T4
     input  logic       pool_refuse,  // the op's pool need is refused in this cycle
     output retire_t    retire,
+    output free_map_t  run,          // run taken from the free map
     output set_state_t state_out
 );
 
@@ -174,6 +175,9 @@ module coo_tp_place
     end
   end
 
+  // PLACED RUN
+  assign run = plan.place && !no_run && !pool_refuse ? run_mask(start, op.size) : '0;
+
   // RETIRE RECORD
   always_comb begin
     retire             = '0;
@@ -193,8 +197,6 @@ module coo_tp_place
     retire.mshr_idx    = plan.mshr_idx;
     retire.res_size    = plan.hit_size;
     retire.pass        = plan.pass;
-    retire.clear_start = start;
-    retire.clear_size  = (plan.place && !no_run) ? op.size : '0;
 
     for (int sub = 0; sub < VICTIMS; sub++) begin
       retire.victim_start[sub] = target_lines[sub].start;
@@ -234,7 +236,6 @@ module coo_tp_place
       retire.use_resv    = 1'b0;
       retire.resv_return = 1'b0;
       retire.access      = 1'b0;
-      retire.clear_size  = '0;
       retire.pass        = 1'b0;
       if (!no_run) begin
         retire.res    = RES_REPLAY;
