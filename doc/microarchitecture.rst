@@ -89,7 +89,7 @@ Forwarding follows these rules:
 - An operation in T1 takes its set state from the youngest older operation to the same set in T4 or T5, or from the arrays.
 - An older operation in T2 or T3 that only changes RRPV values and line entries in place (a read hit, a write that does not grow its line, a replay) is forwarded too.
 - Behind an older operation in T2 or T3 that allocates (takes a tag or a run, evicts), the operation waits in T1 until that one reaches T4. This costs at most 2 cycles and only hits operations to the same set directly behind an allocation. Read hits never allocate, so a stream of hits to one set runs at one per cycle.
-- A READ, PWRITE or RELEASE, and a WRITE, COMMIT or INSTALL whose super-block is resident, does not wait behind a WRITE, COMMIT, INSTALL or PLACE of another line that evicts nothing (in T2, one whose super-block is resident). Such a placement changes only its own line entry, the RRPV values and the free map. The passing operation takes no tag and evicts nothing, so its T2 decision depends on none of these. Its first fit in T3 runs on the free map of the row ahead, which is the row that the operation in T4 leaves, or the row last written when that operation is of another set. Which of these rows it takes is decided as it enters T3, and T4 holds its row with the placed run already cleared, so only a select of registers lies ahead of the first fit. As it enters T4 its way's RRPV, its own line entry and the free map of its fit are applied to that row. A passing read or in-place write is forwarded from T2 or T3 as the row ahead with its own T2 update, so the operations behind it do not wait for it.
+- A READ, PWRITE or RELEASE, and a WRITE, COMMIT or INSTALL whose super-block is resident, does not wait behind a WRITE, COMMIT, INSTALL or PLACE of another line that evicts nothing (in T2, one whose super-block is resident). Such a placement changes only its own line entry, the RRPV values and the free map. The passing operation takes no tag and evicts nothing, so its T2 decision depends on none of these. Its first fit in T3 runs on the free map of the row ahead, which is the row that the operation in T4 leaves, or the row last written when that operation is of another set. Which of these rows it takes, and the free map of its fit, are chosen as it enters T3, and T4 holds its row with the placed run already cleared, so the first fit starts at a register. As it enters T4 its way's RRPV, its own line entry and the free map of its fit are applied to that row. A passing read or in-place write is forwarded from T2 or T3 as the row ahead with its own T2 update, so the operations behind it do not wait for it.
 - An operation waits in T1 while an older miss, INSTALL or RELEASE of the same line, or the engine's PLACE or CCOMMIT of an INSTALL, is in T2 to T4. A second miss to a line therefore always finds the first one's MSHR.
 
 An operation that cannot complete is replayed. It returns to its source with a reason, and the source retries when a condition it re-checks every cycle holds (a free MSHR, a given MSHR freed, its own turn of the eviction pool with the pool full, the engine idle, the set neither locked nor reserved). No retry waits on a one-cycle event, so no wake-up is lost. A read that misses or replays is decided in T2, and a younger read with the same ID that reaches T2 while such an older read is in T3 to T7 is replayed too, which keeps per-ID response order without ever holding a hit behind a miss.

@@ -93,6 +93,9 @@ module coo_tag_pipe
   logic                         base_t5;  // row ahead is the one last written
   set_state_t                   t3_base;  // row left by the op ahead
   set_state_t                   t3_place_state;
+  free_map_t                    t3_fit_free;  // free map of the first fit
+  logic                         next_base_t4;
+  logic                         next_base_t5;
   set_state_t                   t3_rebased;
   set_state_t                   t3_forward;
   set_state_t                   t3_final;
@@ -381,17 +384,32 @@ module coo_tag_pipe
   // ROW AHEAD
   // An op that passed a placement takes the row that the op ahead of it leaves, or the row last
   // written when that op is of another set. Its first fit runs on that row's free map. The set
-  // compares are made as the op enters T3, so only a select of registers lies ahead of the fit.
-  // The op in T4 leaves for T5 only when T3 advances, so the compare of T5 is made with the set
-  // of T4 when T4 is valid.
+  // compares are made as the op enters T3, to keep them off the paths behind the fit. The op in
+  // T4 leaves for T5 only when T3 advances, so the compare of T5 is made with the set of T4 when
+  // T4 is valid.
+  assign next_base_t4 = t3_valid && addr_set(t3_op.addr) == addr_set(t2.op.addr);
+  assign next_base_t5 = t4_valid ? t4_set == addr_set(t2.op.addr)
+      : t5_loaded && t5_set == addr_set(t2.op.addr);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       base_t4 <= 1'b0;
       base_t5 <= 1'b0;
     end else if (advance) begin
-      base_t4 <= t3_valid && addr_set(t3_op.addr) == addr_set(t2.op.addr);
-      base_t5 <= t4_valid ? t4_set == addr_set(t2.op.addr)
-          : t5_loaded && t5_set == addr_set(t2.op.addr);
+      base_t4 <= next_base_t4;
+      base_t5 <= next_base_t5;
+    end
+  end
+
+  // The free map of the fit is chosen as the op enters T3 too, so the fit starts at a register.
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      t3_fit_free <= t2_state_out.free;
+      if (t2_stale && next_base_t4) begin
+        t3_fit_free <= t3_final.free;
+      end else if (t2_stale && next_base_t5) begin
+        t3_fit_free <= t4_valid ? t4_final.free : t5_state.free;
+      end
     end
   end
 
@@ -405,7 +423,7 @@ module coo_tag_pipe
   end
 
   assign t3_place_state.tags = t3_state.tags;
-  assign t3_place_state.free = t3_stale ? t3_base.free : t3_state.free;
+  assign t3_place_state.free = t3_fit_free;
 
   // REBASE ON THE ROW AHEAD
   // Such an op changes only its way's RRPV, its own line entry and the free map.
