@@ -94,8 +94,8 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Read hit latency, compressed line | at most 12 cycles, identical | 11 cycles on every compressed hit | `make test-top_perf` |
 | Request acceptance with hits | one per cycle | 1.000 per cycle, one ID and many, and for single-beat hits of compressed lines | `make test-top_perf` |
 | Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
-| Compaction, wait in its own set | at most 48 cycles | 39 cycles, 41 while hits to other sets hold a sub-array it shares and 40 while they sweep its sub-arrays, 36 with four growing partial writes of the same set waiting behind the lock, 40 and 45 for the 52 requests of every kind that one lock wakes in two streams and 45 when each of the 52 is drawn on its own (beyond the same stream without compaction), and 40 for a write held with requests of the set in flight at the LOCK and hits at full rate on its sub-arrays. The sum of parts exceeds the limit for some mixes of woken requests (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
-| Compaction, added to hits in other sets | at most 2 cycles | 3 cycles with hits every cycle sweeping the set's sub-arrays, 4 cycles with hits every cycle holding one shared sub-array, and 3 cycles when requests to the compacting set are in flight at its LOCK as well (known issues) | `make test-top_compaction`, `make test-top_bounds` |
+| Compaction, wait in its own set | at most 48 cycles | 22 cycles for the set's own requests during a compaction, 1 for reads of the set under hits at full rate on its sub-arrays, 35 and 39 for the 52 requests that one lock wakes in a fixed and a drawn mix, 46 with four growing partial writes among them, and 41 for a write held with requests of the set in flight at the hand-off and hits at full rate on its sub-arrays (beyond the same stream without compaction). The sum of parts exceeds the limit for some mixes of woken requests (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
+| Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with hits every cycle sweeping the set's sub-arrays or holding one shared sub-array, on a packed set and on a set with holes of 2, and 2 cycles when requests to the compacting set are in flight at the hand-off as well. The sum of parts exceeds the limit for some patterns (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner, full size | at least 0 | +47.7 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
@@ -103,7 +103,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 7 of the 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file and front end (+12.3 ps hold at BC with a 50 ps repair margin). The compaction engine routes clean and misses setup at WC by 88.9 ps on `bg_next_wdata`, and by 16.4 ps on the reset's path through the same steering, and hold at BC by 3.2 ps. The tag pipeline did not route in three runs, and neither run of the data controller finished | `make pnr` (`make pnr-unit-<unit>`) |
 | Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, compaction engine and front end, the decompressor, compressor, AXI master and write-back buffer by proving their layouts made before the R slot change; neither the tag pipeline nor the data controller has a routed netlist | `make pnr` (`make pnr-eq-<unit>`) |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 518,178 cells synthesized with the port clock | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
-| Line and branch coverage of the slice | at least 90% | 98.2% lines, 96.7% branches, every cover point hit | `make coverage` |
+| Line and branch coverage of the slice | at least 90% | 98.3% lines, 97.0% branches, every cover point hit | `make coverage` |
 | Planted faults in the slice (32 rows) | every one killed, proved equivalent or waived, at most two waived | 27 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
 ### Known issues
@@ -112,11 +112,10 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Item | Reason |
 |---|---|
 | Tag pipeline layout not routed | Three runs of `make pnr-unit-coo_tag_pipe` failed to route. In the latest, at 512 sets with macro columns on both sides of the logic and the ports between them, global routing passed (+102.1 ps setup at WC, +25.6 ps hold at BC), but detailed routing stopped with 6,206 violations, nearly all within 0.5 um of the pin edges of the `fakeregfile_128x64` macros, whose M4 supply stripes reach past their obstruction (11,904 at full size in the first run). A further run needs routing blockages along those edges or another macro. There is no routed netlist to prove. doc/synthesis.rst (Unit results) gives the figures of every run |
-| Compaction steering misses its port budgets | In the unit layout of the compaction engine, the path from the foreground access that the tag pipeline announces (`engine_next_sub_base`, `engine_next_start`) through the row steering of `coo_compact_port` to `bg_next_wdata` runs from input to output and has 750 ps for its logic. It misses by 88.9 ps at WC on the current RTL, and the reset's path through the same steering by 16.4 ps. A late select of the background request, which keeps every cycle of the engine, reached −43.2 ps in an earlier layout and was left out of the product because `make synth` of the whole slice failed by 12.8 ps with it, on a front end path it does not touch. What remains is to move the background port by a cycle, which touches the neighbouring units and the hit latencies, and was not tried |
 | Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay. Hold is repaired to a margin of 50 ps in the front end, 40 ps in the MSHR file and the controller's units and 20 ps elsewhere, and only the compaction engine stays short, by 3.2 ps (`engine_op_op`) |
 | Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. Both runs came before the reset was timed in the layouts. doc/synthesis.rst (Unit results) gives the figures reached |
-| Compaction limits under a full-rate hit stream | With hits offered at one per cycle to the sets that share a sub-array with the compacting set, hits to other sets take up to 3 cycles more than the same stream without compaction when they sweep the set's sub-arrays and up to 4 when they hold one shared sub-array (limit 2). With requests to the set in flight when its LOCK is decided as well, they take up to 3 cycles more. A full-rate stream never gets back a lost pipeline slot, and the compaction takes the LOCK's and the CCOMMIT's slots and the forced rows of its passes. The sums of parts are in doc/microarchitecture.rst (Hits in other sets, Own set) (`top_bounds::test_lock_rows_still_needed`, `top_bounds::test_lock_shared_subarray_other_sets`, `top_bounds::test_lock_stream_with_own_set_in_flight`) |
-| Own-set wait behind many woken partial writes | The requests that one compaction wakes are sent again before the lock ends and re-enter the tag pipeline at one per cycle while the stream goes on, so the COMMIT of each partial write among them delays every younger request of the set by a cycle. By the sum of parts in doc/microarchitecture.rst (Own set), a read behind ten such COMMITs waits 49 cycles and a commit behind six waits 49 (limit 48). The worst measured is 45 cycles (`top_bounds::test_lock_woken_drawn_mix`, `make test-top_bounds`) |
+| Compaction limits under a full-rate hit stream | Hits offered at one per cycle lose every pipeline slot that the compaction takes. The lock takes none, and reads of the set keep theirs until shortly before the CCOMMIT, so the stream loses the CCOMMIT's slot and the write pass's forced row (2 cycles). By the sum of parts in doc/microarchitecture.rst (Hits in other sets), a stall that moves the CCOMMIT's T4 off the read pass's last rows forces one of them as well (3 cycles), a request to the set behind a handed-off operation that evicts waits 2 cycles in T1, and a request of the set held or replayed while the stream has none waiting costs a slot when it re-enters. Every lock test meets the limit (`make test-top_bounds`) |
+| Own-set wait behind many woken partial writes | The requests that one compaction wakes are sent again before the lock ends and re-enter the tag pipeline at one per cycle while the stream goes on, so each operation among them without a request of its own (the COMMIT of a partial write, an INSTALL) delays every younger request of the set by a cycle. By the sum of parts in doc/microarchitecture.rst (Own set), a write behind twelve such operations waits 49 cycles and a commit behind eight waits 49 (limit 48). The worst measured is 46 cycles (`top_review::test_review_lock_wait_woken_requests`, `make test-top_review`) |
 
 ## Cooma-MCC
 
