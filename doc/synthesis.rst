@@ -470,11 +470,11 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - 61,341
+     - 72,321
      - 40
-     - 18,113
+     - 19,137
      - 356 x 256
-     - 20%
+     - 21%
    * - ``coo_frontend``
      - 257,754
      - 36
@@ -542,10 +542,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - +119.4
-     - +84.9
-     - +424.8
-     - +6.9
+     - +164.5
+     - +86.5
+     - +431.5
+     - +10.6
      - 0
      - equal
    * - ``coo_frontend``
@@ -621,10 +621,10 @@ Reset paths, measured in the same runs:
      - not timed
      - not timed
    * - ``coo_tag_pipe``
-     - +526.3
-     - +285.9
-     - +763.7
-     - +341.1
+     - +475.7
+     - +246.3
+     - +736.8
+     - +326.6
    * - ``coo_frontend``
      - +279.5
      - +194.9
@@ -671,7 +671,7 @@ Notes on the units:
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
 * ``coo_mshr`` meets every check on the current RTL with a hold margin of 40 ps, with +17.2 ps hold at BC on the register-driven output ``status_mshr_busy[15]`` and +213.8 ps setup at WC on its T1 lookup (``pipe_lookup_addr[10]`` to ``pipe_lookup_full``). The routed netlist was made before the status interface gained the compaction's ``lock_reads`` bit, which the MSHR file does not read, and was proved equal to the current RTL. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
 * The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the compaction engine (+157.3 ps to ``bg_next_row[8]``, through the next request of its background port), followed by the front end (+279.5 ps into the request table's dependency state, ``u_table.u_deps.id_block``) and the MSHR file (+621.0 ps into the answer arbiter, ``u_ans_arb.start_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
-* ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. Setup at WC is +119.4 ps on a path from input to output (``status_pool_avail[1]`` to ``fg_next_req[344]``), and hold at BC is +6.9 ps on the register-driven output ``mshr_alloc_strb[46]``. Global routing left 42 tracks of overflow on 42 gcell edges, all of them with free tracks, and detailed routing went from 4,693 violations to none in six iterations (4,693, 738, 328, 172, 127 and 0) in under two minutes. ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=4`` took 13 minutes, with a peak of 2.4 GB in detailed routing.
+* ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. On the current RTL setup at WC is +164.5 ps on a path from input to output (``wb_free_valid`` to ``fg_next_req[284]``), and hold at BC is +10.6 ps on the register-driven output ``fg_req[346]``, with 72,321 cells. Global routing left 74 tracks of overflow on 74 gcell edges, none short of tracks, and detailed routing went from 6,228 violations to none in six iterations (6,228, 1,239, 503, 222, 145 and 0). ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=4`` took 13 minutes with synthesis and the equivalence check, with a peak of 2.4 GB in detailed routing in the run before. A run on the RTL before operations passed placements of their set met every check with +119.4 ps setup at WC and +6.9 ps hold at BC (61,341 cells), and global routing had left 42 tracks of overflow.
 
   The three runs before had not routed, and the cause lay in ``fakeregfile_128x64``. Its signal pins sit on M4 at one long edge, and its M4 supply stripes end 0.052 um outside its M4 obstruction, next to the pins. The shorts and spacing faults lay where the router had entered a pin by a via and extended the pin wire by the 0.083 um that the minimum area of M4 needs, towards the inside of the macro and across the stripe ends. The third run, with the same floorplan, stopped after four iterations with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The blockages keep V3 and V4 out of a band from the obstruction to 0.2 um outside each pin edge, so every pin is reached by an M4 wire that comes in from outside and has the minimum area by itself. A test block of four such macros in two facing columns showed the same faults (818 violations at the pin edges, 164 of them shorts to the stripes). M4 blockages over the strip between the pins and the obstruction made it worse (3,355 violations), because the wire was still extended inwards, and the via blockages routed it clean. The first run with the blockages ended global routing with the figures of the third run (35 tracks of overflow, +102.1 ps setup at WC and +25.6 ps hold at BC). The router leaves out 257 places where a supply via of the grid between M4 and M5 lies in a band, because a blockage is no metal, and the DRC check of the final layout finds no violation.
 
