@@ -663,14 +663,14 @@ Verilator records no hit for a ``case`` or ``if`` item that ends in ``return`` i
      - 83/83 (100%)
      - 29/29 (100%)
    * - data
-     - 267/267 (100%)
-     - 178/179 (99.4%)
+     - 288/288 (100%)
+     - 184/185 (99.5%)
    * - frontend
      - 340/341 (99.7%)
      - 281/284 (98.9%)
    * - mshr
-     - 224/224 (100%)
-     - 156/157 (99.4%)
+     - 226/226 (100%)
+     - 158/159 (99.4%)
    * - pkg
      - 6/6 (100%)
      - none
@@ -681,11 +681,11 @@ Verilator records no hit for a ``case`` or ``if`` item that ends in ``return`` i
      - 77/92 (83.7%)
      - 77/92 (83.7%)
    * - tagpipe
-     - 431/441 (97.7%)
-     - 172/183 (94.0%)
+     - 453/463 (97.8%)
+     - 208/217 (95.9%)
    * - total
-     - 1445/1471 (98.2%)
-     - 895/926 (96.7%)
+     - 1490/1516 (98.3%)
+     - 939/968 (97.0%)
 
 Every bin of every cover point in the section Cover points is hit. test_sixteen_writebacks_slow_b reaches the bin of 16 write-backs outstanding. The rest of the uncovered code is a few single branches and the replay of a partial write on a locked set in the tag pipeline's decision.
 
