@@ -544,7 +544,9 @@ async def run_cases(dut, count, traffic, aimed=False, full=False, worst_traffic=
         size = bench.rng.choice([2, 3, 4])
         case = Case(bench.rng, size, scenarios[index % 3], full)
         set_index = bench.rng.randrange(SETS)
-        interval = await compact_once(bench, case, set_index, traffic, aimed, worst=worst_traffic)
+        # Every fourth lock sees no replay, so its stall event must stay low.
+        interval = await compact_once(bench, case, set_index, traffic, aimed, stall_replay=index % 4 != 3,
+                                      worst=worst_traffic)
         worst = max(worst, interval)
         dut._log.info(f"case {index}: {scenarios[index % 3]} size {size} set {set_index}, "
                       f"lock {interval} cycles, {bench.stall_cycles} foreground stall cycles")
