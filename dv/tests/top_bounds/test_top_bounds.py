@@ -454,6 +454,23 @@ def two_segment_partial(rng, current):
     return beats, bytes(merged)
 
 
+def stream_entry(rng, kind, keys, contents):
+    """(kind, key, ID, payload) of one request of the given kind, with the data of a write worked out
+    from the contents its line will hold at its handshake, which it then updates."""
+    key = rng.choice(keys)
+    identifier = rng.randint(2, 9)
+    if kind == "single-beat read":
+        payload = 32 * rng.randrange(2)
+    elif kind == "two-beat read":
+        payload = None
+    elif kind == "full-line write":
+        payload = sized_line(rng, 2)
+        contents[key] = payload
+    else:
+        payload, contents[key] = two_segment_partial(rng, contents[key])
+    return kind, key, identifier, payload
+
+
 def woken_stream(rng, keys, contents):
     """(kind, key, ID, payload) of the 52 requests, with the data of every write worked out from the
     contents the line will hold at its handshake."""
@@ -462,18 +479,7 @@ def woken_stream(rng, keys, contents):
     rng.shuffle(kinds)
     stream = []
     for kind in kinds:
-        key = rng.choice(keys)
-        identifier = rng.randint(2, 9)
-        if kind == "single-beat read":
-            payload = 32 * rng.randrange(2)
-        elif kind == "two-beat read":
-            payload = None
-        elif kind == "full-line write":
-            payload = sized_line(rng, 2)
-            contents[key] = payload
-        else:
-            payload, contents[key] = two_segment_partial(rng, contents[key])
-        stream.append((kind, key, identifier, payload))
+        stream.append(stream_entry(rng, kind, keys, contents))
     return stream
 
 
@@ -586,18 +592,7 @@ def drawn_stream(rng, keys, contents, count=52):
             kind = rng.choice(("single-beat read", "two-beat read"))
         else:
             kind = rng.choice(("full-line write", "partial write"))
-        key = rng.choice(keys)
-        identifier = rng.randint(2, 9)
-        if kind == "single-beat read":
-            payload = 32 * rng.randrange(2)
-        elif kind == "two-beat read":
-            payload = None
-        elif kind == "full-line write":
-            payload = sized_line(rng, 2)
-            contents[key] = payload
-        else:
-            payload, contents[key] = two_segment_partial(rng, contents[key])
-        stream.append((kind, key, identifier, payload))
+        stream.append(stream_entry(rng, kind, keys, contents))
     return stream
 
 

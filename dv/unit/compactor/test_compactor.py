@@ -614,13 +614,19 @@ async def test_place_when_run_fits(dut):
         assert int(dut.idle.value) == 1, "engine not idle after PLACE"
 
 
-async def first_op_after_handoff(bench, case, set_index, compact_en):
-    bench.dut.compact_en.value = compact_en
+async def hand_off(bench, case, set_index):
+    """Hands the case's operation to the engine and returns its address."""
     addr = line_address(case.tag, set_index, case.held_line)
     handoff = {"kind": case.kind, "src": SOURCE_OF[case.kind], "tag_id": 1, "addr": addr,
                "size": case.size, "data": 0, "dirty": 0, "tags": pack_tags(case.ways), "free": case.free}
     bench.ops.clear()
     await bench.step(handoff)
+    return addr
+
+
+async def first_op_after_handoff(bench, case, set_index, compact_en):
+    bench.dut.compact_en.value = compact_en
+    addr = await hand_off(bench, case, set_index)
     for _ in range(20):
         await bench.step()
         if bench.ops:
@@ -648,11 +654,7 @@ async def test_lock_check_fails(dut):
     await bench.start()
     case = Case(bench.rng, 4, "new_line")
     set_index = bench.rng.randrange(SETS)
-    addr = line_address(case.tag, set_index, case.held_line)
-    handoff = {"kind": case.kind, "src": SOURCE_OF[case.kind], "tag_id": 1, "addr": addr,
-               "size": case.size, "data": 0, "dirty": 0, "tags": pack_tags(case.ways), "free": case.free}
-    bench.ops.clear()
-    await bench.step(handoff)
+    addr = await hand_off(bench, case, set_index)
     for _ in range(20):
         await bench.step()
         if int(dut.lock_valid.value):

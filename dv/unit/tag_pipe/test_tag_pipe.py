@@ -309,20 +309,25 @@ async def test_random_stream(dut):
     dut._log.info("random stream passed with %d ops", 6 * 80)
 
 
-@cocotb.test()
-async def test_reads_pass_placements(dut):
-    """Reads of a set pass the placements of other lines ahead of them, unless a placement evicts."""
-    bench = Bench(dut, 9)
+async def resident_blocks(dut, seed, set_index):
+    """Bench and model with lines 0 and 1 of super-blocks 0 to 3 of one set written."""
+    bench = Bench(dut, seed)
     await bench.start()
     await bench.wait_init()
-    model = TagModel()
-    rng = bench.rng
-    set_index = 40
     for tag in range(4):
         for line in range(2):
             bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", make_addr(tag, set_index, line), size=1,
                                                      tag_id=2 * tag + line))
     await bench.drain()
+    return bench, TagModel()
+
+
+@cocotb.test()
+async def test_reads_pass_placements(dut):
+    """Reads of a set pass the placements of other lines ahead of them, unless a placement evicts."""
+    set_index = 40
+    bench, model = await resident_blocks(dut, 9, set_index)
+    rng = bench.rng
 
     # Every third op places a new line in a resident super-block, so nothing waits in T1.
     bench.ready_cycles.clear()
@@ -360,17 +365,9 @@ async def test_reads_pass_placements(dut):
 @cocotb.test()
 async def test_writes_pass_placements(dut):
     """Writes and commits into resident super-blocks pass the placements of other lines ahead of them."""
-    bench = Bench(dut, 11)
-    await bench.start()
-    await bench.wait_init()
-    model = TagModel()
-    rng = bench.rng
     set_index = 42
-    for tag in range(4):
-        for line in range(2):
-            bench.queues[FRONT_PORT].append(front_op(bench, "WRITE", make_addr(tag, set_index, line), size=1,
-                                                     tag_id=2 * tag + line))
-    await bench.drain()
+    bench, model = await resident_blocks(dut, 11, set_index)
+    rng = bench.rng
 
     # Each group places a new line, grows an old one to a new run and writes a third in place, so
     # every write follows an allocation directly and nothing waits in T1.
