@@ -32,9 +32,9 @@ LOCK_LIMIT = 48
 LOCK_BOUND = 40  # worst case of the row steering, from the sum in the microarchitecture
 HIT_LOSS_LIMIT = 2
 
-OP_EVICT, OP_PLACE, OP_CCOMMIT, OP_COMMIT, OP_INSTALL = 1, 2, 4, 5, 6
+OP_EVICT, OP_PLACE, OP_CCOMMIT, OP_COMMIT, OP_INSTALL, OP_MAINT = 1, 2, 4, 5, 6, 8
 OP_READ, OP_WRITE = 9, 10
-SRC_ENGINE, SRC_COMMIT, SRC_MSHR, SRC_FRONT = 1, 2, 3, 5
+SRC_ENGINE, SRC_COMMIT, SRC_MSHR, SRC_MAINT, SRC_FRONT = 1, 2, 3, 4, 5
 RES_DONE, RES_REPLAY = 0, 5
 RSN_SET_LOCKED = 5
 EVICT_LINE, EVICT_SBLOCK = 0, 1
@@ -680,6 +680,137 @@ async def test_lock_check_fails(dut):
     _, op = bench.ops.pop(0)
     assert op["kind"] == OP_EVICT and op["addr"] == addr, f"{op}"
     assert int(dut.lock_valid.value) == 0, "lock still held after the failed check"
+
+
+def runs_around(free_segs):
+    """Runs of at most 4 segments that fill every segment except the given ones."""
+    runs = []
+    position = 0
+    for boundary in sorted(free_segs) + [SEGS]:
+        while position < boundary:
+            length = min(4, boundary - position)
+            runs.append((position, length))
+            position += length
+        position = boundary + 1
+    return runs
+
+
+@cocotb.test()
+async def test_lock_on_stale_analysis(dut):
+    """Another INSTALL of the set resolves during ANALYZE, so the engine locks on a verdict of 4 free
+    segments when 3 are left. The analysis under the lock fails its size check while a flush of the
+    set is in T3 or T4. The engine must drop the lock at once, read no row and evict."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+
+    # The engine's operation register has no reset, and while its kind is unknown a four-state
+    # simulation cannot tell the set's resolutions from the engine's own. A PLACE loads it first.
+    case = Case(rng, 1, "fit")
+    while not case.fits:
+        case = Case(rng, 1, "fit")
+    addr, (cycle, op) = await first_op_after_handoff(bench, case, rng.randrange(SETS), 1)
+    assert op["kind"] == OP_PLACE, f"{op}"
+    bench.res_plan[cycle + 4] = {"src": op["src"], "kind": OP_PLACE, "res": RES_DONE, "addr": addr}
+    for _ in range(8):
+        await bench.step()
+    assert int(dut.idle.value), "engine not idle after PLACE"
+
+    set_index = rng.randrange(SETS)
+    tags = rng.sample(range(1 << TAG_BITS), WAYS)
+    ways = [Way(tags[way], rng.randint(0, 3)) for way in range(WAYS)]
+
+    # Four single free segments
+    gaps = [10, 20, 30, 40]
+    held_slot = (0, 3)
+    slots = [(way, line) for way in range(WAYS) for line in range(SB_LINES) if (way, line) != held_slot]
+    runs = runs_around(gaps)
+    for (start, length), (way, line) in zip(runs, slots):
+        ways[way].lines[line] = Line(True, rng.random() < 0.5, start, length)
+    free = sum(1 << seg for seg in gaps)
+    check_invariant(ways, free, SEGS)
+
+    # The other INSTALL takes segment 40
+    install_way, install_line = slots[len(runs)]
+    installed = [way.copy() for way in ways]
+    installed[install_way].lines[install_line] = Line(True, False, 40, 1)
+    installed_free = free & ~(1 << 40)
+    check_invariant(installed, installed_free, SEGS)
+
+    # The flush empties that way
+    flushed = [way.copy() for way in installed]
+    flushed[install_way].lines = [Line() for _ in range(SB_LINES)]
+    flushed_free = installed_free
+    for line in installed[install_way].lines:
+        if line.valid:
+            flushed_free |= run_mask(line.start, line.size)
+    check_invariant(flushed, flushed_free, SEGS)
+
+    held_addr = line_address(tags[held_slot[0]], set_index, held_slot[1])
+    handoff = {"kind": OP_INSTALL, "src": SRC_MSHR, "tag_id": 5, "addr": held_addr, "size": 4, "data": 0,
+               "dirty": 0, "tags": pack_tags(ways), "free": free}
+    bench.ops.clear()
+    await bench.step(handoff)
+    handoff_cycle = bench.cycle
+    flush_cycle = handoff_cycle + 9
+    bench.res_plan[handoff_cycle + 1] = {
+        "src": SRC_MSHR, "kind": OP_INSTALL, "res": RES_DONE, "tag_id": 9,
+        "addr": line_address(tags[install_way], set_index, install_line),
+        "tags": pack_tags(installed), "free": installed_free}
+    bench.res_plan[flush_cycle] = {
+        "src": SRC_MAINT, "kind": OP_MAINT, "res": RES_DONE,
+        "addr": line_address(tags[install_way], set_index, 0),
+        "tags": pack_tags(flushed), "free": flushed_free}
+
+    # The lock covers the second analysis only
+    lock_start = handoff_cycle + 4
+    lock_end = lock_start + 3
+    state, state_free = flushed, flushed_free
+    lock_cycles = 0
+    evict_cycle = None
+    place = None
+    for _ in range(40):
+        bench.set_busy = int(handoff_cycle + 3 <= bench.cycle + 1 <= flush_cycle)
+        await bench.step()
+        lock = int(dut.lock_valid.value)
+        lock_cycles += lock
+        expected = int(lock_start <= bench.cycle < lock_end)
+        assert lock == expected, (
+            f"cycle {bench.cycle - handoff_cycle} after the hand-off: lock {lock}, expected {expected}, "
+            f"set_busy {bench.set_busy}")
+        assert int(dut.bg_valid.value) == 0, f"cycle {bench.cycle}: row request outside a compaction"
+        assert not int(dut.compaction_stall.value), f"cycle {bench.cycle}: compaction stall without a replay"
+        assert not bench.done_cycles, f"cycle {bench.cycle}: compaction done without a compaction"
+        while bench.ops:
+            cycle, op = bench.ops.pop(0)
+            if evict_cycle is None:
+                evict_cycle = cycle
+                assert op["kind"] == OP_EVICT and op["evict_mode"] == EVICT_LINE and op["addr"] == held_addr, (
+                    f"cycle {cycle}: {op} in place of a line eviction")
+                state = [way.copy() for way in state]
+                victim_way, victim_line = next(
+                    (way, line) for way in range(WAYS) for line in range(SB_LINES)
+                    if state[way].lines[line].valid and state[way].lines[line].start == 39)
+                state[victim_way].lines[victim_line] = Line()
+                state_free |= 1 << 39
+                check_invariant(state, state_free, SEGS)
+                bench.res_plan[cycle + 4] = {"src": SRC_ENGINE, "kind": OP_EVICT, "res": RES_DONE,
+                                             "addr": held_addr, "tags": pack_tags(state), "free": state_free}
+            else:
+                assert place is None, f"cycle {cycle}: {op} after the PLACE"
+                place = op
+                assert op["kind"] == OP_PLACE and op["orig_kind"] == OP_INSTALL and op["addr"] == held_addr, (
+                    f"cycle {cycle}: {op} in place of the PLACE")
+                bench.res_plan[cycle + 4] = {"src": SRC_MSHR, "kind": OP_PLACE, "res": RES_DONE,
+                                             "addr": held_addr}
+        if place is not None and int(dut.idle.value):
+            break
+
+    assert evict_cycle is not None, "no eviction after the failed check"
+    assert place is not None and int(dut.idle.value), "the INSTALL was not placed after the eviction"
+    assert not bench.res_plan, f"resolutions left unsent: {sorted(bench.res_plan)}"
+    dut._log.info(f"lock held {lock_cycles} cycles on the stale analysis, EVICT sent "
+                  f"{evict_cycle - handoff_cycle} cycles after the hand-off")
 
 
 @cocotb.test()
