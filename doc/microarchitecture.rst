@@ -292,8 +292,8 @@ The engine locks the set itself, without a pipeline operation. When it decides t
 
 - Its copy of the set state follows every resolution of the set that is not a read or a replay, from the hand-off on.
 - The tag pipeline raises ``set_busy`` on ``coo_engine_if`` (registered) while an operation of the reserved set that is not a read and not the engine's, and that changes the set state, is in T3 or T4.
-- Under the lock the engine analyses the state again (ANALYZE, MEASURE and CHOOSE). In CHOOSE, cycle 2 of the lock, ``set_busy`` covers every operation that was still in T2 before the lock. The engine starts the row reads if ``set_busy`` is low and no such resolution came during the analysis. It waits while ``set_busy`` alone is high, and analyses again after such a resolution.
-- If the usable free segments are now fewer than the held size, or the line needs a tag and no way is free, it drops the lock and returns to eviction.
+- Under the lock the engine analyses the state again (ANALYZE, MEASURE and CHOOSE). In CHOOSE, cycle 2 of the lock, ``set_busy`` covers every operation that was still in T2 before the lock. When the set passes its checks, the engine starts the row reads if ``set_busy`` is low and no such resolution came during the analysis. It waits while ``set_busy`` alone is high, and analyses again after such a resolution.
+- If the usable free segments are now fewer than the held size, or the line needs a tag and no way is free, the engine drops the lock in that CHOOSE, even while ``set_busy`` is high, and returns to eviction. The operations still in T3 or T4 then resolve on an unlocked set, as before the lock, and the engine analyses the set again. The engine also locks on a verdict that a resolution during ANALYZE or MEASURE has made stale, and when the set no longer fits, that lock ends this way after 3 cycles.
 
 Every operation of the set that writes the array has then made its access, and the set state is final.
 

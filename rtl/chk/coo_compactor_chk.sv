@@ -302,8 +302,9 @@ module coo_compactor_chk
     end
   end
 
-  // Check a result only if the lock is still held at ready. The engine drops the lock before then
-  // when the set fails its size or tag check, and such a set may break the layout's input rules.
+  // Check a result only if the lock is still held at ready. Under the lock the engine leaves CHOOSE
+  // two cycles before ready, and drops the lock there when the set fails its size or tag check,
+  // whatever set_busy shows. A result checked therefore comes from a set that fits in SEGS.
   assign layout_check = layout_ready && calc_age == 3'd3 && lock_valid;
 
   // LAYOUT AFTER COMPACTION

@@ -253,6 +253,8 @@ module coo_compactor
   // flags them (set_busy, one cycle late), and their resolutions update the held state, which is
   // then analysed again. Rows are read once the state is known to be final. A result that
   // changes the state comes while set_busy is high, so the start needs no term from the result.
+  // A verdict made stale during ANALYZE or MEASURE still locks the set. The analysis under the
+  // lock decides, and a lock on a set that no longer fits ends after its 3 cycles.
   assign compact_pick = !need_tag_q && !fits_q && cfg.compact_en && enough_q;
   assign compact_ok = enough_q && !need_tag_q;
   assign start_reads = state == CHOOSE && lock_q && !stale_q && !engine.set_busy && compact_ok;
@@ -303,16 +305,18 @@ module coo_compactor
         end
 
         CHOOSE: begin
+          // A set that fails its check under the lock is unlocked at once, even while set_busy is
+          // high. The flagged ops then resolve on an unlocked set, as they do before the lock.
           if (lock_q) begin
-            if (stale_q) begin
+            if (!compact_ok) begin
+              state  <= ANALYZE;
+              lock_q <= 1'b0;
+            end else if (stale_q) begin
               state <= ANALYZE;
             end else if (engine.set_busy) begin
               state <= CHOOSE;
-            end else if (compact_ok) begin
-              state <= COMPACT;
             end else begin
-              state  <= ANALYZE;
-              lock_q <= 1'b0;
+              state <= COMPACT;
             end
           end else if (compact_pick) begin
             state  <= ANALYZE;
