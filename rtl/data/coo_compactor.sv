@@ -243,10 +243,10 @@ module coo_compactor
   assign result_replay = res.res.res == RES_REPLAY;
   assign commit_result = state == COMPACT && own_result && op_q.kind == OP_CCOMMIT;
 
-  // Resolution of another op of the held set, which carries the set state after it. Reads change
-  // only RRPVs, which the compaction leaves alone.
-  assign set_result = res.res.valid && !own_result && res.res.kind != OP_READ && !result_replay
-      && addr_set(res.res.addr) == addr_set(held_op.addr);
+  // Resolution of another op of the held set, which carries the set state after it. Reads and the
+  // first passes of partial writes change only RRPVs, which the compaction leaves alone.
+  assign set_result = res.res.valid && !own_result && !(res.res.kind inside {OP_READ, OP_PWRITE})
+      && !result_replay && addr_set(res.res.addr) == addr_set(held_op.addr);
 
   // The engine locks the set itself, without a pipeline operation. From the next cycle T2 replays
   // the set's ops, so only those already past T2 can still change the state. The tag pipeline

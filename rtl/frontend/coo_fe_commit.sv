@@ -7,6 +7,7 @@ module coo_fe_commit
 
     // Reservation when a partial write is loaded for issue
     output logic                        avail,
+    output logic                        spare,  // a second free entry, so the lock's set may take one
     input  logic                        reserve,
     input  logic       [  RT_IDX_W-1:0] reserve_entry,
     input  line_addr_t                  reserve_line,
@@ -27,7 +28,7 @@ module coo_fe_commit
     // Second pass
            coo_op_if.source     commit_op,
            coo_status_if.reader status,
-    input  logic                lock_set_read,  // the request table holds a read of the lock's set
+    input  logic                lock_set_read,  // a read of the lock's set waits only for the lock
     output logic                lock_wait
 );
 
@@ -77,8 +78,10 @@ module coo_fe_commit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       avail <= 1'b1;
+      spare <= 1'b1;
     end else begin
       avail <= $countones(~busy) > (reserve ? 1 : 0);
+      spare <= $countones(~busy) > (reserve ? 2 : 1);
     end
   end
 
@@ -180,10 +183,12 @@ module coo_fe_commit
   end
 
   // READS FIRST AFTER AN UNLOCK
-  // Commits of the set just unlocked wait while the request table still holds reads of it, for
-  // at most READ_FIRST cycles. A read takes one pipeline slot, while a commit that allocates holds
-  // the set's next operation in T1 for two more, so the reads' wait no longer grows with the
-  // commits woken beside them.
+  // Commits of the set just unlocked wait while the request table still holds reads of it that
+  // wait for nothing but the lock, for at most READ_FIRST cycles. A read takes one pipeline slot,
+  // while a commit that allocates holds the set's next operation in T1 for two more, so the reads'
+  // wait no longer grows with the commits woken beside them. A read behind a write of its line or
+  // an older read of its ID cannot go first, and holding the commits for it would only delay the
+  // writes it waits for.
   logic     [READ_FIRST_W-1:0] read_first_q;
   logic                        read_first;
 
@@ -221,6 +226,7 @@ module coo_fe_commit
       .reason     (reason),
       .mshr_idx   (mshr_idx),
       .read       ('0),
+      .reads_set  ('0),
       .waiting    (entry_waiting),
       .entry      (entry),
       .clear      (retry_clear),

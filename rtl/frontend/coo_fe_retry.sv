@@ -10,6 +10,7 @@ module coo_fe_retry
     input rsn_t [ENTRIES-1:0] reason,
     input logic [ENTRIES-1:0][MSHR_IDX_W-1:0] mshr_idx,
     input logic [ENTRIES-1:0] read,
+    input logic [ENTRIES-1:0] reads_set,  // only reads the set: a read or a partial write's first pass
     input logic [ENTRIES-1:0] waiting,
     input logic [ENTRIES-1:0][RT_IDX_W-1:0] entry,  // request table entry, the pool identity
     output logic [ENTRIES-1:0] clear,
@@ -35,15 +36,17 @@ module coo_fe_retry
     // A read also retries when the lingering MSHR it waits on has a free target again.
     assign mshr_ready = ~status.mshr_busy[mshr_idx[i]] | (read[i] & status.mshr_open[mshr_idx[i]]);
 
-    // Reads are held only from shortly before the CCOMMIT, because the tag pipeline lets them
-    // through a reservation and through a lock until the CCOMMIT has left T2.
+    // Reads and the first passes of partial writes are held only from shortly before the CCOMMIT,
+    // because the tag pipeline lets them through a reservation and through a lock until the
+    // CCOMMIT has left T2. The merge and compression of a partial write then run during the lock,
+    // and only its commit waits for the release.
     assign set_locked = status.lock_valid && status.lock_set == set[i]
-        && (!read[i] || status.lock_reads);
+        && (!reads_set[i] || status.lock_reads);
 
     // The pool turn holder is sent in although its set is reserved. The reservation then replays
     // it and takes it out of the rotation. Held here, it would keep the turn that the engine needs
     // to end the reservation, and neither would move again.
-    assign locked = !status.lock_ending && (set_locked || (status.resv_valid && !read[i]
+    assign locked = !status.lock_ending && (set_locked || (status.resv_valid && !reads_set[i]
         && status.resv_set == set[i] && reason[i] != RSN_WB_POOL));
 
     always_comb begin

@@ -40,6 +40,7 @@ module coo_fe_table
     input  line_strb_t                       issue_strb,
     input  logic            [    SIZE_W-1:0] issue_size,
     input  logic                             cq_avail,
+    input  logic                             cq_spare,
     output logic                             cq_reserve,
     output logic            [  RT_IDX_W-1:0] cq_entry,
     output line_addr_t                       cq_line,
@@ -66,7 +67,7 @@ module coo_fe_table
 
     // Requests waiting on a set locked for compaction
     output logic lock_wait,
-    output logic lock_set_read, // a waiting read of the lock's set, one cycle late
+    output logic lock_set_read, // a read of the lock's set held only by the lock, one cycle late
 
     // B channel
     output logic [S_ID_W-1:0] s_axi_bid,
@@ -246,6 +247,8 @@ module coo_fe_table
     assign entry_index[i] = RT_IDX_W'(i);
   end
 
+  // A partial write of a locked set takes its first pass during the lock only while the commit
+  // queue keeps an entry for other sets, because its commit holds that entry until the release.
   coo_fe_retry #(
       .ENTRIES(Entries + 2)
   ) u_retry (
@@ -255,6 +258,7 @@ module coo_fe_table
       .reason     ({RSN_NONE, RSN_NONE, reason}),
       .mshr_idx   ({MSHR_IDX_W'(0), MSHR_IDX_W'(0), mshr_idx}),
       .read       ({2'b01, ~is_write}),
+      .reads_set  ({2'b01, ~is_write | (~full & {Entries{cq_spare}})}),
       .waiting    ({2'b00, entry_waiting}),
       .entry      ({RT_IDX_W'(0), RT_IDX_W'(0), entry_index}),
       .clear      (retry_clear_next),
@@ -270,11 +274,13 @@ module coo_fe_table
   end
 
   // WOKEN READS
-  // The commit queue lets the reads of a set it shares with them go first after an unlock.
+  // The commit queue lets the reads of a set it shares with them go first after an unlock. Only
+  // reads that wait for nothing but the lock count, and the blocks are registers.
   logic [Entries-1:0] lock_set_hit;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_lock_read
-    assign lock_set_hit[i] = entry_waiting[i] && !is_write[i] && entry_set[i] == status.lock_set;
+    assign lock_set_hit[i] = entry_waiting[i] && !is_write[i] && !line_block[i] && !id_block[i]
+        && entry_set[i] == status.lock_set;
   end
 
   always_ff @(posedge clk) begin

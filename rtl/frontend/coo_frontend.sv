@@ -201,6 +201,7 @@ module coo_frontend
 
   // REQUEST TABLE
   logic                                    cq_avail;
+  logic                                    cq_spare;
   logic                                    cq_reserve;
   logic       [RT_IDX_W-1:0]               cq_entry;
   line_addr_t                              cq_line;
@@ -253,6 +254,7 @@ module coo_frontend
       .issue_strb       (issue_strb),
       .issue_size       (issue_size),
       .cq_avail         (cq_avail),
+      .cq_spare         (cq_spare),
       .cq_reserve       (cq_reserve),
       .cq_entry         (cq_entry),
       .cq_line          (cq_line),
@@ -311,6 +313,7 @@ module coo_frontend
       .clk          (clk),
       .rst_n        (rst_n),
       .avail        (cq_avail),
+      .spare        (cq_spare),
       .reserve      (cq_reserve),
       .reserve_entry(cq_entry),
       .reserve_line (cq_line),

@@ -287,8 +287,9 @@ module coo_tag_pipe
   end
 
   // COMPACTION LOCK
-  // Reads of the locked set pass until the CCOMMIT has left T2. Until then they see the old layout,
-  // and the engine writes no row before the CCOMMIT has resolved.
+  // Reads and the first passes of partial writes of the locked set pass until the CCOMMIT has left
+  // T2. Until then they see the old layout, and the engine writes no row before the CCOMMIT has
+  // resolved.
   always_ff @(posedge clk) begin
     if (!rst_n || !status.lock_valid) begin
       commit_passed_q <= 1'b0;
@@ -304,10 +305,10 @@ module coo_tag_pipe
   logic set_busy_q;
 
   assign t3_set_watch = t3_valid && t3_plan.changes && t3_plan.res != RES_REPLAY
-      && !(t3_op.kind inside {OP_READ, OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT})
+      && !(t3_op.kind inside {OP_READ, OP_PWRITE, OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT})
       && addr_set(t3_op.addr) == status.resv_set;
   assign t4_set_watch = t4_valid && t4_ret.changes && t4_ret.res != RES_REPLAY
-      && !(t4_op.kind inside {OP_READ, OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT})
+      && !(t4_op.kind inside {OP_READ, OP_PWRITE, OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT})
       && t4_set == status.resv_set;
 
   always_ff @(posedge clk) begin

@@ -287,7 +287,7 @@ module coo_tp_decide
 
   // T3 checks the need against the pool once the first fit has found a run, so an op that goes
   // to the engine never waits for the pool.
-  assign plan.by_lock = op.kind == OP_READ ? read_locked : locked;
+  assign plan.by_lock = op.kind inside {OP_READ, OP_PWRITE} ? read_locked : locked;
 
   // OUTCOME
   always_comb begin
@@ -355,8 +355,9 @@ module coo_tp_decide
         plan.line_busy = plan.mshr_alloc;
       end
 
+      // The first pass of a partial write only reads its line, so it passes a lock as a read does.
       OP_PWRITE: begin
-        if (locked) begin
+        if (read_locked) begin
           plan.res    = RES_REPLAY;
           plan.reason = RSN_SET_LOCKED;
         end else if (mshr_hit) begin
@@ -473,7 +474,7 @@ module coo_tp_decide
   logic write_update;
 
   assign read_update = line_hit && ((op.kind == OP_READ && !same_id && !read_locked)
-      || (op.kind == OP_PWRITE && !mshr_hit && !locked));
+      || (op.kind == OP_PWRITE && !mshr_hit && !read_locked));
   assign write_update = in_place_ok && !locked && !mshr_hit && op.kind inside {OP_WRITE, OP_COMMIT};
 
   always_comb begin
