@@ -288,16 +288,16 @@ Compaction
 
 When the held operation's size fits in the set's free segments but no run fits, we compact the set in place instead of evicting. The held line's old run counts as free when a WRITE or COMMIT grows a valid line. With compaction disabled (``compact_en`` 0) the engine keeps evicting single lines until a run fits.
 
-The engine locks the set itself, without a pipeline operation. When it decides to compact, it drives ``lock_valid`` and ``lock_set`` from the next cycle, and T2 then replays every operation to the set with RSN_SET_LOCKED, except reads (see below) and the engine's own operations. Only operations that passed T2 before the lock can still change the set state, and the engine waits for them:
+The engine locks the set itself, without a pipeline operation. When it decides to compact, it drives ``lock_valid`` and ``lock_set`` from the next cycle, and T2 then replays every operation to the set with RSN_SET_LOCKED, except reads and PWRITEs (see below) and the engine's own operations. Only operations that passed T2 before the lock can still change the set state, and the engine waits for them:
 
-- Its copy of the set state follows every resolution of the set that is not a read or a replay, from the hand-off on.
-- The tag pipeline raises ``set_busy`` on ``coo_engine_if`` (registered) while an operation of the reserved set that is not a read and not the engine's, and that changes the set state, is in T3 or T4.
+- Its copy of the set state follows every resolution of the set that is not a read, a PWRITE or a replay, from the hand-off on.
+- The tag pipeline raises ``set_busy`` on ``coo_engine_if`` (registered) while an operation of the reserved set that is neither a read, a PWRITE nor the engine's, and that changes the set state, is in T3 or T4.
 - Under the lock the engine analyses the state again (ANALYZE, MEASURE and CHOOSE). In CHOOSE, cycle 2 of the lock, ``set_busy`` covers every operation that was still in T2 before the lock. The engine starts the row reads if ``set_busy`` is low and no such resolution came during the analysis. It waits while ``set_busy`` alone is high, and analyses again after such a resolution.
 - If the usable free segments are now fewer than the held size, or the line needs a tag and no way is free, it drops the lock and returns to eviction.
 
 Every operation of the set that writes the array has then made its access, and the set state is final.
 
-Reads of the set go on during the lock until the CCOMMIT has left T2. They see the old layout, change nothing but an RRPV (which the CCOMMIT keeps), and make their data access before the CCOMMIT's T4, while the rows still hold the old layout. The engine therefore requests no row write until the CCOMMIT has resolved. The tag pipeline replays reads of the set from the cycle after the CCOMMIT leaves T2. The request table holds writes to the set from the hand-off on and reads from ``lock_reads``, which the engine raises two cycles before it sends the CCOMMIT. Reads that the front end issued before it saw ``lock_reads`` thus reach T0 ahead of the CCOMMIT, and any read behind the CCOMMIT is replayed.
+Reads of the set go on during the lock until the CCOMMIT has left T2, and so do PWRITEs, the first passes of partial writes, which only read their line. They see the old layout, change nothing but an RRPV (which the CCOMMIT keeps), and make their data access before the CCOMMIT's T4, while the rows still hold the old layout. The engine therefore requests no row write until the CCOMMIT has resolved. The tag pipeline replays reads and PWRITEs of the set from the cycle after the CCOMMIT leaves T2. The request table holds full-line writes to the set from the hand-off on, and reads and partial writes from ``lock_reads``, which the engine raises two cycles before it sends the CCOMMIT. Reads that the front end issued before it saw ``lock_reads`` thus reach T0 ahead of the CCOMMIT, and any read behind the CCOMMIT is replayed. The merge and compression of a partial write that passed run during the lock, and its COMMIT waits in the commit queue for the release.
 
 Compaction then runs as four overlapping steps:
 
@@ -442,14 +442,14 @@ A hit in another set is delayed by the pipeline slots that the compaction takes 
    * - Total without requests to the set
      - 2, or 3 when a stall moves the CCOMMIT's T4
 
-A request to the set that the front end holds gives its slot to the stream only when the stream has a request waiting, and it takes a slot back when it re-enters. At full rate it can thus cost one slot, and so can a write to the set that T2 replays, because it is sent again after the lock. Writes are held from the hand-off on and reads only from ``lock_reads``. A stall of another operation (a victim read or a write-back wait) can move the CCOMMIT's T4 off the read pass's last rows, which are then forced as well. The specification's 2 cycles therefore hold while no stall moves the CCOMMIT, no request to the set waits behind an evicting hand-off and no request of the set is held or replayed at a moment when the stream has none waiting. They are not met on paper for every pattern.
+A request to the set that the front end holds gives its slot to the stream only when the stream has a request waiting, and it takes a slot back when it re-enters. At full rate it can thus cost one slot, and so can a write to the set that T2 replays, because it is sent again after the lock. Full-line writes are held from the hand-off on, and reads and partial writes only from ``lock_reads``. A stall of another operation (a victim read or a write-back wait) can move the CCOMMIT's T4 off the read pass's last rows, which are then forced as well. The specification's 2 cycles therefore hold while no stall moves the CCOMMIT, no request to the set waits behind an evicting hand-off and no request of the set is held or replayed at a moment when the stream has none waiting. They are not met on paper for every pattern.
 
 In every lock test the limit is met (``make test-top_bounds``). The hits of ``test_lock_shared_subarray_other_sets``, the three sweeps of ``test_lock_rows_still_needed`` and the holed set of ``test_lock_holed_set_shared_subarray`` with row 15, 0 or 8 held took no cycle more than without the compaction. In the first and the last the stream sends four reads to the set during the lock, which pass before ``lock_reads``. With requests to the set in every cycle up to the hand-off, ``test_lock_stream_with_own_set_in_flight`` measured 2 cycles.
 
 Own set
 ~~~~~~~
 
-The front end holds every write to a set from the cycle after the engine takes an operation of that set, and every read from ``lock_reads`` on. The pipeline replays the set's writes from the first cycle of ``lock_valid`` and its reads from the cycle after the CCOMMIT leaves T2. The held requests are sent again before the lock ends, timed from the packing of the highest row that the write pass changes (cycle P, 35 when row 15 is written):
+The front end holds every full-line write to a set from the cycle after the engine takes an operation of that set, every read from ``lock_reads`` on, and every partial write from ``lock_reads`` on or while the commit queue has fewer than two free entries. The last rule keeps an entry for partial writes of other sets, because the COMMIT of a partial write that passes during the lock holds its entry until the release. The pipeline replays the set's WRITEs from the first cycle of ``lock_valid``, and its reads and PWRITEs from the cycle after the CCOMMIT leaves T2. The held requests are sent again before the lock ends, timed from the packing of the highest row that the write pass changes (cycle P, 35 when row 15 is written):
 
 - The last row requests come at most 4 cycles after P (3, and 1 more when a bank's only packed row was avoided), and the macros take them in their own cycle. An operation that passes T2 from P + 3 on therefore makes its data access after them.
 - The engine raises ``lock_ending`` in cycle P − 1, and the request table sends its held requests from that cycle, so that they reach T2 in cycle P + 3. The commit queue, whose operations reach T2 a cycle sooner, sends its held commits a cycle later.
@@ -459,7 +459,7 @@ The front end holds every write to a set from the cycle after the engine takes a
 
 ``coo_compactor_chk`` asserts that no row request of the pass comes two or more cycles after ``lock_open``.
 
-After the release the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table still holds reads of the set. Each takes one pipeline slot. An operation into a resident super-block passes an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so the woken requests are not held behind the woken writes. An operation still waits in T1 behind an eviction, behind an allocation of its own line, or when it places a new super-block, for 2 cycles when it follows directly and 1 when one operation lies between, and every younger request of the set waits with it.
+After the release the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table holds a read of the set that waits for nothing but the lock. A read behind a write of its line or behind an older read of its ID cannot go first, so it does not hold the commits back. Each takes one pipeline slot. An operation into a resident super-block passes an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so the woken requests are not held behind the woken writes. An operation still waits in T1 behind an eviction, behind an allocation of its own line, or when it places a new super-block, for 2 cycles when it follows directly and 1 when one operation lies between, and every younger request of the set waits with it.
 
 The held requests re-enter at one per cycle while the stream goes on offering one per cycle, so the backlog does not shrink before the stream ends. Every operation that takes a slot without a request of its own (the COMMIT of a partial write, an INSTALL) therefore delays every younger request of the set by one cycle. A write waits, beyond the same request in a stream without the compaction, for the parts below. A read is held only from ``lock_reads`` (cycle 12), so a read whose handshake falls in that cycle reaches T2 in cycle P + 3 instead of cycle 16 and waits 22 cycles before the last two parts.
 
@@ -468,7 +468,7 @@ The held requests re-enter at one per cycle while the stream goes on offering on
 
    * - Part
      - Cycles
-   * - engine takes the operation to ``lock_valid`` (the front end holds the set's writes from the first of these)
+   * - engine takes the operation to ``lock_valid`` (the front end holds the set's full-line writes from the first of these)
      - 3
    * - ``lock_valid`` to the release of the held requests (P − 1 with row 15 packed in cycle 35)
      - 34
@@ -485,9 +485,9 @@ The held requests re-enter at one per cycle while the stream goes on offering on
    * - Total for a commit with seven such operations ahead
      - 48
 
-Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a write behind at most eleven such operations, for a commit behind at most seven and for a read behind at most 26. A write behind twelve partial writes whose COMMITs enter after the release, or a commit behind eight, exceeds it, so the specification's limit is not met on paper for every mix of woken requests. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
+Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a write behind at most eleven such operations, for a commit behind at most seven and for a read behind at most 26. A write behind twelve partial writes whose COMMITs enter after the release, or a commit behind eight, exceeds it, so the specification's limit is not met on paper for every mix of woken requests. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit. A partial write whose first pass went during the lock has only its COMMIT left at the release, so the writes and the reads behind them finish sooner and the reads' beats are spread over more of the time after the release.
 
-The measured waits below are beyond the same stream without the compaction, at seed 1010 of ``make test-top_bounds`` and seed 606 of ``make test-top_review``, and the ``top_bounds`` figures are the same with either simulator.
+The measured waits below are beyond the same stream without the compaction, at seed 1010 of ``make test-top_bounds`` and seed 606 of ``make test-top_review``, with the default simulator.
 
 .. list-table::
    :header-rows: 1
@@ -495,9 +495,9 @@ The measured waits below are beyond the same stream without the compaction, at s
    * - Test
      - Worst wait
    * - ``test_lock_woken_requests_of_every_kind``, 52 requests of every kind on a set of 2-segment lines with holes of 2
-     - 35
+     - 32
    * - ``test_lock_woken_drawn_mix``, the same with the kind of each request drawn on its own
-     - 39
+     - 35
    * - ``test_lock_stream_with_own_set_in_flight``, a write held from the hand-off with hits at full rate on the set's sub-arrays
      - 41
    * - ``test_review_lock_wait_woken_requests``, four growing partial writes committing one behind the other among the woken requests

@@ -94,7 +94,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Read hit latency, compressed line | at most 12 cycles, identical | 11 cycles on every compressed hit | `make test-top_perf` |
 | Request acceptance with hits | one per cycle | 1.000 per cycle, one ID and many, and for single-beat hits of compressed lines | `make test-top_perf` |
 | Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
-| Compaction, wait in its own set | at most 48 cycles | 22 cycles for the set's own requests during a compaction, 1 for reads of the set under hits at full rate on its sub-arrays, 35 and 39 for the 52 requests that one lock wakes in a fixed and a drawn mix, 46 with four growing partial writes among them, and 41 for a write held with requests of the set in flight at the hand-off and hits at full rate on its sub-arrays (beyond the same stream without compaction). The sum of parts exceeds the limit for some mixes of woken requests (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
+| Compaction, wait in its own set | at most 48 cycles | 22 cycles for the set's own requests during a compaction, 1 for reads of the set under hits at full rate on its sub-arrays, 32 and 35 for the 52 requests that one lock wakes in a fixed and a drawn mix, 46 with four growing partial writes among them, and 41 for a write held with requests of the set in flight at the hand-off and hits at full rate on its sub-arrays (beyond the same stream without compaction). The sum of parts exceeds the limit for some mixes of woken requests (a known issue) | `make test-top_compaction`, `make test-top_bounds`, `make test-top_review` |
 | Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with hits every cycle sweeping the set's sub-arrays or holding one shared sub-array, on a packed set and on a set with holes of 2, and 2 cycles when requests to the compacting set are in flight at the hand-off as well. The sum of parts exceeds the limit for some patterns (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
