@@ -48,6 +48,8 @@ module tb_compactor
     input  free_map_t                            res_free,
     // Status and events
     output logic                                 lock_valid,
+    output logic                                 lock_ending,
+    output logic                                 lock_open,
     output set_idx_t                             lock_set,
     output logic                                 resv_valid,
     output logic                                 compaction_done,
@@ -153,6 +155,8 @@ module tb_compactor
   assign status.mshr_busy = '0;
   assign status.pool_avail = WB_CNT_W'(WB_POOL);
   assign lock_valid = status.lock_valid;
+  assign lock_ending = status.lock_ending;
+  assign lock_open = status.lock_open;
   assign lock_set = status.lock_set;
   assign resv_valid = status.resv_valid;
 

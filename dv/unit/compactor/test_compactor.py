@@ -30,6 +30,7 @@ TAG_BITS = 22
 SMALL_SEGS = 8
 LOCK_LIMIT = 48
 LOCK_BOUND = 40  # worst case of the row steering, from the sum in the microarchitecture
+RELEASE_AFTER_COMMIT = 12  # quiet set rewritten whole, from the lock timing in the microarchitecture
 HIT_LOSS_LIMIT = 2
 
 OP_EVICT, OP_PLACE, OP_CCOMMIT, OP_COMMIT, OP_INSTALL = 1, 2, 4, 5, 6
@@ -154,6 +155,7 @@ class Bench:
         self.lock_history = []
         self.stall_history = []
         self.done_cycles = []
+        self.release = None  # first cycle of lock_ending
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -223,6 +225,8 @@ class Bench:
         await ReadOnly()
         self.sample_foreground()
         self.lock_history.append((self.cycle, int(dut.lock_valid.value)))
+        if self.release is None and int(dut.lock_ending.value):
+            self.release = self.cycle
         self.stall_history.append((self.cycle, int(dut.compaction_stall.value)))
         if int(dut.compaction_done.value):
             self.done_cycles.append(self.cycle)
@@ -407,6 +411,7 @@ async def compact_once(bench, case, set_index, traffic, aimed=False, stall_repla
     bench.lock_history.clear()
     bench.stall_history.clear()
     bench.done_cycles.clear()
+    bench.release = None
     bench.grant_delay = rng.randint(0, 2)
 
     await bench.step(handoff)
@@ -434,6 +439,7 @@ async def compact_once(bench, case, set_index, traffic, aimed=False, stall_repla
                     resolution += 1
                 bench.res_plan[resolution] = {"src": op["src"], "kind": OP_CCOMMIT, "res": RES_DONE,
                                               "addr": held_addr, "tags": pack_tags(ways), "free": free}
+                resolved = resolution
             else:
                 raise AssertionError(f"unexpected engine operation {op}")
         if bench.done_cycles:
@@ -451,7 +457,11 @@ async def compact_once(bench, case, set_index, traffic, aimed=False, stall_repla
     bench.worst_set = None
 
     check_commit(case, commit[1], held_addr, handoff)
+    # Without lock_ending the held requests are released as the lock falls.
+    release = bench.release if bench.release is not None else done
     check_lock(bench, lock_start, done, replay_cycle)
+    assert release > resolved, (
+        f"held requests released in cycle {release}, CCOMMIT resolved in cycle {resolved}")
     free = commit_free(commit[1])
     check_invariant(ways, free, SEGS)
 
@@ -468,7 +478,7 @@ async def compact_once(bench, case, set_index, traffic, aimed=False, stall_repla
             bench.read_run(set_index, line.start, line.size, f"way {way} line {line_index}")
     await bench.drain()
     bench.traffic_sets = []
-    return done - lock_start
+    return done - lock_start, release - lock_start, release - resolved
 
 
 def commit_free(op):
@@ -535,22 +545,29 @@ def check_lock(bench, start, done, replay_cycle):
         f"foreground held {bench.stall_cycles} cycles during one compaction, limit {HIT_LOSS_LIMIT}")
 
 
-async def run_cases(dut, count, traffic, aimed=False, full=False, worst_traffic=False):
+async def run_cases(dut, count, traffic, aimed=False, full=False, worst_traffic=False, release_bound=None):
     bench = Bench(dut)
     await bench.start()
     worst = 0
+    latest = 0
     scenarios = ["grow", "new_line", "new_way"]
     for index in range(count):
         size = bench.rng.choice([2, 3, 4])
         case = Case(bench.rng, size, scenarios[index % 3], full)
         set_index = bench.rng.randrange(SETS)
         # Every fourth lock sees no replay, so its stall event must stay low.
-        interval = await compact_once(bench, case, set_index, traffic, aimed, stall_replay=index % 4 != 3,
-                                      worst=worst_traffic)
+        interval, release, after_commit = await compact_once(bench, case, set_index, traffic, aimed,
+                                                             stall_replay=index % 4 != 3, worst=worst_traffic)
         worst = max(worst, interval)
+        latest = max(latest, release)
         dut._log.info(f"case {index}: {scenarios[index % 3]} size {size} set {set_index}, "
-                      f"lock {interval} cycles, {bench.stall_cycles} foreground stall cycles")
-    dut._log.info(f"longest lock {worst} cycles")
+                      f"lock {interval} cycles, release in cycle {release}, {after_commit} after the CCOMMIT, "
+                      f"{bench.stall_cycles} foreground stall cycles")
+        if release_bound is not None:
+            assert after_commit <= release_bound, (
+                f"case {index}: held requests released {after_commit} cycles after the CCOMMIT resolved, "
+                f"bound {release_bound}")
+    dut._log.info(f"longest lock {worst} cycles, latest release in cycle {latest}")
     return worst
 
 
@@ -569,7 +586,7 @@ async def test_compact_traffic(dut):
 @cocotb.test()
 async def test_compact_full(dut):
     """Sets that are full after compaction, so every row up to the last one is rewritten."""
-    await run_cases(dut, 12, traffic=False, full=True)
+    await run_cases(dut, 12, traffic=False, full=True, release_bound=RELEASE_AFTER_COMMIT)
 
 
 @cocotb.test()
