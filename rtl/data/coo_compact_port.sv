@@ -3,6 +3,7 @@ module coo_compact_port
   import coo_pkg::*;
 #(
     parameter  int unsigned NEAR   = 6,                   // rows left in every bank for near_end
+    parameter  int unsigned TAIL   = 6,                   // rows left after this cycle for tail
     localparam int unsigned ROWS   = SEGS / BANKS,
     localparam int unsigned ROW_W  = $clog2(ROWS),
     localparam int unsigned BANK_W = $clog2(BANKS),
@@ -30,8 +31,9 @@ module coo_compact_port
     output logic [BANKS-1:0][ROW_W-1:0] next_pick,  // rows of the write data
     output logic [BANKS-1:0][ROW_W-1:0] next_second,
     output logic [BANKS-1:0] next_second_taken,
-    output logic done,
+    output logic [BANKS-1:0][ROWS-1:0] remaining,  // rows not requested before this cycle
     output logic near_end,  // at most NEAR rows pending in every bank
+    output logic tail,  // at most TAIL rows left in every bank after this cycle's requests
     output logic last  // every remaining row is requested now
 );
 
@@ -173,20 +175,31 @@ module coo_compact_port
     force_grant <= next_force_grant;
   end
 
-  // Registered from the next pending rows, so that the count stays off the request path. A reset
+  // Registered from the next pending rows, so that the counts stay off the request path. A reset
   // clears the pending rows, so it sets near_end as well.
   logic near_next;
+  logic [BANKS-1:0] tail_next;
+  logic [BANKS-1:0] tail_more_next;
+  logic [BANKS-1:0] tail_q;  // at most TAIL rows pending
+  logic [BANKS-1:0] tail_more_q;  // at most TAIL + 1 rows pending
 
   always_comb begin
     near_next = 1'b1;
     for (int bank = 0; bank < BANKS; bank++) begin
       if ($countones(next_pending[bank]) > NEAR) near_next = 1'b0;
+      tail_next[bank] = $countones(next_pending[bank]) <= TAIL;
+      tail_more_next[bank] = $countones(next_pending[bank]) <= TAIL + 1;
     end
   end
 
   always_ff @(posedge clk) begin
     near_end <= near_next;
+    tail_q <= tail_next;
+    tail_more_q <= tail_more_next;
   end
+
+  // A bank that requests a row in this cycle has one pending row fewer after it.
+  assign tail = &(tail_q | (tail_more_q & valid));
 
   // WRITE DATA ROWS
   // The write data are read for both candidates of a bank, and the foreground compare only
@@ -197,7 +210,7 @@ module coo_compact_port
   assign next_second = second;
   assign next_second_taken = pick_avoided & second_found;
 
-  assign done = pending == '0 && valid == '0;
+  assign remaining = pending;
   assign last = others == '0;
 
 endmodule

@@ -67,11 +67,18 @@ module coo_compactor
   logic commit_done_q;
   logic writing_q;
   logic pack_q;
-  logic [$clog2(ROWS)-1:0] pack_row_q;
-  logic [$clog2(ROWS)-1:0] last_write_row;
-  logic [$clog2(ROWS)-1:0] last_write_row_q;
+  logic pack_go_q;  // the row in pack_row_q may be packed
+  logic pack_step;
+  logic [ROW_W-1:0] pack_row_q;
+  logic [ROW_W-1:0] pack_row_next;
+  logic [ROW_W-1:0] reach_q;  // old rows above a new row that its segments can come from
+  logic [ROW_W:0] pack_need;
+  logic [COUNT_W-1:0] spare;  // non-live segments, plus 3 to round up to rows
+  logic [ROWS-1:0] rows_read;
+  logic [ROWS-1:0] read_prefix;  // this row and every row below it are read in every bank
+  logic [ROW_W-1:0] last_write_row;
+  logic [ROW_W-1:0] last_write_row_q;
   logic lock_ending_q;
-  logic commit_late_q;  // rows were packed before the CCOMMIT resolved
   logic [1:0] ending_age_q;
   logic lock_open_q;
 
@@ -103,7 +110,7 @@ module coo_compactor
   logic compact_ok;
   logic start_reads;
   logic finish;
-  logic start_pack;
+  logic start_write;
   logic send_commit;
 
   // Layout and set buffer
@@ -121,9 +128,10 @@ module coo_compactor
   logic [ROWS-1:0] packed_rows;
   logic [ROWS-1:0] write_ready;
   logic port_load;
-  logic port_done;
   logic port_last;
   logic port_near_end;
+  logic port_tail;
+  logic [BANKS-1:0][ROWS-1:0] port_remaining;
   logic [BANKS-1:0] port_valid;
   logic [BANKS-1:0][$clog2(ROWS)-1:0] port_row;
   logic [BANKS-1:0] port_force;
@@ -264,12 +272,14 @@ module coo_compactor
   // register). Its T4 makes no data access, so a last row that would meet the foreground there
   // needs no forced grant.
   assign send_commit = state == COMPACT && reads_held_q && !commit_sent_q;
-  assign start_pack = state == COMPACT && !writing_q && port_done && layout_done_q;
-  // Requests are never refused, so the lock ends in the cycle of the last row requests.
+  // The write pass is loaded in the cycle of the read pass's last row requests, and requests are
+  // never refused, so the lock ends in the cycle of the last row writes.
+  assign start_write = state == COMPACT && !writing_q && port_last && (port_valid & ~bg.grant) == '0
+      && layout_done_q;
   assign finish = state == COMPACT && writing_q && port_last && (port_valid & ~bg.grant) == '0
       && commit_done_q;
 
-  assign writing_next = rst_n && !finish && (start_pack || writing_q);
+  assign writing_next = rst_n && !finish && (start_write || writing_q);
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -282,8 +292,6 @@ module coo_compactor
       commit_done_q <= 1'b0;
       layout_done_q <= 1'b0;
       writing_q <= 1'b0;
-      pack_q <= 1'b0;
-      pack_row_q <= '0;
     end else begin
       done_q <= 1'b0;
 
@@ -364,15 +372,8 @@ module coo_compactor
             end
           end
 
-          if (start_pack) begin
-            writing_q  <= 1'b1;
-            pack_q     <= 1'b1;
-            pack_row_q <= '0;
-          end else if (pack_q) begin
-            pack_row_q <= pack_row_q + 1'b1;
-            if (&pack_row_q) begin
-              pack_q <= 1'b0;
-            end
+          if (start_write) begin
+            writing_q <= 1'b1;
           end
 
           if (finish) begin
@@ -382,7 +383,6 @@ module coo_compactor
             commit_sent_q <= 1'b0;
             commit_done_q <= 1'b0;
             writing_q <= 1'b0;
-            pack_q <= 1'b0;
           end
         end
 
@@ -492,13 +492,65 @@ module coo_compactor
       .moved    (moved)
   );
 
+  // PACK PACE
+  // Packed segments only move down, by at most the set's non-live segments, so new row r takes
+  // its segments from old rows r to r + reach. A row is packed once those rows have been requested
+  // in every bank. The flag is formed from the port's pending rows and registered, so a row is
+  // packed two cycles after its last source row was requested, and that row's data have been in
+  // the buffer for a cycle when the pack reads them.
+  assign spare = COUNT_W'(SEGS) - used + COUNT_W'(3);
+
+  always_ff @(posedge clk) begin
+    reach_q <= spare >= COUNT_W'(SEGS) ? ROW_W'(ROWS - 1) : ROW_W'(spare >> 2);
+  end
+
+  always_comb begin
+    logic below;
+    below = 1'b1;
+    for (int row = 0; row < ROWS; row++) begin
+      rows_read[row] = 1'b1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        rows_read[row] &= writing_q || !port_remaining[bank][row];
+      end
+      below &= rows_read[row];
+      read_prefix[row] = below;
+    end
+  end
+
+  assign pack_step = pack_q && pack_go_q;
+  assign pack_row_next = pack_row_q + ROW_W'(pack_step);
+  assign pack_need = {1'b0, pack_row_next} + {1'b0, reach_q};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || finish) begin
+      pack_q <= 1'b0;
+      pack_row_q <= '0;
+    end else if (start_reads) begin
+      pack_q <= 1'b1;
+      pack_row_q <= '0;
+    end else if (pack_step) begin
+      pack_q <= !(&pack_row_q);
+      pack_row_q <= pack_row_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || finish || start_reads) begin
+      pack_go_q <= 1'b0;
+    end else begin
+      pack_go_q <= state == COMPACT && layout_done_q
+          && read_prefix[pack_need[ROW_W] ? ROW_W'(ROWS - 1) : pack_need[ROW_W-1:0]];
+    end
+  end
+
   // LOCK ENDING
-  // The last row requests come at most four cycles after the highest written row is packed (P),
-  // one of them for a row avoided during packing, and reach the macros in their own cycle. An
-  // operation that passes T2 from P + 3 on therefore makes its data access after them. The front
-  // end is released at P - 1, so that its requests reach T2 at P + 3, and the tag pipeline stops
-  // replaying the set (lock_open) four cycles after that release. Nothing is released before the
-  // CCOMMIT has resolved, because the set's operations would then see the old layout.
+  // The held requests are released in the cycle after every bank has at most six rows left to
+  // write and the highest written row (P, its packing cycle) is packed within two cycles. Packing
+  // no longer pauses once the read pass is over, so the last row requests come by the later of
+  // six cycles on and P + 4. A released request reaches T2 four cycles after the release and makes
+  // its data access after them, and the tag pipeline stops replaying the set (lock_open) in that
+  // cycle. Nothing is released before the CCOMMIT has resolved, because the set's operations would
+  // then see the old layout.
   always_comb begin
     last_write_row = '0;
     for (int row = 0; row < ROWS; row++) begin
@@ -507,25 +559,19 @@ module coo_compactor
   end
 
   always_ff @(posedge clk) begin
-    if (start_pack) begin
+    if (start_write) begin
       last_write_row_q <= last_write_row;
     end
   end
 
-  // Rows packed before the CCOMMIT has resolved are written only after it, in a batch that can
-  // outlast that margin. The held requests are then released only when the lock ends.
   always_ff @(posedge clk) begin
     if (!rst_n || finish || !lock_q) begin
       lock_ending_q <= 1'b0;
       ending_age_q  <= '0;
       lock_open_q   <= 1'b0;
-      commit_late_q <= 1'b0;
     end else begin
-      if (pack_q && !commit_done_q) begin
-        commit_late_q <= 1'b1;
-      end
-      if (commit_done_q && !commit_late_q && writing_q
-          && (!pack_q || {1'b0, pack_row_q} + (ROW_W + 1)'(2) >= {1'b0, last_write_row_q})) begin
+      if (commit_done_q && writing_q && port_tail && (!pack_q
+          || (pack_go_q && {1'b0, pack_row_q} + (ROW_W + 1)'(2) >= {1'b0, last_write_row_q}))) begin
         lock_ending_q <= 1'b1;
       end
       if (lock_ending_q && ending_age_q != '1) begin
@@ -548,7 +594,7 @@ module coo_compactor
 
   assign read_rows = start_reads ? '1 : '0;
 
-  assign port_load = start_reads || start_pack;
+  assign port_load = start_reads || start_write;
 
   // Rows are written only after the CCOMMIT has resolved, because reads of the set ahead of it
   // still read the old rows.
@@ -556,13 +602,14 @@ module coo_compactor
 
   // Each bank is told when it has 8 rows left, two cycles before the CCOMMIT is due.
   coo_compact_port #(
-      .NEAR(8)
+      .NEAR(8),
+      .TAIL(6)
   ) u_port (
       .clk             (clk),
       .rst_n           (rst_n),
       .load            (port_load),
       .load_first      (start_reads),
-      .load_rows       (start_pack ? write_rows : read_rows),
+      .load_rows       (start_write ? write_rows : read_rows),
       .eligible        (writing_q ? write_ready : '1),
       .sub_base        (addr_set(held_op.addr) [SUB_W-1:0]),
       .fg_valid        (engine.next_valid),
@@ -579,8 +626,9 @@ module coo_compactor
       .next_pick       (port_next_pick),
       .next_second     (port_next_second),
       .next_second_taken(port_next_second_taken),
-      .done            (port_done),
+      .remaining       (port_remaining),
       .near_end        (port_near_end),
+      .tail            (port_tail),
       .last            (port_last)
   );
 
@@ -591,7 +639,7 @@ module coo_compactor
       .rvalid     (bg.rvalid),
       .rdata      (bg.rdata),
       .pack_clear (start_reads),
-      .pack       (pack_q),
+      .pack       (pack_step),
       .pack_row   (pack_row_q),
       .live       (entry_valid & ~entry_held),
       .old_start  (entry_start),
