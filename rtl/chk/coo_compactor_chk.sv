@@ -55,6 +55,10 @@ module coo_compactor_chk
     input logic      [  BANKS-1:0][    ROW_W-1:0] read_row,
     input logic      [  BANKS-1:0][ SEG_BITS-1:0] read_data,
     input logic      [   SEGS-1:0][ SEG_BITS-1:0] buf_segs,
+    input logic                                   pack_valid,
+    input logic      [  BANKS-1:0]                pack_move,
+    input logic      [  BANKS-1:0][SEG_IDX_W-1:0] pack_source,
+    input logic      [2**ROW_W-1:0]               packed_rows,
     input line_t                                  payload
 );
 
@@ -491,6 +495,35 @@ module coo_compactor_chk
   assert property (done && snapshot_valid |-> !data_lost)
   else $error("a packed segment does not hold the segment of its line's old run or the payload");
 
+  // PACKING DURING THE READ PASS
+  // Rows are packed while the read pass goes on. A packed segment must come from a segment that
+  // has already returned, and no read may return into a row that is packed.
+  localparam int unsigned BankW = $clog2(BANKS);
+
+  logic [SEGS-1:0] returned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pass_start) begin
+      returned <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (read_valid[bank]) begin
+          returned[{read_row[bank], BankW'(bank)}] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_pack_order
+    a_pack_source_read :
+    assert property (pack_valid && pack_move[bank] |-> returned[pack_source[bank]])
+    else $error("bank %0d packed from segment %0d before it was read", bank, pack_source[bank]);
+
+    a_read_before_pack :
+    assert property (read_valid[bank] |-> !packed_rows[read_row[bank]])
+    else $error("bank %0d row %0d read back after it was packed", bank, read_row[bank]);
+  end
+
 endmodule
 
 bind coo_compactor coo_compactor_chk u_compactor_chk (
@@ -542,5 +575,9 @@ bind coo_compactor coo_compactor_chk u_compactor_chk (
     .read_row        (u_buf.read_row_2),
     .read_data       (u_buf.rdata),
     .buf_segs        (u_buf.segs),
+    .pack_valid      (u_buf.pack_2),
+    .pack_move       (u_buf.move_2),
+    .pack_source     (u_buf.source_2),
+    .packed_rows     (u_buf.packed_rows),
     .payload         (held_op.data)
 );
