@@ -306,7 +306,9 @@ Compaction then runs as four overlapping steps:
 - ``coo_compact_buf`` packs the buffer in place, one row of four segments per cycle in ascending order, with the held operation's payload written into its run. This is safe because a packed segment never comes from below its new position.
 - Every segment whose contents change is written back, taking rows in any order as soon as they are packed. Segments that become free are not written.
 
-The engine raises ``lock_reads`` once the layout is known and every bank has 8 rows left to read, and sends the CCOMMIT two cycles later, with 6 rows left. Each bank reads a row per cycle until its last one, so the CCOMMIT's T4 then falls in the cycle of the read pass's last row requests (a cycle to load the engine's op register, four from T0 to T4 and one for the port's request register). The CCOMMIT makes no data access in T4, so a last row whose sub-array a stream of hits takes in every other cycle is read there without a forced grant. A pipeline stall that delays the CCOMMIT moves its T4 off that cycle, and the row is then forced as before. The write pass requests a packed row only after the CCOMMIT has resolved, which costs nothing while the CCOMMIT keeps that timing. The engine unlocks when the writes and the CCOMMIT are both done, pulses ``compaction_done`` and goes idle.
+Packing keeps pace with the read pass. A segment moves down by at most the set's non-live segments (64 − ``used``), so new row r takes its segments from old rows r to r + reach, where reach is (67 − ``used``) / 4 rounded down and at most 15. Row r is packed once every bank has requested those rows. The engine forms this from the port's pending rows into a registered flag, so a row is packed two cycles after its last source row was requested, and that row's data have been in the buffer for a cycle when the pack reads them. Row r is thus packed in cycle 5 + min(r + reach, 15) at the earliest, and every row can be packed from cycle 20 on. A set rewritten whole has at most 4 non-live segments and a reach of 1, so its rows are packed in cycles 6 to 21.
+
+The engine raises ``lock_reads`` once the layout is known and every bank has 8 rows left to read, and sends the CCOMMIT two cycles later, with 6 rows left. Each bank reads a row per cycle until its last one, so the CCOMMIT's T4 then falls in the cycle of the read pass's last row requests (a cycle to load the engine's op register, four from T0 to T4 and one for the port's request register). The CCOMMIT makes no data access in T4, so a last row whose sub-array a stream of hits takes in every other cycle is read there without a forced grant. A pipeline stall that delays the CCOMMIT moves its T4 off that cycle, and the row is then forced as before. The write pass is loaded in the cycle of the read pass's last row requests. It requests a packed row only after the CCOMMIT has resolved, so its first rows are written two cycles after the last rows are read. The engine unlocks when the writes and the CCOMMIT are both done, pulses ``compaction_done`` and goes idle.
 
 The layout module has a ``SEGS`` parameter (64 in the product, 8 for proofs) and is checked at 8 segments against the model in the unit testbench.
 
@@ -384,22 +386,24 @@ Cycles are counted from the first cycle of ``lock_valid``, four cycles after the
      - ``lock_valid`` asserted, second analysis of the set state (ANALYZE, MEASURE, CHOOSE)
    * - 3 to 18
      - row reads, one row per bank per cycle (layout ready in cycle 4)
+   * - 6 to 23
+     - packing, one row per cycle (row 0 written into the buffer in cycle 8, row 15 packed in cycle 21)
    * - 12
      - ``lock_reads``, the request table holds reads of the set
    * - 14
      - CCOMMIT granted in T0 (resolved in cycle 18, in the cycle of the read pass's last row requests)
-   * - 20 to 37
-     - packing, one row per cycle (row 0 written into the buffer in cycle 22, row 15 packed in cycle 35)
-   * - 23 to 38
+   * - 20 to 35
      - row writes, one row per bank per cycle
-   * - 34
+   * - 30
      - ``lock_ending``, the front end sends the set's held requests again
-   * - 38
+   * - 34
      - ``lock_open``, the tag pipeline no longer replays the set, and the first released request is in T2
-   * - 39
+   * - 36
      - ``lock_valid`` low and ``compaction_done`` pulse
 
-The engine leaves COMPACT in the cycle of its last row requests, because a request is never refused. The set's own operations are let in a few cycles before that (section Own set). With no foreground traffic the lock lasts 39 cycles when row 15 is written, and ``compactor::test_compact_quiet`` measured up to 38. Foreground traffic can lengthen it in one place only. During packing one row becomes eligible per cycle, and a bank whose only packed row is the avoided one writes nothing in that cycle. Its backlog then never exceeds two rows, so it ends the pass at most one cycle late. A write that passed T2 before the lock adds a second analysis (3 cycles) and its own time in the pipeline. The worst case without such a write is the sum below, measured at 40 cycles by ``compactor::test_compact_worst_traffic`` (``make test-compactor``), where every foreground access takes the sub-array of the row the engine needs most.
+The table is for a set rewritten whole with no foreground traffic. The engine leaves COMPACT in the cycle of its last row requests, because a request is never refused. The set's own operations are let in a few cycles before that (section Own set). The lock lasts 36 cycles when row 15 is written. The unit testbench delays the CCOMMIT's grant by up to 2 cycles, and ``make test-compactor`` (seed 1) measured up to 36 cycles in ``test_compact_quiet`` and 38 in ``test_compact_full``, with either simulator.
+
+Foreground traffic can lengthen the lock in two places. A bank whose next row in the read pass is avoided reads the row after it and leaves the avoided row to the end of its pass. The rows that are packed from it then wait for the end of the read pass and are packed from cycle 20 on. From there one row becomes eligible per cycle, and a bank whose only packed row is the avoided one writes nothing in that cycle. Its backlog never exceeds two rows, so it ends the pass at most one cycle late. A write that passed T2 before the lock adds a second analysis (3 cycles) and its own time in the pipeline. The worst case without such a write is the sum below. ``compactor::test_compact_worst_traffic``, where every foreground access takes the sub-array of the row the engine needs most, measured 39 cycles (``make test-compactor``, seed 1).
 
 .. list-table::
    :header-rows: 1
@@ -410,7 +414,7 @@ The engine leaves COMPACT in the cycle of its last row requests, because a reque
      - 3
    * - read pass, 16 rows per bank, last rows forced in the same cycle
      - 16
-   * - last read data, packing start and first packed row
+   * - last read data, packing start and first packed row, when a bank read row 0 last
      - 4
    * - write pass, 16 rows per bank
      - 16
@@ -449,19 +453,20 @@ In every lock test the limit is met (``make test-top_bounds``). The hits of ``te
 Own set
 ~~~~~~~
 
-The front end holds every write to a set from the cycle after the engine takes an operation of that set, and every read from ``lock_reads`` on. The pipeline replays the set's writes from the first cycle of ``lock_valid`` and its reads from the cycle after the CCOMMIT leaves T2. The held requests are sent again before the lock ends, timed from the packing of the highest row that the write pass changes (cycle P, 35 when row 15 is written):
+The front end holds every write to a set from the cycle after the engine takes an operation of that set, and every read from ``lock_reads`` on. The pipeline replays the set's writes from the first cycle of ``lock_valid`` and its reads from the cycle after the CCOMMIT leaves T2. The held requests are sent again before the lock ends, timed from what the write pass has left:
 
-- The last row requests come at most 4 cycles after P (3, and 1 more when a bank's only packed row was avoided), and the macros take them in their own cycle. An operation that passes T2 from P + 3 on therefore makes its data access after them.
-- The engine raises ``lock_ending`` in cycle P − 1, and the request table sends its held requests from that cycle, so that they reach T2 in cycle P + 3. The commit queue, whose operations reach T2 a cycle sooner, sends its held commits a cycle later.
-- If a row was packed before the CCOMMIT resolved, the rows packed by then are written together once it has, and the write pass can end later than P + 4. The engine then raises no ``lock_ending``, and the held requests are released when ``lock_valid`` falls, in the cycle after the last row requests.
+- The engine raises ``lock_ending`` in the cycle after one in which the CCOMMIT has resolved, every bank has at most six rows left to write, and the highest row that the write pass changes is packed or is packed within two cycles (cycle P). Packing does not pause once the read pass is over, so every row left is eligible from P + 2 on. The last row requests then come at most six cycles after that cycle, or by P + 4 if that is later, and the macros take them in their own cycle. Each bank's count is registered in the port.
+- The request table sends its held requests from ``lock_ending``, so that they reach T2 four cycles later and make their data access after the last row requests. The commit queue, whose operations reach T2 a cycle sooner, sends its held commits a cycle later.
 - The engine raises ``lock_open`` four cycles after ``lock_ending``. From then on the tag pipeline neither replays the set for the lock nor holds its allocations for the reservation, although ``lock_valid`` stays high until the cycle after the last row requests.
 - Nothing is released before the CCOMMIT has resolved, so every released operation sees the new layout.
 
 ``coo_compactor_chk`` asserts that no row request of the pass comes two or more cycles after ``lock_open``.
 
+In a set rewritten whole the release comes in cycle 30. When foreground traffic makes packing wait for the end of the read pass (section Lock timing), the highest row is packed by cycle 35 and every bank is down to six rows by cycle 33. With the CCOMMIT resolved in cycle 18 the release then comes in cycle 34 at the latest.
+
 After the release the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table still holds reads of the set. Each takes one pipeline slot. An operation into a resident super-block passes an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so the woken requests are not held behind the woken writes. An operation still waits in T1 behind an eviction, behind an allocation of its own line, or when it places a new super-block, for 2 cycles when it follows directly and 1 when one operation lies between, and every younger request of the set waits with it.
 
-The held requests re-enter at one per cycle while the stream goes on offering one per cycle, so the backlog does not shrink before the stream ends. Every operation that takes a slot without a request of its own (the COMMIT of a partial write, an INSTALL) therefore delays every younger request of the set by one cycle. A write waits, beyond the same request in a stream without the compaction, for the parts below. A read is held only from ``lock_reads`` (cycle 12), so a read whose handshake falls in that cycle reaches T2 in cycle P + 3 instead of cycle 16 and waits 22 cycles before the last two parts.
+The held requests re-enter at one per cycle while the stream goes on offering one per cycle, so the backlog does not shrink before the stream ends. Every operation that takes a slot without a request of its own (the COMMIT of a partial write, an INSTALL) therefore delays every younger request of the set by one cycle. A write waits, beyond the same request in a stream without the compaction, for the parts below. A read is held only from ``lock_reads`` (cycle 12), so a read whose handshake falls in that cycle reaches T2 in cycle 34 instead of cycle 16 and waits 18 cycles before the last two parts.
 
 .. list-table::
    :header-rows: 1
@@ -470,8 +475,8 @@ The held requests re-enter at one per cycle while the stream goes on offering on
      - Cycles
    * - engine takes the operation to ``lock_valid`` (the front end holds the set's writes from the first of these)
      - 3
-   * - ``lock_valid`` to the release of the held requests (P − 1 with row 15 packed in cycle 35)
-     - 34
+   * - ``lock_valid`` to the release of the held requests (row 15 written)
+     - 30
    * - release to T2, against handshake to T2 of a request that is not held (4 each)
      - 0
    * - reads of the set first after the release, for a commit
@@ -481,13 +486,13 @@ The held requests re-enter at one per cycle while the stream goes on offering on
    * - T1 waits of older woken operations behind an eviction or an allocation of their own line
      - 2 each
    * - Total for a write with no such operation ahead
-     - 37
+     - 33
    * - Total for a commit with seven such operations ahead
-     - 48
+     - 44
 
-Foreground traffic does not add to the sum, because the write lag falls within the margin between P + 3 and the last row requests. The sum stays within 48 cycles for a write behind at most eleven such operations, for a commit behind at most seven and for a read behind at most 26. A write behind twelve partial writes whose COMMITs enter after the release, or a commit behind eight, exceeds it, so the specification's limit is not met on paper for every mix of woken requests. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
+The sum stays within 48 cycles for a write behind at most fifteen such operations, for a commit behind at most eleven and for a read behind at most 30. Foreground traffic that makes packing wait for the end of the read pass adds up to 4 cycles, and the bounds then fall to eleven, seven and 26. A write behind twelve partial writes whose COMMITs enter after the release, or a commit behind eight, can therefore exceed it, so the specification's limit is not met on paper for every mix of woken requests. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit.
 
-The measured waits below are beyond the same stream without the compaction, at seed 1010 of ``make test-top_bounds`` and seed 606 of ``make test-top_review``, and the ``top_bounds`` figures are the same with either simulator.
+The measured waits below are beyond the same stream without the compaction, at seed 1010 of ``make test-top_bounds`` and seed 606 of ``make test-top_review``, with the default simulator.
 
 .. list-table::
    :header-rows: 1
@@ -495,13 +500,13 @@ The measured waits below are beyond the same stream without the compaction, at s
    * - Test
      - Worst wait
    * - ``test_lock_woken_requests_of_every_kind``, 52 requests of every kind on a set of 2-segment lines with holes of 2
-     - 35
+     - 32
    * - ``test_lock_woken_drawn_mix``, the same with the kind of each request drawn on its own
-     - 39
+     - 35
    * - ``test_lock_stream_with_own_set_in_flight``, a write held from the hand-off with hits at full rate on the set's sub-arrays
-     - 41
+     - 35
    * - ``test_review_lock_wait_woken_requests``, four growing partial writes committing one behind the other among the woken requests
-     - 46
+     - 42
 
 Register block
 --------------

@@ -320,7 +320,7 @@ The other unit suites each drive one unit with its checker bound.
      - Checks
    * - compactor
      - test_compact_quiet, test_compact_traffic, test_compact_full, test_compact_aimed, test_compact_worst_traffic, test_place_when_run_fits, test_evict_when_disabled, test_lock_check_fails, test_layout_small, test_handoff_rotation
-     - The engine on the data array controller, against a layout model. Random sets are compacted without traffic, beside traffic to sets that share their sub-arrays, full after compaction, with every foreground access on one row of the set, and with every foreground access on the row the engine needs most, where the lock must end within 40 cycles of its first cycle. A held operation that finds a run is placed without a lock, COMPACT_EN 0 evicts a line, a lock whose second analysis finds too few free segments goes back to eviction, the layout at 8 segments matches the model, and engine-busy sources are served in rotation
+     - The engine on the data array controller, against a layout model. Random sets are compacted without traffic, beside traffic to sets that share their sub-arrays, full after compaction, with every foreground access on one row of the set, and with every foreground access on the row the engine needs most, where the lock must end within 40 cycles of its first cycle. The held requests must never be released before the CCOMMIT resolves, and in quiet sets rewritten whole they must be released at most 12 cycles after it. A held operation that finds a run is placed without a lock, COMPACT_EN 0 evicts a line, a lock whose second analysis finds too few free segments goes back to eviction, the layout at 8 segments matches the model, and engine-busy sources are served in rotation
    * - compressor
      - every_class_back_to_back, compression_disabled, comp_en_per_line, random_three_requesters, request_taken_at_grant, reset_drops_lines_in_flight
      - The shared compressor and its arbiter against the reference model, with lines of every class, ``comp_en`` low and changing per line, random lines from all three requesters, and a reset in the middle of the pipeline
@@ -617,7 +617,7 @@ The pass proof takes the layout and the set buffer (``coo_compact_buf``, with it
 - ``a_pass_data``: every segment of a kept line's new run holds the segment of its old run at the same offset, and every segment of the held run holds the payload, as the row writes read it from the buffer, for any two rows of every bank and either choice between them;
 - ``a_pass_packed``: every row is marked packed.
 
-The wrapper runs one pass and then holds still, so the bounded run of depth 16, five cycles past the first check, covers every pass of such a set. A copy of the buffer that takes each source segment one place too high ends in a counterexample on ``a_pass_data`` at depth 12, and fails ``a_pass_data`` of ``coo_compactor_chk`` in compactor::test_compact_quiet. The proof covers the layout, the buffer and the pointer update. The row requests, the lock and the CCOMMIT's path through the tag pipeline are left to simulation.
+The wrapper runs one pass and then holds still, so the bounded run of depth 16, five cycles past the first check, covers every pass of such a set. A copy of the buffer that takes each source segment one place too high ends in a counterexample on ``a_pass_data`` at depth 12, and fails ``a_pass_data`` of ``coo_compactor_chk`` in compactor::test_compact_quiet. The proof covers the layout, the buffer and the pointer update. The row requests, the lock and the CCOMMIT's path through the tag pipeline are left to simulation. So is the packing of rows while the read pass goes on, which ``a_pack_source_read`` and ``a_read_before_pack`` of ``coo_compactor_chk`` check on every pass.
 
 ``make formal`` runs every proof under ``formal/`` and prints one line per proof with its result, method, depth, number of assertions and run time. It fails on any result other than PASS, on a proof whose model holds no assertion, on a missing tool or solver, and on a time-out (``FORMAL_TIMEOUT``, 900 s by default). Logs are written to ``build/formal/``. ``make ci`` runs it after ``make coverage``. The release run of the first five proofs took 5 min 16 s of wall time (the sum of their times) and 2 min 33 s of processor time.
 
