@@ -265,6 +265,8 @@ The capacity runs read their lines instead of writing them, and the run without 
      - A set holds 23 lines of 2 segments and 8 zero lines, written in order and then zeroed so that every free run has 2 segments. A full-line write grows a line with no free run beside it to 4 segments, which compacts the set, and 52 requests to the other lines of the set follow one per cycle from 8 cycles after its AW handshake: 21 single-beat and 21 two-beat reads, 5 full-line writes of 2-segment data and 5 two-beat writes that strobe 16 bytes and keep the line at 2 segments, with IDs 2 to 9. The same stream runs first on a set with the same contents whose growing write fits beside a hole. Each request's cycles from its address handshake to its last R beat or its B may exceed those in the stream without the compaction by at most 48. Sixteen trials draw the holes, lines, order and IDs from the seed, and only trials with exactly one compaction, read from CNT_COMPACTIONS, are compared
    * - test_lock_woken_drawn_mix
      - The sets and streams of test_lock_woken_requests_of_every_kind, except that each request is drawn on its own as a read with probability 0.8 and as a write otherwise, each half of one form and half of the other. The number of writes thus varies from trial to trial, and some trials wake more writes ahead of a read than the fixed mix holds. The same limit of 48 cycles applies over 32 trials
+   * - test_lock_woken_port_stream
+     - The set of test_lock_woken_requests_of_every_kind with holes at lines 1, 5, ..., 29 of set 297, grown at line 19, which compacts it. Eleven strobed and full-line writes are offered on AW in cycles 8 to 18 after the growing write's AW handshake, and 41 reads on AR in cycles 8 to 48, all to line 0 of super-blocks 1 to 7. The same stream then runs in the set 64 away, whose growing write to line 0 fits beside a hole. CNT_COMPACTIONS must advance by one and then by none, and each request may take at most 48 cycles more than its counterpart.
    * - test_lock_holed_set_shared_subarray
      - For row 15, 0 and 8 of three sets that each hold 23 lines of 2 segments and 8 zero lines with holes of 2, four empty neighbours whose rows share the row's sub-array take raw lines up to the sharing row. The last line of each is read by 16-byte hits offered one per cycle in turn for 96 cycles from 2 cycles after a full-line write that grows a line with no hole beside it, and hits to the set take the stream's place 18, 21, 24 and 27 cycles after the write. The same stream runs first in the set 64 away, which holds the same contents and maps its rows to the same sub-arrays, after a growing write with a hole above it that needs no compaction. Each hit to another set may take at most 2 cycles more than its counterpart there.
 

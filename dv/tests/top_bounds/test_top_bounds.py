@@ -483,18 +483,18 @@ def woken_stream(rng, keys, contents):
     return stream
 
 
-async def run_woken_stream(env, rng, lines, grow, stream):
-    """The growing write, then the stream one request per cycle from 8 cycles after its AW handshake.
+async def run_offered_stream(env, rng, lines, grow, stream, offsets):
+    """The growing write, then each request of the stream offered the given number of cycles after its AW
+    handshake, reads on AR and writes on AW.
 
-    Returns each request's cycles from its address handshake to its last R beat or its B, and the
-    compactions counted over the run.
+    Returns the growing write, the requests and the compactions counted over the run.
     """
     compactions = await env.reg_read("CNT_COMPACTIONS")
     first = env.cycle + 4
     write = env.write_line(grow, sized_line(rng, RAW_SIZE), identifier=1, delay=first - env.cycle)
     requests = []
-    for index, (kind, key, identifier, payload) in enumerate(stream):
-        delay = first + WOKEN_OFFSET + index - env.cycle
+    for offset, (kind, key, identifier, payload) in zip(offsets, stream):
+        delay = first + offset - env.cycle
         line = lines[key]
         if kind == "single-beat read":
             requests.append(env.read(line + payload, identifier, length=0, delay=delay))
@@ -509,6 +509,17 @@ async def run_woken_stream(env, rng, lines, grow, stream):
     if write.handshake_cycle != first:
         env.error(f"the growing write to {grow:#x} was accepted in cycle {write.handshake_cycle}, offered in {first}")
     counted = await env.reg_read("CNT_COMPACTIONS") - compactions
+    return write, requests, counted
+
+
+async def run_woken_stream(env, rng, lines, grow, stream):
+    """The growing write, then the stream one request per cycle from 8 cycles after its AW handshake.
+
+    Returns each request's cycles from its address handshake to its last R beat or its B, and the
+    compactions counted over the run.
+    """
+    offsets = [WOKEN_OFFSET + index for index in range(len(stream))]
+    _, requests, counted = await run_offered_stream(env, rng, lines, grow, stream, offsets)
     return [request.done_cycle - request.handshake_cycle for request in requests], counted
 
 
@@ -744,4 +755,148 @@ async def test_lock_holed_set_shared_subarray(dut):
     await env.read_back(touched)
     for problem in problems:
         env.error(problem)
+    await finish(env)
+
+
+# WOKEN REQUESTS ON BOTH ADDRESS CHANNELS
+PORT_SET = 297
+PORT_COMPACTING_RUN = 19  # line 3 of super-block 4, live runs on both sides
+PORT_FITTING_RUN = 0  # a hole above it
+PORT_HOLES = tuple(range(1, HOLED_LINES - 1, 4))  # line 1 of every super-block
+PORT_WRITES = (  # (cycle of the AW, kind, ID, run)
+    (8, "partial write", 4, 8), (9, "partial write", 6, 8), (10, "partial write", 8, 24),
+    (11, "partial write", 4, 20), (12, "full-line write", 3, 12), (13, "full-line write", 5, 16),
+    (14, "partial write", 6, 16), (15, "full-line write", 3, 20), (16, "partial write", 6, 20),
+    (17, "partial write", 9, 28), (18, "partial write", 9, 28),
+)
+PORT_FIRST_READ = 8
+PORT_READS = (  # ID/run of the AR in each cycle from PORT_FIRST_READ, b for two beats
+    "4/16b 9/12 4/28 3/8b 4/4 7/12 5/24 2/12 3/12b 2/12 6/12 7/4b 7/24 3/24b 6/28 7/28 3/12b 7/8 7/24b 4/16b"
+    " 5/28b 6/16b 2/16 6/4 4/4 6/4 2/12b 9/12b 6/4b 3/12b 6/8 4/4b 7/24 4/28b 7/16b 3/20b 2/12b 4/12b 8/20b"
+    " 7/12b 7/8b"
+)
+PORT_KIND_LABELS = {"single-beat read": "AR 1 beat", "two-beat read": "AR 2 beats", "full-line write": "AW full",
+                    "partial write": "AW strobed"}
+
+
+def port_stream(rng, contents):
+    """Offsets and (kind, key, ID, payload) of the 11 writes and 41 reads, in the order they are offered.
+
+    The data of each write is worked out from the contents its line holds at its AW handshake.
+    """
+    contents = dict(contents)
+    entries = []
+    for cycle, kind, identifier, key in PORT_WRITES:
+        if kind == "full-line write":
+            payload = sized_line(rng, 2)
+            contents[key] = payload
+        else:
+            payload, contents[key] = two_segment_partial(rng, contents[key])
+        entries.append((cycle, 1, (kind, key, identifier, payload)))
+
+    for index, text in enumerate(PORT_READS.split()):
+        identifier, run = text.split("/")
+        if run.endswith("b"):
+            kind, key, payload = "two-beat read", int(run[:-1]), None
+        else:
+            kind, key, payload = "single-beat read", int(run), 32 * rng.randrange(2)
+        entries.append((PORT_FIRST_READ + index, 0, (kind, key, int(identifier), payload)))
+
+    entries.sort(key=lambda entry: entry[:2])
+    return [cycle for cycle, _, _ in entries], [entry for _, _, entry in entries]
+
+
+def watch_r_beats(env):
+    """Cycles of every upstream R beat taken from now on."""
+    cycles = []
+    read_beat = env.scoreboard.read_beat
+
+    def counted(rid, data, resp, last, cycle, valid_cycle):
+        cycles.append(cycle)
+        return read_beat(rid, data, resp, last, cycle, valid_cycle)
+
+    env.scoreboard.read_beat = counted
+    return cycles
+
+
+def longest_busy(cycles):
+    """(first, last) of the longest run of consecutive cycles."""
+    best = None
+    start = None
+    for previous, cycle in zip([None] + cycles, cycles):
+        if previous is None or cycle != previous + 1:
+            start = cycle
+        if best is None or cycle - start > best[1] - best[0]:
+            best = (start, cycle)
+    return best
+
+
+@cocotb.test()
+async def test_lock_woken_port_stream(dut):
+    """Requests woken by one compaction, offered on AR and AW in the same cycles.
+
+    Set 297 holds lines 0 to 3 of super-blocks 0 to 7, all but line 3 of super-block 7, each written whole
+    with 2-segment data in order, so line i holds segments 2i and 2i+1. Lines 1, 5, ..., 29 are then zeroed. A full-line
+    write of raw data to line 19, which has no hole beside it, compacts the set. From 8 cycles after its AW
+    handshake, 11 writes are offered on AW in cycles 8 to 18 and 41 reads on AR in cycles 8 to 48, all to line 0
+    of super-blocks 1 to 7 with IDs 2 to 9, as listed in PORT_WRITES and PORT_READS. The same stream then runs
+    in the set 64 away, which holds the same contents and maps its rows to the same sub-arrays, after a
+    growing write to line 0, which grows into the hole above it. CNT_COMPACTIONS must advance by exactly one
+    in the first run and not at all in the second. Each request's cycles from its address handshake to its
+    last R beat or its B may exceed those of its counterpart by at most 48.
+    """
+    env, rng = await start(dut, watchdog=4000)
+    fitting_set = PORT_SET + ALIAS_DISTANCE
+    contents_seed = rng.getrandbits(32)
+    compacting = await holed_set(env, contents_seed, PORT_SET, 0x200, PORT_HOLES)
+    fitting = await holed_set(env, contents_seed, fitting_set, 0x200, PORT_HOLES)
+    if compacting.layout.store(compacting.lines[PORT_COMPACTING_RUN], RAW_SIZE) != "compact":
+        raise AssertionError(f"growing run {PORT_COMPACTING_RUN} of set {PORT_SET} does not compact it")
+    if fitting.layout.store(fitting.lines[PORT_FITTING_RUN], RAW_SIZE, own_free=True) != "fit":
+        raise AssertionError(f"growing run {PORT_FITTING_RUN} of set {fitting_set} does not fit in place")
+    contents = {key: env.model.line(compacting.lines[key]) for key in range(HOLED_LINES)}
+    offsets, stream = port_stream(rng, contents)
+    beats = watch_r_beats(env)
+
+    runs = []
+    for lines, grow in ((compacting.lines, compacting.lines[PORT_COMPACTING_RUN]),
+                        (fitting.lines, fitting.lines[PORT_FITTING_RUN])):
+        opened = len(beats)
+        write, requests, counted = await run_offered_stream(env, rng, lines, grow, stream, offsets)
+        zero = write.handshake_cycle
+        busy = longest_busy([cycle - zero for cycle in beats[opened:]])
+        runs.append((zero, requests, counted, busy))
+    (zero, loaded, compacting_count, busy), (reference_zero, reference, fitting_count, reference_busy) = runs
+    if compacting_count != 1 or fitting_count != 0:
+        env.error(f"CNT_COMPACTIONS advanced by {compacting_count} with the growing write to set {PORT_SET} and by"
+                  f" {fitting_count} with the one to set {fitting_set}, expected 1 and 0")
+
+    # PER-REQUEST TABLE
+    added = [(with_compaction.done_cycle - with_compaction.handshake_cycle)
+             - (without.done_cycle - without.handshake_cycle) for with_compaction, without in zip(loaded, reference)]
+    rows = ["  #  kind        ID  run  offered  handshake/done with  handshake/done without  added"]
+    late_handshakes = 0
+    for index, ((kind, key, identifier, _), offset) in enumerate(zip(stream, offsets)):
+        with_compaction, without = loaded[index], reference[index]
+        shakes = (with_compaction.handshake_cycle - zero, without.handshake_cycle - reference_zero)
+        late_handshakes += sum(shake != offset for shake in shakes)
+        rows.append(f"{index:3d}  {PORT_KIND_LABELS[kind]:<10}  {identifier:2d}  {key:3d}  {offset:7d}"
+                    f"  {shakes[0]:9d}/{with_compaction.done_cycle - zero:<9d}"
+                    f"  {shakes[1]:11d}/{without.done_cycle - reference_zero:<10d}  {added[index]:5d}")
+    env.log.info("requests of set %d against set %d, cycles from the growing write's AW handshake:\n%s", PORT_SET,
+                 fitting_set, "\n".join(rows))
+    env.log.info("longest run of R beats in consecutive cycles: %d to %d with the compaction, %d to %d without",
+                 *busy, *reference_busy)
+    if late_handshakes:
+        env.log.warning("%d address handshakes fell later than offered, so the stream differs from the one listed",
+                        late_handshakes)
+
+    worst = max(range(len(stream)), key=lambda index: added[index])
+    kind, key, identifier, _ = stream[worst]
+    env.result("lock_woken_port_added", added[worst], "cycles")
+    if added[worst] > OWN_SET_WAIT_LIMIT:
+        env.error(f"limit missed: own-set wait {added[worst]} cycles beyond the stream without the compaction"
+                  f" ({kind} of run {key} with ID {identifier} offered in cycle {offsets[worst]}, limit"
+                  f" {OWN_SET_WAIT_LIMIT})")
+    await env.read_back(compacting.lines + fitting.lines)
     await finish(env)
