@@ -366,6 +366,7 @@ ifeq ($(SUITE_DIR),)
 $(error no suite named $(SUITE) under $(SUITE_ROOTS); suites: $(SUITES))
 endif
 SUITE_FILELISTS :=
+SUITE_DEFINES :=
 SUITE_SOURCES :=
 SUITE_PYTHONPATH :=
 SUITE_SEED := 1
@@ -406,8 +407,9 @@ suite-run:
 		|| { echo "$(SUITE): SUITE_TOPLEVEL and SUITE_TEST_MODULES must be set in $(SUITE_DIR)/suite.mk"; exit 1; }
 	@command -v cocotb-config > /dev/null || { echo "$(SUITE): cocotb not found, run make venv"; exit 1; }
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
+	@for define in $(SUITE_DEFINES); do echo "+define+$$define"; done > $(RUN_DIR)/sources.f
 	@for list in $(SUITE_FILELISTS); do test -f $$list || { echo "$(SUITE): missing $$list" >&2; exit 1; }; \
-		$(call absolute_list,$$list); done > $(RUN_DIR)/sources.f
+		$(call absolute_list,$$list); done >> $(RUN_DIR)/sources.f
 	@for source in $(SUITE_SOURCES); do test -f $$source || { echo "$(SUITE): missing $$source$(if $(filter gl_%,$(SUITE)), (run make pnr-synth$(if $(filter gl_mcc_%,$(SUITE)), BLOCK=mcc) first))" >&2; exit 1; }; \
 		echo $(CURDIR)/$$source; done >> $(RUN_DIR)/sources.f
 	@for model in $(SUITE_CELL_MODELS); do test -f $$model || { echo "$(SUITE): missing $$model" >&2; exit 1; }; \

@@ -18,9 +18,10 @@ from coo_model.axi import BEAT_BYTES, LINE_BYTES, Burst, beat_halves, lane_strob
 from coo_model.registers import MAINT_BUSY, OFFSET, access_error, maint_command
 
 import cover_points
+from traffic import SETS
 
 CLOCK_PS = 1876
-INIT_CYCLES = 1024
+INIT_CYCLES = SETS  # the initialization walk takes one cycle per set
 ERROR_BASE = 1 << 39  # fills and write-backs from here up get SLVERR
 WRITEBACK_ERROR_BASE = 1 << 38  # write-backs from here up get SLVERR, fills below ERROR_BASE do not
 DECERR_FLAG = 1 << 37  # a failing fill or write-back with this address bit set gets DECERR instead

@@ -1,10 +1,14 @@
 """Addresses, line contents and random traffic for the top-level tests."""
 
+import os
+
 from coo_model.axi import FULL_BEAT_SIZE, INCR, WRAP, Burst, lane_strobes
 
+# A suite built at reduced size exports the define's value, COO_SET_W.
+SET_W = int(os.environ.get("COO_SET_W", 10))
 SET_SHIFT = 8
-TAG_SHIFT = 18
-SETS = 1024
+TAG_SHIFT = SET_SHIFT + SET_W
+SETS = 1 << SET_W
 LINES_PER_SBLOCK = 4
 ERROR_BASE = 1 << 39  # the downstream memory answers SLVERR from here up
 WRITEBACK_ERROR_BASE = 1 << 38  # write-backs from here up get SLVERR, fills only from ERROR_BASE up
