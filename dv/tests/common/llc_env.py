@@ -540,6 +540,7 @@ class LlcEnv(EnvBase):
         # The memory model answers one burst at a time, so a mark set by a beat belongs to the next response.
         read_marks, write_marks = [], []
         self.memory_latency = {"r": None, "b": None}
+        self.reads_in_order = False
         self._late = {"r": [], "b": []}
         self._late_send = {}
         self._late_sender = None
@@ -682,11 +683,12 @@ class LlcEnv(EnvBase):
             else:
                 sources[channel].set_pause_generator(pauses(self.rng, probability, longest))
 
-    def set_memory_latency(self, read=None, write=None):
+    def set_memory_latency(self, read=None, write=None, reads_in_order=False):
         """Answer each fill 'read' = (first, last) cycles after its AR and each write-back 'write' cycles
         after its last W beat, drawn per burst, so that bursts may complete out of order. None answers
-        as soon as the memory model can."""
+        as soon as the memory model can. With reads_in_order, no fill is answered before an older one."""
         self.memory_latency = {"r": read, "b": write}
+        self.reads_in_order = reads_in_order
 
     def _delay_responses(self, channel, kind):
         # Installed before the DECERR wrapper, so that a response takes its code when the memory model
@@ -705,7 +707,10 @@ class LlcEnv(EnvBase):
                 burst[2].append(transaction)
             else:
                 first, last = latency or (0, 0)
-                burst = [self.cycle + self.rng.randint(first, last), next(self._late_order), [transaction], False]
+                due = self.cycle + self.rng.randint(first, last)
+                if kind == "r" and self.reads_in_order and late:
+                    due = max(due, late[-1][0])
+                burst = [due, next(self._late_order), [transaction], False]
                 late.append(burst)
             burst[3] = kind == "b" or bool(transaction.rlast)
             if self._late_sender is None:
