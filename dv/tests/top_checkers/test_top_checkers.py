@@ -3,12 +3,14 @@
 import random
 
 import cocotb
+from cocotb.triggers import Event
 
 import cover_points
+from coo_model.axi import FULL_BEAT_SIZE, INCR
 from coo_model.compression import RAW_SIZE
 from llc_env import LlcEnv
 from set_layout import FragmentedSet, sized_line
-from traffic import SETS, address, write_stream
+from traffic import SETS, address, mixed_line, random_write_beats, sblock_lines, write_stream
 
 
 async def checked_stream(dut, name, seed, sets, requests, read_share=0.0, read=(1, 5), write=(1, 5), watchdog=4000):
@@ -132,6 +134,107 @@ async def test_retry_outside_turn_released_installs(dut):
             env.error(f"trial {trial}: CNT_COMPACTIONS advanced by {counted}, the layouts need {len(fills) + 2}")
         touched += lines
 
+    await env.read_back(touched)
+    await env.drain()
+    env.check()
+    cover_points.export()
+
+
+# TWO BUSY SETS WITH MAINTENANCE
+BUSY_SBLOCKS = 11
+BUSY_PAIRS = 4  # independent streams of two sets each, run side by side
+BUSY_REQUESTS = 3000  # per stream
+BUSY_READ_SHARE = 0.3
+BUSY_FULL_SHARE = 0.45
+BUSY_REGISTER_SHARE = 0.01
+BUSY_OUTSTANDING = 64  # over all streams
+BUSY_FILL_LATENCY = (20, 60)
+COUNTERS = ("CNT_LINES", "CNT_SEGS", "CNT_COMPACTIONS", "CNT_COMPACT_STALL")
+
+
+class RegisterTraffic:
+    """Clean and flush commands and counter reads, issued one at a time in the order they were drawn."""
+
+    def __init__(self, env):
+        self.env = env
+        self.queue = []
+        self.commands = 0
+        self.reads = 0
+        self.idle = True
+
+    async def run(self, stop):
+        while not stop.is_set() or self.queue:
+            if not self.queue:
+                await self.env.cycles(1)
+                continue
+            self.idle = False
+            action = self.queue.pop(0)
+            if action[0] == "maint":
+                _, set_index, way, flush = action
+                await self.env.maint(set_index, way, flush, limit=30000)
+                self.commands += 1
+            else:
+                await self.env.reg_read(action[1])
+                self.reads += 1
+            self.idle = True
+
+
+async def busy_sets_stream(env, rng, registers, sets, requests):
+    lines = [line for set_index in sets for tag in range(0x400, 0x400 + BUSY_SBLOCKS)
+             for line in sblock_lines(tag, set_index)]
+    for line in lines:
+        env.preload(line, mixed_line(rng))
+
+    issued = []
+    for _ in range(requests):
+        while len(env.upstream.pending) >= BUSY_OUTSTANDING:
+            await env.cycles(1)
+        if rng.random() < BUSY_REGISTER_SHARE:
+            if rng.random() < 0.5:
+                registers.queue.append(("maint", rng.choice(sets), rng.randrange(8), rng.random() < 0.5))
+            else:
+                registers.queue.append(("read", rng.choice(COUNTERS)))
+            continue
+        line = rng.choice(lines)
+        identifier = rng.randrange(256)
+        if rng.random() < BUSY_READ_SHARE:
+            issued.append(env.read(line, identifier))
+        elif rng.random() < BUSY_FULL_SHARE:
+            issued.append(env.write_line(line, mixed_line(rng), identifier))
+        else:
+            beats = random_write_beats(rng, (line, 1, FULL_BEAT_SIZE, INCR), density=0.5)
+            issued.append(env.write(line, beats, identifier))
+    await env.wait(issued)
+    return lines
+
+
+@cocotb.test()
+async def test_layout_checks_two_busy_sets(dut):
+    """Random reads, full-line and strobed writes with 256 IDs on two sets of 11 super-blocks each, with
+    clean and flush commands and counter reads drawn among them, and fills answered in order 20 to 60
+    cycles after their AR. Several such streams run side by side on sets of their own, and every line is
+    read back at the end."""
+    env = await LlcEnv.create(dut, watchdog=8000)
+    rng = random.Random(env.rng.random())
+    registers = RegisterTraffic(env)
+    stop = Event()
+    worker = cocotb.start_soon(registers.run(stop))
+    env.set_memory_latency(read=BUSY_FILL_LATENCY, reads_in_order=True)
+
+    sets = rng.sample(range(SETS), 2 * BUSY_PAIRS)
+    pairs = [sets[2 * index:2 * index + 2] for index in range(BUSY_PAIRS)]
+    env.log.info("streams on sets %s", pairs)
+    streams = [cocotb.start_soon(busy_sets_stream(env, random.Random(rng.random()), registers, pair, BUSY_REQUESTS))
+               for pair in pairs]
+    touched = []
+    for stream in streams:
+        touched += await stream
+    stop.set()
+    await worker
+    env.set_memory_latency()
+
+    env.log.info("%d clean and flush commands and %d counter reads", registers.commands, registers.reads)
+    env.result("two_busy_sets_compactions", await env.reg_read("CNT_COMPACTIONS"), "compactions")
     await env.read_back(touched)
     await env.drain()
     env.check()
