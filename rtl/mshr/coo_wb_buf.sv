@@ -32,7 +32,12 @@ module coo_wb_buf
     end
   end
 
-  assign pipe.free_valid = ~&valid_q;
+  // The flag is registered from the entries of the next cycle, because T4's wait for an entry
+  // selects the next foreground access, which the compaction engine steers its rows around.
+  logic [WB_SLOTS-1:0] valid_next;
+  logic                free_valid_q;
+
+  assign pipe.free_valid = free_valid_q;
 
   // ALLOCATION AND B
   logic [WB_SLOTS-1:0] alloc_sel;
@@ -172,6 +177,16 @@ module coo_wb_buf
   );
 
   // ENTRY UPDATE
+  assign valid_next = (valid_q | alloc_sel) & ~b_sel;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b1;
+    end else begin
+      free_valid_q <= ~&valid_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q  <= '0;
