@@ -85,6 +85,9 @@ module coo_tag_pipe
   logic       [   POOL_IDS-1:0] pool_waiters;
   logic                         pool_turn_expire;
   retire_t                      t3_retire;
+  logic                         t3_first_valid;
+  logic       [  SEG_IDX_W-1:0] t3_first_start;
+  logic       [     SIZE_W-1:0] t3_first_size;
   set_state_t                   t3_state_out;
   free_map_t                    t3_run;  // run the placement takes
   logic                         t3_stale;
@@ -378,7 +381,10 @@ module coo_tag_pipe
       .pool_refuse(pool_refuse),
       .retire     (t3_retire),
       .run        (t3_run),
-      .state_out  (t3_state_out)
+      .state_out  (t3_state_out),
+      .first_valid(t3_first_valid),
+      .first_start(t3_first_start),
+      .first_size (t3_first_size)
   );
 
   // ROW AHEAD
@@ -561,14 +567,10 @@ module coo_tag_pipe
         engine.next_size  = t4_ret.victim_size[first_victim(victims_left)];
       end
     end else begin
-      engine.next_valid = t3_valid && (t3_retire.victims != '0 || t3_retire.access);
+      engine.next_valid = t3_valid && t3_first_valid;
       engine.next_sub_base = addr_set(t3_op.addr) [$clog2(SUBARRAYS)-1:0];
-      engine.next_start = t3_retire.access_req.start;
-      engine.next_size = t3_retire.access_req.size;
-      if (t3_retire.victims != '0) begin
-        engine.next_start = t3_retire.victim_start[first_victim(t3_retire.victims)];
-        engine.next_size  = t3_retire.victim_size[first_victim(t3_retire.victims)];
-      end
+      engine.next_start = t3_first_start;
+      engine.next_size = t3_first_size;
     end
   end
 

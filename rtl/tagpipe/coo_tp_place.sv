@@ -13,7 +13,11 @@ module coo_tp_place
     input  logic       pool_refuse,  // the op's pool need is refused in this cycle
     output retire_t    retire,
     output free_map_t  run,          // run taken from the free map
-    output set_state_t state_out
+    output set_state_t state_out,
+    // First data access of the op, victims first
+    output logic                 first_valid,
+    output logic [SEG_IDX_W-1:0] first_start,
+    output logic [   SIZE_W-1:0] first_size
 );
 
   localparam int unsigned CommitFreeLsb = 192;
@@ -82,6 +86,39 @@ module coo_tp_place
       victims[plan.evict_idx] = target_lines[plan.evict_idx].dirty;
     end
   end
+
+  // FIRST ACCESS
+  // The first victim is found in every way and the op's way is selected last, because the way
+  // comes late from T2. A missing run or a pool refusal clears only the valid, which keeps the
+  // fit's outcome and the pool check off the select between a victim and the own access.
+  logic [WAYS-1:0]                way_dirty;
+  logic [WAYS-1:0][SEG_IDX_W-1:0] way_start;
+  logic [WAYS-1:0][   SIZE_W-1:0] way_size;
+  logic                           own_access;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      line_state_t [SB_LINES-1:0] lines;
+      logic        [ VICTIMS-1:0] dirty;
+      lines = state.tags[way].lines;
+      dirty = '0;
+      if (plan.evict_sblock || plan.clean) begin
+        for (int sub = 0; sub < SB_LINES; sub++) begin
+          dirty[sub] = lines[sub].valid && lines[sub].dirty;
+        end
+      end else if (plan.evict_line) begin
+        dirty[plan.evict_idx] = lines[plan.evict_idx].dirty;
+      end
+      way_dirty[way] = dirty != '0;
+      way_start[way] = lines[first_victim(dirty)].start;
+      way_size[way]  = lines[first_victim(dirty)].size;
+    end
+  end
+
+  assign own_access = plan.pass || plan.read_dst != DST_NONE || (plan.place && op.size != '0);
+  assign first_valid = !no_run && !pool_refuse && (way_dirty[plan.way] || own_access);
+  assign first_start = way_dirty[plan.way] ? way_start[plan.way] : retire.access_req.start;
+  assign first_size = way_dirty[plan.way] ? way_size[plan.way] : retire.access_req.size;
 
   // FIRST FIT
   assign fit_free = state.free | (plan.place ? plan.place_runs : '0);
