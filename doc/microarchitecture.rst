@@ -313,7 +313,7 @@ The layout module has a ``SEGS`` parameter (64 in the product, 8 for proofs) and
 Background port
 ~~~~~~~~~~~~~~~
 
-The background port yields to the foreground port, but the engine steers its row requests so that the foreground never refuses one. The tag pipeline gives the engine the access that T4 will present in the next cycle (``next_valid``, ``next_sub_base``, ``next_start`` and ``next_size`` on ``coo_engine_if``). That is the current T4 access while T4 waits for a write-back entry, the next victim or the own access once a victim read completes, and the first access of T3 otherwise. It is formed as if the current cycle had no stall, which is always true when it matters, because a stall comes only from a forced row and a forced row ends its pass.
+The background port yields to the foreground port, but the engine steers its row requests so that the foreground never refuses one. The tag pipeline gives the engine the access that T4 will present in the next cycle (``next_valid``, ``next_sub_base``, ``next_start`` and ``next_size`` on ``coo_engine_if``). That is the current T4 access while T4 waits for a write-back entry, the next victim or the own access once a victim read completes, and the first access of T3 otherwise. Its start and size are defined only while ``next_valid`` is set, and an operation that T3 refuses for the pool or for want of a run clears only ``next_valid``. It is formed as if the current cycle had no stall, which is always true when it matters, because a stall comes only from a forced row and a forced row ends its pass.
 
 A foreground access takes at most one sub-array per bank, so the engine has at most one row per bank to avoid. Each bank picks its next two candidate rows in rotating order (pending rows, and during writes only packed ones), starting after the row it requested last, and takes the second when the first is the avoided row. A bank whose only candidate is avoided requests nothing in that cycle. At the start of the read pass row 1 is requested in place of an avoided row 0. The announced access arrives late in the cycle, so the candidates' sub-arrays are formed from registers and the set buffer reads the write data of both candidates. The compare with the access then only chooses between two words.
 

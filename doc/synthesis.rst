@@ -67,7 +67,16 @@ The clock is met in the report, and ``make synth`` passes. After the port clock 
 
 With 16 R slots in the front end, the engine turn wait of every source and the early release of a compacting set's held requests, ``make synth SYNTH_THREADS=2`` gave +47.7 ps in the report, 516,631 cells, 71,457 registers and a period of 1,547 ps by the layout estimate. The worst report paths run from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), whose select now spans 16 slots, and into the background write data of a bank. The layout estimate puts its latest path from the T3 operation of the tag pipeline (``u_tag_pipe.t3_op``) into the data controller's stall register (``u_data_ctrl.stall_q``).
 
-On the current RTL, with the compaction lock taken without a pipeline operation and operations passing placements of their set in the tag pipeline, ``make synth SYNTH_THREADS=3`` fails with −133.4 ps in the report (total negative slack −17,157 ps), 519,144 cells, 71,589 registers and a period of 1,556 ps by the layout estimate. The 20 worst report paths run from the write-back buffer's free count (``u_wb_buf.free_count_q``) into the background write data of a bank (``u_data_ctrl.g_bank[2].u_bank.bg_wdata_q``), across the tag pipeline's announcement of the next foreground access and the compaction engine's steering. The layout estimate puts its latest path from the engine's ``commit_done_q`` into a sub-array enable register of a bank (``sub_en_q``). The passing first put a select of the row ahead in front of the first fit in T3, and with it the report gave −198.0 ps (516,087 cells), on the path from the T3 operation through the first fit into the same write data. Choosing the row ahead as the operation enters T3 gave −73.2 ps (516,737 cells), and giving the first fit its own free map register took the fit off every reported path at −133.4 ps. The two changes keep every cycle of the tag pipeline. Builds of unchanged logic differ by up to 100 ps, so the two last figures do not rank the changes. The miss is listed in the README. The tag pipeline and the compaction engine each meet their port budgets in their unit layouts, and the failing path crosses three units, which only the whole-slice synthesis times whole.
+On the current RTL, with the compaction lock taken without a pipeline operation and operations passing placements of their set in the tag pipeline, ``make synth SYNTH_THREADS=3`` gives +114.2 ps in the report with no negative slack, 517,796 cells, 71,592 registers and a period of 1,528 ps by the layout estimate. The worst report path runs from the compaction port's row register (``u_compactor.u_port.row``) through its candidate search into the background write data of a bank (``u_data_ctrl.g_bank[2].u_bank.bg_wdata_q``). The front end follows at +118.9 ps, from the request table's state (``u_frontend.u_table.state``) into the line block of ``coo_fe_deps``. The layout estimate puts its latest path from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) into a sub-array enable register of a bank (``sub_en_q``).
+
+The announced foreground access crosses the tag pipeline, the compaction engine and the data controller, so only the whole-slice synthesis times it whole. We keep it short in four places:
+
+* The write-back buffer registers its free-entry flag from the entries of the next cycle, so T4's wait for an entry starts at a register.
+* In T3 the first victim is found in every way, and the op's way, which comes late from T2, selects one last.
+* A missing run or a refusal of the eviction pool clears only the valid of the announced access. The pool check, which reads the write-back buffer's free count, and the outcome of the first fit therefore do not choose between a victim and the own access.
+* The first fit has its own free map register, and the row ahead of a passing op is chosen as the op enters T3.
+
+Builds of unchanged logic differ by up to 100 ps.
 
 Synthesis runs at high effort with the speed goal, which also builds at the default effort and keeps the better netlist. At the default effort the RTL before its last change (which only narrows the pool claims of the tag pipeline) gave −208.1 ps in the report, on the T2 decision of the tag pipeline into ``t3_plan``, and results of unchanged logic moved by up to 100 ps from build to build. The rows of the next section were timed at the default effort, each on the RTL of its own change, so they show where each unit stood before the effort change. The tool notes in ``tools/README.rst`` give the run time.
 

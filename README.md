@@ -98,8 +98,8 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with hits every cycle sweeping the set's sub-arrays or holding one shared sub-array, on a packed set and on a set with holes of 2, and 2 cycles when requests to the compacting set are in flight at the hand-off as well. The sum of parts exceeds the limit for some patterns (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | −133.4 ps in the report, at high effort, with the port clock of the unit layouts, on a path that crosses the tag pipeline, the compaction engine and the data controller (a known issue) | `make synth` |
-| Cells, full size | none | 519,144 with 256 + 80 + 84 macros, 71,589 registers | `make synth` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +114.2 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
+| Cells, full size | none | 517,796 with 256 + 80 + 84 macros, 71,592 registers | `make synth` |
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 9 of the 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, front end, compaction engine (+5.9 ps setup at WC, +5.6 ps hold at BC) and tag pipeline (at 512 sets, with via blockages at its macro pin edges). Neither run of the data controller finished | `make pnr` (`make pnr-unit-<unit>`) |
 | Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for every unit but the data controller, which has no routed netlist. The decompressor, compressor, AXI master and write-back buffer keep layouts made before the R slot change, proved equal to the current RTL | `make pnr` (`make pnr-eq-<unit>`) |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 520,842 cells synthesized with the port clock | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
@@ -113,7 +113,6 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 |---|---|
 | Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay. Hold is repaired to a margin of 50 ps in the front end and the tag pipeline, 40 ps in the MSHR file, the compaction engine and the controller's units and 20 ps elsewhere. Every unit that routes meets hold, the tightest with +5.6 ps at BC (compaction engine) |
 | Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. Both runs came before the reset was timed in the layouts. doc/synthesis.rst (Unit results) gives the figures reached |
-| Whole-slice synthesis misses 533 MHz | `make synth` fails with −133.4 ps in the report (total −17,157 ps). The 20 worst paths run from the write-back buffer's free count through the tag pipeline's announcement of the next foreground access and the compaction engine's steering into a bank's background write data. The passing of placements in the tag pipeline first cost about 240 ps on a path through its first fit, and two changes that keep every cycle took the fit off the reported paths. The units on this path that were laid out meet their port budgets, so the miss lies on a path that crosses three units, which only the whole-slice synthesis times. doc/synthesis.rst (Results) gives the figures |
 | Compaction limits under a full-rate hit stream | Hits offered at one per cycle lose every pipeline slot that the compaction takes. The lock takes none, and reads of the set keep theirs until shortly before the CCOMMIT, so the stream loses the CCOMMIT's slot and the write pass's forced row (2 cycles). By the sum of parts in doc/microarchitecture.rst (Hits in other sets), a stall that moves the CCOMMIT's T4 off the read pass's last rows forces one of them as well (3 cycles), a request to the set behind a handed-off operation that evicts waits 2 cycles in T1, and a request of the set held or replayed while the stream has none waiting costs a slot when it re-enters. Every lock test meets the limit (`make test-top_bounds`) |
 | Own-set wait behind many woken partial writes | The requests that one compaction wakes are sent again before the lock ends and re-enter the tag pipeline at one per cycle while the stream goes on, so each operation among them without a request of its own (the COMMIT of a partial write, an INSTALL) delays every younger request of the set by a cycle. By the sum of parts in doc/microarchitecture.rst (Own set), a write behind twelve such operations waits 49 cycles and a commit behind eight waits 49 (limit 48). The worst measured is 46 cycles (`top_review::test_review_lock_wait_woken_requests`, `make test-top_review`) |
 
