@@ -234,6 +234,22 @@ We allow 2% below one request per cycle and one line per two cycles for filling 
 
 Every test in top_compaction ends with a read-back, a flush of every way of the sets it used with a memory check as soon as BUSY clears, and a second read-back from memory.
 
+.. list-table:: top_lock_partial
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_lock_partial_cases
+     - A fragmented set with two lines left out is compacted by a growing partial write, and in three more trials by a growing full-line write. From the first cycle of the lock the following are offered one per cycle: a full-line write held since the hand-off with a partial write to its line behind it, a partial write that keeps its size, a miss with a read and a second partial write of its line behind it, a partial write to the growing line, two partial writes to one line, a partial write that grows its line, a partial write followed by a full-line write of its line, and misses to the other absent line and to a new super-block. Each trial starts the list at another case. At least one partial write must meet a lock before ``lock_reads``, and at least one miss must send its fill while the lock lasts
+   * - test_lock_partial_fill_in_flight
+     - A read miss to a fragmented set has its fill data held, a growing write compacts the set, and from the first cycle of the lock a partial write to that line, a partial write miss and a partial write hit are offered. The fills are released 0, 15, 30 or 90 cycles after the growing write. Each absent line is filled once
+   * - test_lock_partial_commit_queue_full
+     - A growing write compacts a set while growing writes to two more fragmented sets wait for the engine, and partial writes to four other sets, hits and misses, follow as fast as AW takes them. For 45 cycles from the start of the lock every third write goes to the locked set, and in one trial the first three do too. The run is bounded by a watchdog of 2,500 cycles
+   * - test_lock_partial_random_mix
+     - In four trials a set of 23 lines of 2 segments and 8 zero lines is compacted by a growing full-line write, and 64 requests follow about one per cycle: reads, full-line writes and partial writes that keep, grow or change their line's size, two thirds to the set (with an absent line and a new super-block) and the rest to the sets beside it. Memory answers in 20 to 60 cycles
+
+The lock of a set is not visible at the ports, so top_lock_partial reads ``lock_valid``, ``lock_set`` and ``lock_reads`` from the slice's status interface. The tests use these only to time their requests and to count those that met a lock, never for an expected value. Every test checks each read against the model and ends with a read-back, a flush of the sets it used with a memory check, and a read-back from memory.
+
 .. list-table:: top_capacity
    :header-rows: 1
 
@@ -445,7 +461,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool``, ``top_ports`` and ``top_checkers``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_lock_partial``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool``, ``top_ports`` and ``top_checkers``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 A suite passes when every test passes or fails only on a known issue. The environment fails a test with the number of its errors on the first line of the failure message and each error on a line of its own, at most 200 of them. A missed limit is one error that begins with ``limit missed:`` and gives the figure and the limit. ``dv/known_issues.txt`` lists each known issue as the test's name and its reason, followed by ``excuse:`` lines, each a regular expression that must match a whole error line. A listed test fails the suite when any of its errors matches no excuse, when its failure does not list its errors (an exception, or more than 200 errors) and when its entry has no excuse. A listed test that passes is reported by the suite and in the summary of ``make test``, so that its entry can be removed. Mutant m079 checks that the read-back of a listed test still fails the suite (see the mutant notes, section Known-issue row).
 
