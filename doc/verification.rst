@@ -267,6 +267,8 @@ The capacity runs read their lines instead of writing them, and the run without 
      - The sets and streams of test_lock_woken_requests_of_every_kind, except that each request is drawn on its own as a read with probability 0.8 and as a write otherwise, each half of one form and half of the other. The number of writes thus varies from trial to trial, and some trials wake more writes ahead of a read than the fixed mix holds. The same limit of 48 cycles applies over 32 trials
    * - test_lock_woken_port_stream
      - The set of test_lock_woken_requests_of_every_kind with holes at lines 1, 5, ..., 29 of set 297, grown at line 19, which compacts it. Eleven strobed and full-line writes are offered on AW in cycles 8 to 18 after the growing write's AW handshake, and 41 reads on AR in cycles 8 to 48, all to line 0 of super-blocks 1 to 7. The same stream then runs in the set 64 away, whose growing write to line 0 fits beside a hole. CNT_COMPACTIONS must advance by one and then by none, and each request may take at most 48 cycles more than its counterpart. The suite top_bounds_512 runs this test on the slice built at 512 sets
+   * - test_lock_woken_port_drawn
+     - The set of test_lock_woken_port_stream is built in two fresh sets per trial, 16 apart, and the same growing writes compact one and fit in place in the other. In each of 16 trials a burst of 11 writes, strobed or full-line, is offered on AW one per cycle from a cycle drawn between 8 and 11 after the growing write's AW handshake, and 41 single-beat or two-beat reads on AR in cycles 8 to 48. The kinds, the IDs (2 to 9) and the lines are drawn from the seed, and a trial takes its lines either from line 0 of super-blocks 1 to 7 or from every line that is neither a hole nor grown. Each request may take at most 48 cycles more than its counterpart, and only trials where CNT_COMPACTIONS advances by one and then by none are compared
    * - test_lock_holed_set_shared_subarray
      - For row 15, 0 and 8 of three sets that each hold 23 lines of 2 segments and 8 zero lines with holes of 2, four empty neighbours whose rows share the row's sub-array take raw lines up to the sharing row. The last line of each is read by 16-byte hits offered one per cycle in turn for 96 cycles from 2 cycles after a full-line write that grows a line with no hole beside it, and hits to the set take the stream's place 18, 21, 24 and 27 cycles after the write. The same stream runs first in the set 64 away, which holds the same contents and maps its rows to the same sub-arrays, after a growing write with a hole above it that needs no compaction. Each hit to another set may take at most 2 cycles more than its counterpart there.
 
@@ -467,7 +469,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
 - ``random_small_requests`` and ``random_wide_requests`` (requests answered and checked over all seeds) from the random suite, and ``rrip_checked_evictions`` from test_rrip_victim_order
 - ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding``, the cycles the misses took with the pool short, ``pool_install_wait_under_eviction_stream``, ``fill_reservation_wait_under_pool_stream``, ``no_allocate_merge_fills_held`` and ``no_allocate_merge_fills_slow`` (fills for 128 reads of four lines) and ``engine_wait_against_handoff_stream``, and from test_pool_waiters_against_repeated_compaction ``pool_chain_compactions``, ``pool_chain_turns_passed_on`` (turns that ended without a grant), ``pool_chain_waiter_answered_max`` (cycles from the AW release to the last waiting write's B) and ``pool_chain_waiter_full_cycles_max``, from the pool suite
-- ``lock_woken_added`` (the largest latency added by the compaction to a request of the stream) and ``lock_woken_trials_compared`` from test_lock_woken_requests_of_every_kind, and ``lock_woken_drawn_added`` from test_lock_woken_drawn_mix
+- ``lock_woken_added`` (the largest latency added by the compaction to a request of the stream) and ``lock_woken_trials_compared`` from test_lock_woken_requests_of_every_kind, ``lock_woken_drawn_added`` from test_lock_woken_drawn_mix, and ``lock_woken_port_drawn_added`` and ``lock_woken_port_drawn_trials_compared`` from test_lock_woken_port_drawn
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 - ``writebacks_outstanding_with_b_held`` from test_sixteen_writebacks_slow_b and ``engine_busy_follower_response`` from test_grow_waits_for_busy_engine
 - ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, ``lock_held_subarray_one_set_added`` from test_lock_shared_subarray_other_sets, the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed, ``lock_in_flight_other_set_added`` and ``lock_in_flight_own_set_wait`` from test_lock_stream_with_own_set_in_flight, and ``lock_holed_row<row>_other_set_added`` for rows 15, 0 and 8 from test_lock_holed_set_shared_subarray. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction

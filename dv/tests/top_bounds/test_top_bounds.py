@@ -900,3 +900,102 @@ async def test_lock_woken_port_stream(dut):
                   f" {OWN_SET_WAIT_LIMIT})")
     await env.read_back(compacting.lines + fitting.lines)
     await finish(env)
+
+
+# WOKEN REQUESTS ON BOTH ADDRESS CHANNELS, DRAWN
+PORT_DRAWN_TRIALS = 16
+PORT_SBLOCK_KEYS = tuple(range(4, HOLED_LINES, 4))  # line 0 of super-blocks 1 to 7
+PORT_DRAWN_WRITES = 11
+PORT_DRAWN_READS = 41
+PORT_PARTIAL_SHARE = 0.7
+PORT_TWO_BEAT_SHARE = 0.55
+
+
+def port_drawn_stream(rng, keys, contents):
+    """Offsets and (kind, key, ID, payload) of a burst of writes on AW and a read in every cycle on AR, as in
+    port_stream, with the kinds, lines, IDs and the first cycle of the burst drawn from the seed."""
+    contents = dict(contents)
+    entries = []
+    first_write = PORT_FIRST_READ + rng.randrange(4)
+    for index in range(PORT_DRAWN_WRITES):
+        kind = "partial write" if rng.random() < PORT_PARTIAL_SHARE else "full-line write"
+        entries.append((first_write + index, 1, stream_entry(rng, kind, keys, contents)))
+    for index in range(PORT_DRAWN_READS):
+        kind = "two-beat read" if rng.random() < PORT_TWO_BEAT_SHARE else "single-beat read"
+        entries.append((PORT_FIRST_READ + index, 0, stream_entry(rng, kind, keys, contents)))
+    entries.sort(key=lambda entry: entry[:2])
+    return [cycle for cycle, _, _ in entries], [entry for _, _, entry in entries]
+
+
+@cocotb.test()
+async def test_lock_woken_port_drawn(dut):
+    """The stream of test_lock_woken_port_stream with its requests drawn from the seed.
+
+    Each trial builds the holed set of that test and a copy of it in two fresh sets. A burst of 11 writes,
+    strobed or full-line, is offered on AW one per cycle from a drawn cycle between 8 and 11 after the growing
+    write's AW handshake, and 41 single-beat or two-beat reads on AR in cycles 8 to 48. Each request draws
+    its ID from 2 to 9 and its line either from line 0 of super-blocks 1 to 7 or from every line that is
+    neither a hole nor grown, as the trial draws. Each request's cycles from its address handshake to its
+    last R beat or its B may exceed those of its counterpart in the set that does not compact by at most 48.
+    Only trials where the growing write compacts exactly once and the one beside a hole never are compared.
+    """
+    env, rng = await start(dut, watchdog=4000)
+    spread = [key for key in range(HOLED_LINES)
+              if key not in PORT_HOLES and key not in (PORT_COMPACTING_RUN, PORT_FITTING_RUN)]
+    beats = watch_r_beats(env)
+    worst_case = None
+    compared = 0
+    for trial in range(PORT_DRAWN_TRIALS):
+        set_index = 3 + 32 * trial
+        fitting_set = set_index + 16
+        contents_seed = rng.getrandbits(32)
+        compacting = await holed_set(env, contents_seed, set_index, 0x280 + 16 * (trial % 8), PORT_HOLES)
+        fitting = await holed_set(env, contents_seed, fitting_set, 0x280 + 16 * (trial % 8), PORT_HOLES)
+        if compacting.layout.store(compacting.lines[PORT_COMPACTING_RUN], RAW_SIZE) != "compact":
+            raise AssertionError(f"growing run {PORT_COMPACTING_RUN} of set {set_index} does not compact it")
+        if fitting.layout.store(fitting.lines[PORT_FITTING_RUN], RAW_SIZE, own_free=True) != "fit":
+            raise AssertionError(f"growing run {PORT_FITTING_RUN} of set {fitting_set} does not fit in place")
+        keys = PORT_SBLOCK_KEYS if rng.random() < 0.5 else spread
+        contents = {key: env.model.line(compacting.lines[key]) for key in range(HOLED_LINES)}
+        offsets, stream = port_drawn_stream(rng, keys, contents)
+
+        _, reference, fitting_count = await run_offered_stream(env, rng, fitting.lines,
+                                                               fitting.lines[PORT_FITTING_RUN], stream, offsets)
+        opened = len(beats)
+        write, loaded, compacting_count = await run_offered_stream(env, rng, compacting.lines,
+                                                                   compacting.lines[PORT_COMPACTING_RUN], stream,
+                                                                   offsets)
+        busy = longest_busy([cycle - write.handshake_cycle for cycle in beats[opened:]])
+        added = [(with_compaction.done_cycle - with_compaction.handshake_cycle)
+                 - (without.done_cycle - without.handshake_cycle)
+                 for with_compaction, without in zip(loaded, reference)]
+        worst = max(range(len(stream)), key=lambda index: added[index])
+        kind, key, identifier, _ = stream[worst]
+        line_writes = sum(1 for entry in stream[:worst] if entry[1] == key and entry[0].endswith("write"))
+        same_id = sum(1 for entry in stream[:worst]
+                      if entry[2] == identifier and entry[0].endswith("write") == kind.endswith("write"))
+        cycles = [request.done_cycle - request.handshake_cycle for request in (loaded[worst], reference[worst])]
+        env.log.info("trial %d, sets %d and %d, lines %s: %d and %d compactions, worst %s of run %d with ID %d"
+                     " offered in cycle %d behind %d writes of its line and %d older requests of its ID on its"
+                     " channel, %d cycles against %d, R busy in cycles %d to %d", trial, set_index, fitting_set,
+                     "line 0 of B1 to B7" if keys is PORT_SBLOCK_KEYS else "all", compacting_count, fitting_count,
+                     kind, key, identifier, offsets[worst], line_writes, same_id, *cycles, *busy)
+        if compacting_count == 1 and fitting_count == 0:
+            compared += 1
+            if worst_case is None or added[worst] > worst_case[0]:
+                worst_case = (added[worst], f"{kind} of run {key} with ID {identifier} offered in cycle"
+                                            f" {offsets[worst]} of trial {trial}")
+        else:
+            env.log.warning("trial %d left out: %d compactions with the compacting write, %d without", trial,
+                            compacting_count, fitting_count)
+        await env.read_back(compacting.lines + fitting.lines)
+
+    if worst_case is None:
+        env.error(f"none of {PORT_DRAWN_TRIALS} trials compacted exactly once, so no wait was measured")
+    else:
+        env.result("lock_woken_port_drawn_trials_compared", compared, "trials")
+        env.result("lock_woken_port_drawn_added", worst_case[0], "cycles")
+        if worst_case[0] > OWN_SET_WAIT_LIMIT:
+            env.error(f"limit missed: own-set wait {worst_case[0]} cycles beyond the stream without the compaction"
+                      f" ({worst_case[1]}, limit {OWN_SET_WAIT_LIMIT})")
+    await finish(env)
