@@ -57,9 +57,13 @@ endif
 
 # The register-driven outputs of the front end and the tag pipeline lose 30 ps to 45 ps of hold
 # slack at BC between global routing and the extracted layout, which no smaller margin covered.
-# With 20 ps the tag pipeline missed hold at BC by 8.2 ps on engine_handoff_op.
-ifneq ($(filter coo_frontend coo_tag_pipe,$(PNR_UNIT)),)
+# With 20 ps the tag pipeline missed hold at BC by 8.2 ps on engine_handoff_op, and with 50 ps by
+# 0.5 ps on mshr_alloc_data, so it is repaired to 60 ps.
+ifeq ($(PNR_UNIT),coo_frontend)
 export HOLD_SLACK_MARGIN = 50
+endif
+ifeq ($(PNR_UNIT),coo_tag_pipe)
+export HOLD_SLACK_MARGIN = 60
 endif
 
 # REPORTS
