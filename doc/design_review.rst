@@ -200,7 +200,7 @@ A third review checked the row steering of the compaction engine and its hand-of
      - The limit of 48 cycles is on a request's wait, not on the lock. A read replayed on the lock is re-issued after the unlock behind up to four COMMITs of the same set that the unlock wakes too, which take T0 first and hold it in T1 behind their allocations, for about 51 cycles
      - target missed
      - Fixed for the case (W1). The lock ends in the cycle of the engine's last row requests, one cycle earlier, and after the unlock the set's reads go ahead of its commits for 4 cycles
-     - top_review::test_review_lock_wait_with_commits_behind builds the case with four growing partial writes behind the lock and a read at several offsets from it, and the read waits at most 46 cycles. top_compaction::test_grow_one_to_four_fragmented measures the wait without the waiting COMMITs
+     - top_review::test_review_lock_wait_with_commits_behind builds the case with four growing partial writes behind the lock and a read at several offsets from it, and the read waits at most 1 cycle beyond its unloaded latency on the current RTL (``make test-top_review``, seed 606). top_compaction::test_grow_one_to_four_fragmented measures the wait without the waiting COMMITs
    * - C3
      - An INSTALL that needs pool entries at T2 and the engine at T3 loses the engine turn after 32 cycles while it waits for the pool, and the pool turn on its engine-busy replay, and alternates between the two for ever
      - hang
@@ -356,7 +356,7 @@ Top-level traffic found the first four cases below after the lock release change
    * - K1
      - 52 requests woken by one compaction, each of a kind drawn on its own, wait up to 54 cycles beyond the same stream without it, because each woken operation of the set that allocates still holds the next one in T1 for two cycles
      - target missed
-     - Improved, met in the tests. An operation into a resident super-block passes an allocation of another line that evicts nothing, and takes its first fit from the row ahead, so only evictions, allocations of the operation's own line and new super-blocks hold the set in T1. The worst measured wait is 39 cycles. By the sum of parts (Cooma-LLC microarchitecture, section Own set) a write behind twelve COMMITs that enter after the release, or a commit behind eight, waits 49
+     - Improved, met in the tests. An operation into a resident super-block passes an allocation of another line that evicts nothing, and takes its first fit from the row ahead, so only evictions, allocations of the operation's own line and new super-blocks hold the set in T1. The test measures 31 cycles on the current RTL, and row N1 gives the cases that still miss
      - top_bounds::test_lock_woken_drawn_mix, tag_pipe::test_reads_pass_placements, tag_pipe::test_writes_pass_placements
    * - K2
      - MSHRs released together from an engine-busy replay stay ready and are presented one after another after the first has taken the engine, so up to 31 INSTALLs are refused a second time while the turn and the claims stand still, and ``a_retry_outside_turn`` fires
@@ -378,6 +378,36 @@ Top-level traffic found the first four cases below after the lock release change
      - timing
      - Fixed. The set buffer reads the write data of both candidate rows and the steering chooses between them at the end, and the engine's hold is repaired to a margin of 40 ps
      - ``make pnr-unit-coo_compactor``
+
+Woken writes, a failed lock and the announced access
+----------------------------------------------------
+
+A stream of woken requests offered on both address channels and the layout checkers under random traffic found the first two cases below after the lock changes, and whole-slice synthesis the third. Each fix was worked through with a test that fails before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - 11 writes on AW and 41 reads on AR, offered in the same cycles to a compacting set with their kinds, lines and IDs drawn, wait up to 56 cycles beyond the same stream without the compaction. Partial writes were held through the lock although their first pass only reads the line, the commit queue held the set's commits back after the release for reads that were themselves waiting for those commits, and the held requests were released only after packing, which began when the whole read pass was over
+     - target missed
+     - Improved. The first pass of a partial write passes the lock like a read until the CCOMMIT has left T2, while the commit queue keeps a free entry for other sets. The commit queue holds commits back only for reads that wait for nothing but the lock. Packing keeps pace with the read pass, and the release is timed from the rows the write pass has left, about 4 cycles earlier. The stream with the issue's order measures 23 cycles (48 before), and the drawn stream 50, which is still over the limit and listed as a known issue. The rest comes from chains of partial writes to one line and from the R channel (Cooma-LLC microarchitecture, section Own set)
+     - top_bounds::test_lock_woken_port_stream, top_bounds::test_lock_woken_port_drawn, top_bounds_512, compactor::test_compact_full, the suite top_lock_partial
+   * - N2
+     - The engine locks on an analysis that a resolution during ANALYZE or MEASURE has made stale. When the analysis under the lock then finds the set too full while ``set_busy`` is high, the engine waits in CHOOSE with the lock held, the layout of a set that does not fit comes out under the lock, and ``a_layout_wrap`` and ``a_layout_count`` fire
+     - checker failure
+     - Fixed. A set that fails its check under the lock is unlocked in that CHOOSE, whatever ``set_busy`` shows, and the operations still in T3 or T4 resolve on an unlocked set as before the lock. The engine still locks on a stale verdict, because refusing to would cost every such compaction 3 cycles and could repeat for as long as in-place writes of the set resolve
+     - compactor::test_lock_on_stale_analysis. top_checkers::test_layout_checks_two_busy_sets runs random traffic of the same kind but did not reproduce the case
+   * - N3
+     - Whole-slice synthesis misses 533 MHz by 133.4 ps on paths from the write-back buffer's free count through the eviction pool check of T3, which chose between a victim and the operation's own access in the announced foreground access, and through the compaction engine's steering into a bank's background write data
+     - timing
+     - Fixed. The write-back buffer registers its free-entry flag from the entries of the next cycle, T3 finds the first victim in every way and selects by the operation's way last, and a missing run or a pool refusal clears only the valid of the announced access. ``make synth`` gives +44.1 ps
+     - ``make synth``
 
 Model findings
 --------------

@@ -490,9 +490,11 @@ The held requests re-enter at one per cycle while the stream goes on offering on
    * - Total for a commit with seven such operations ahead
      - 44
 
-The sum stays within 48 cycles for a write behind at most fifteen such operations, for a commit behind at most eleven and for a read behind at most 30. Foreground traffic that makes packing wait for the end of the read pass adds up to 4 cycles, and the bounds then fall to eleven, seven and 26. A write behind twelve partial writes whose COMMITs enter after the release, or a commit behind eight, can therefore exceed it, so the specification's limit is not met on paper for every mix of woken requests. The sum leaves out two resources that the woken requests all reach at once, the R channel with one beat per cycle and the 4 commit queue entries, each held by a partial write from its first pass to its commit. A partial write whose first pass went during the lock has only its COMMIT left at the release, so the writes and the reads behind them finish sooner and the reads' beats are spread over more of the time after the release.
+The sum stays within 48 cycles for a write behind at most fifteen such operations, for a commit behind at most eleven and for a read behind at most 30. Foreground traffic that makes packing wait for the end of the read pass adds up to 4 cycles, and the bounds then fall to eleven, seven and 26. A write behind twelve partial writes whose COMMITs enter after the release, or a commit behind eight, can therefore exceed it, so the specification's limit is not met on paper for every mix of woken requests.
 
-The measured waits below are beyond the same stream without the compaction, at seed 1010 of ``make test-top_bounds`` and seed 606 of ``make test-top_review``, with the default simulator.
+The sum follows one request through the pipeline. It leaves out the R channel, which carries one beat per cycle, and the chains of writes to one line. A partial write whose first pass went during the lock has only its COMMIT left at the release, but a second partial write of the same line makes its first pass only after that COMMIT, and each link of such a chain takes 19 to 21 cycles. A read waits for every older write of its line and, through per-ID order, for every older read of its ID. When most reads of a stream wait this way, the R channel stays idle for most of the lock and then carries the reads one beat per cycle after the chains end, so a young read of a busy ID waits for the beats of every older read that was held with it. The stream of ``test_lock_woken_port_drawn`` does this, and its worst read waits 50 cycles (a known issue).
+
+The measured waits below are beyond the same stream without the compaction, at seed 1010 of ``make test-top_bounds`` and ``make test-top_bounds_512`` and seed 606 of ``make test-top_review``, with the default simulator.
 
 .. list-table::
    :header-rows: 1
@@ -500,9 +502,13 @@ The measured waits below are beyond the same stream without the compaction, at s
    * - Test
      - Worst wait
    * - ``test_lock_woken_requests_of_every_kind``, 52 requests of every kind on a set of 2-segment lines with holes of 2
-     - 32
+     - 29
    * - ``test_lock_woken_drawn_mix``, the same with the kind of each request drawn on its own
-     - 35
+     - 31
+   * - ``test_lock_woken_port_stream``, 11 writes on AW and 41 reads on AR offered in the same cycles, at 1,024 and at 512 sets
+     - 23
+   * - ``test_lock_woken_port_drawn``, the same shape with kinds, lines and IDs drawn over 16 trials
+     - 50
    * - ``test_lock_stream_with_own_set_in_flight``, a write held from the hand-off with hits at full rate on the set's sub-arrays
      - 35
    * - ``test_review_lock_wait_woken_requests``, four growing partial writes committing one behind the other among the woken requests
