@@ -67,7 +67,9 @@ The clock is met in the report, and ``make synth`` passes. After the port clock 
 
 With 16 R slots in the front end, the engine turn wait of every source and the early release of a compacting set's held requests, ``make synth SYNTH_THREADS=2`` gave +47.7 ps in the report, 516,631 cells, 71,457 registers and a period of 1,547 ps by the layout estimate. The worst report paths run from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), whose select now spans 16 slots, and into the background write data of a bank. The layout estimate puts its latest path from the T3 operation of the tag pipeline (``u_tag_pipe.t3_op``) into the data controller's stall register (``u_data_ctrl.stall_q``).
 
-On the current RTL, with the compaction lock taken without a pipeline operation and operations passing placements of their set in the tag pipeline, ``make synth SYNTH_THREADS=3`` gives +114.2 ps in the report with no negative slack, 517,796 cells, 71,592 registers and a period of 1,528 ps by the layout estimate. The worst report path runs from the compaction port's row register (``u_compactor.u_port.row``) through its candidate search into the background write data of a bank (``u_data_ctrl.g_bank[2].u_bank.bg_wdata_q``). The front end follows at +118.9 ps, from the request table's state (``u_frontend.u_table.state``) into the line block of ``coo_fe_deps``. The layout estimate puts its latest path from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) into a sub-array enable register of a bank (``sub_en_q``).
+With the compaction lock taken without a pipeline operation and operations passing placements of their set in the tag pipeline, ``make synth SYNTH_THREADS=3`` failed with −133.4 ps in the report, on paths from the write-back buffer's free count (``u_wb_buf.free_count_q``) through the eviction pool check of T3 and the announced foreground access into the background write data of a bank. With the four changes below alone it gave +114.2 ps (517,796 cells), with its worst path from the compaction port's row register (``u_compactor.u_port.row``) into the same write data.
+
+On the current RTL, which adds the partial writes that pass a lock and the compaction engine's early packing, ``make synth SYNTH_THREADS=3`` gives +44.1 ps in the report with no negative slack, 522,200 cells, 71,605 registers and a period of 1,492 ps by the layout estimate. The worst report path runs in the front end, from an error flag of the request table (``u_frontend.u_table.err``) through the issue pick into the read address of the W buffer's payload macros (``u_frontend.u_wbuf.u_payload_ram``). The layout estimate puts its latest path from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) into a bank's foreground access register (``fg_access_q``).
 
 The announced foreground access crosses the tag pipeline, the compaction engine and the data controller, so only the whole-slice synthesis times it whole. We keep it short in four places:
 
