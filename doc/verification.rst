@@ -125,6 +125,8 @@ Most tests end by reading back the lines they touched and comparing them with th
      - The stream of test_write_stream_slow_writeback with 8,000 writes, seed 2: full-line and strobed two-beat writes to 11 super-blocks in each of sets 825 and 862, with 256 IDs and up to 64 requests pending, offered back to back, while memory answers R 1 to 80 cycles after AR and B 1 to 300 cycles after the last W beat. No checker may fire (``a_retry_outside_turn`` in particular), every request must be answered within a watchdog of 12,000 cycles, and every line is read back
    * - test_retry_outside_turn_released_installs
      - Three trials, each on 16 sets of 23 lines of 2 segments and 8 zero lines with holes of 2. Reads of the absent line of 14 sets miss one per cycle, and memory answers each fill with raw data 40 cycles after its AR, so that every INSTALL needs a compaction. A full-line write of raw data that compacts the 15th set is offered 36 to 52 cycles after the first read, so the INSTALLs are replayed as engine busy, and a second one 4 cycles later to the last set gives the front end a claim. When the engine goes idle, every waiting INSTALL is released at once and the turn passes to the front end after the first hand-off. No checker may fire (``a_retry_outside_turn`` in particular), every read must return the model's data, every request must be answered within a watchdog of 3,000 cycles, each trial must count 16 compactions, and every line is read back
+   * - test_layout_checks_two_busy_sets
+     - Four streams side by side, each of 3,000 reads, full-line and strobed two-beat writes with 256 IDs on two sets of 11 super-blocks, with clean and flush commands and counter reads among them (about 1 in 100 operations) and fills answered in order 20 to 60 cycles after their AR. Every line is read back at the end. The stream is of the kind that fired ``a_layout_wrap`` and ``a_layout_count`` when the engine waited under a lock whose analysis had failed, but at the suite's seed it did not reach that case on the RTL before the fix, which compactor::test_lock_on_stale_analysis builds directly
 
 A checker that fires makes the simulator exit nonzero, which the suite runner reports as ``simulator-exit`` for the whole suite and not for the test that was running. Tests aimed at one checker are therefore kept in this suite.
 
@@ -339,7 +341,7 @@ The other unit suites each drive one unit with its checker bound.
      - Tests
      - Checks
    * - compactor
-     - test_compact_quiet, test_compact_traffic, test_compact_full, test_compact_aimed, test_compact_worst_traffic, test_place_when_run_fits, test_evict_when_disabled, test_lock_check_fails, test_layout_small, test_handoff_rotation
+     - test_compact_quiet, test_compact_traffic, test_compact_full, test_compact_aimed, test_compact_worst_traffic, test_place_when_run_fits, test_evict_when_disabled, test_lock_check_fails, test_layout_small, test_handoff_rotation, test_lock_on_stale_analysis
      - The engine on the data array controller, against a layout model. Random sets are compacted without traffic, beside traffic to sets that share their sub-arrays, full after compaction, with every foreground access on one row of the set, and with every foreground access on the row the engine needs most, where the lock must end within 40 cycles of its first cycle. The held requests must never be released before the CCOMMIT resolves, and in quiet sets rewritten whole they must be released at most 12 cycles after it. A held operation that finds a run is placed without a lock, COMPACT_EN 0 evicts a line, a lock whose second analysis finds too few free segments goes back to eviction, the layout at 8 segments matches the model, and engine-busy sources are served in rotation
    * - compressor
      - every_class_back_to_back, compression_disabled, comp_en_per_line, random_three_requesters, request_taken_at_grant, reset_drops_lines_in_flight
@@ -465,7 +467,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_lock_partial``, ``top_capacity``, ``top_bounds``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool``, ``top_ports`` and ``top_checkers``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_lock_partial``, ``top_capacity``, ``top_bounds``, ``top_bounds_512``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool``, ``top_ports`` and ``top_checkers``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 A suite passes when every test passes or fails only on a known issue. The environment fails a test with the number of its errors on the first line of the failure message and each error on a line of its own, at most 200 of them. A missed limit is one error that begins with ``limit missed:`` and gives the figure and the limit. ``dv/known_issues.txt`` lists each known issue as the test's name and its reason, followed by ``excuse:`` lines, each a regular expression that must match a whole error line. A listed test fails the suite when any of its errors matches no excuse, when its failure does not list its errors (an exception, or more than 200 errors) and when its entry has no excuse. A listed test that passes is reported by the suite and in the summary of ``make test``, so that its entry can be removed. Mutant m079 checks that the read-back of a listed test still fails the suite (see the mutant notes, section Known-issue row).
 
