@@ -463,7 +463,7 @@ Unit results
 
 Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
 
-The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit, AXI master and write-back buffer keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those six units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The front end and the compaction engine, whose RTL changed, were laid out again with the reset timed. The tag pipeline was laid out again on the current RTL with the via blockages at its macro pin edges and the 50 ps hold margin, and it meets every check. The data controller's figures come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
+The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit and AXI master keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those five units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The write-back buffer, the front end, the compaction engine and the tag pipeline, whose RTL changed, were laid out again on the current RTL with the reset timed, the tag pipeline with the via blockages at its macro pin edges and a hold margin of 60 ps, and each meets every check. The data controller's figures come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -481,16 +481,16 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - 72,321
+     - 78,937
      - 40
-     - 19,137
+     - 19,746
      - 356 x 256
-     - 21%
+     - 22%
    * - ``coo_frontend``
-     - 257,754
+     - 259,378
      - 36
-     - 36,195
-     - 312 x 312
+     - 36,214
+     - 312 x 311
      - 37%
    * - ``coo_mshr``
      - 48,863
@@ -499,15 +499,15 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 145 x 145
      - 45%
    * - ``coo_compactor``
-     - 122,736
+     - 123,957
      - 0
-     - 15,771
-     - 189 x 189
-     - 44%
+     - 15,798
+     - 188 x 188
+     - 45%
    * - ``coo_wb_buf``
-     - 8,439
+     - 8,640
      - 12
-     - 2,207
+     - 2,223
      - 72 x 72
      - 43%
    * - ``coo_compress_unit``
@@ -553,17 +553,17 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - +164.5
-     - +86.5
-     - +431.5
-     - +10.6
+     - +174.3
+     - +109.5
+     - +456.0
+     - +11.1
      - 0
      - equal
    * - ``coo_frontend``
-     - +157.1
-     - +89.5
-     - +595.9
-     - +11.6
+     - +185.8
+     - +83.9
+     - +592.6
+     - +23.8
      - 0
      - equal
    * - ``coo_mshr``
@@ -574,17 +574,17 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 0
      - equal
    * - ``coo_compactor``
-     - +5.9
-     - +79.5
-     - +370.0
-     - +5.6
+     - +12.5
+     - +79.6
+     - +368.9
+     - +6.8
      - 0
      - equal
    * - ``coo_wb_buf``
-     - +366.3
-     - +78.2
-     - +560.9
-     - +10.3
+     - +299.6
+     - +79.0
+     - +530.3
+     - +18.7
      - 0
      - equal
    * - ``coo_compress_unit``
@@ -632,30 +632,30 @@ Reset paths, measured in the same runs:
      - not timed
      - not timed
    * - ``coo_tag_pipe``
-     - +475.7
-     - +246.3
-     - +736.8
-     - +326.6
+     - +439.7
+     - +302.6
+     - +706.6
+     - +370.9
    * - ``coo_frontend``
-     - +279.5
-     - +194.9
-     - +633.2
-     - +312.7
+     - +277.5
+     - +150.7
+     - +609.3
+     - +283.2
    * - ``coo_mshr``
      - +621.0
      - +271.3
      - +798.4
      - +358.7
    * - ``coo_compactor``
-     - +157.3
-     - +236.6
-     - +466.9
-     - +325.5
+     - +196.8
+     - +242.4
+     - +480.1
+     - +327.1
    * - ``coo_wb_buf``
-     - +721.7
-     - +173.0
-     - +857.4
-     - +312.8
+     - +586.7
+     - +224.1
+     - +783.7
+     - +337.7
    * - ``coo_compress_unit``
      - +1,187.5
      - +134.2
@@ -681,19 +681,19 @@ Notes on the units:
 
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
 * ``coo_mshr`` meets every check on the current RTL with a hold margin of 40 ps, with +17.2 ps hold at BC on the register-driven output ``status_mshr_busy[15]`` and +213.8 ps setup at WC on its T1 lookup (``pipe_lookup_addr[10]`` to ``pipe_lookup_full``). The routed netlist was made before the status interface gained the compaction's ``lock_reads`` bit, which the MSHR file does not read, and was proved equal to the current RTL. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
-* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the compaction engine (+157.3 ps to ``bg_next_row[8]``, through the next request of its background port), followed by the front end (+279.5 ps into the request table's dependency state, ``u_table.u_deps.id_block``) and the MSHR file (+621.0 ps into the answer arbiter, ``u_ans_arb.start_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
-* ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. On the current RTL setup at WC is +164.5 ps on a path from input to output (``wb_free_valid`` to ``fg_next_req[284]``), and hold at BC is +10.6 ps on the register-driven output ``fg_req[346]``, with 72,321 cells. Global routing left 74 tracks of overflow on 74 gcell edges, none short of tracks, and detailed routing went from 6,228 violations to none in six iterations (6,228, 1,239, 503, 222, 145 and 0). ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=4`` took 13 minutes with synthesis and the equivalence check, with a peak of 2.4 GB in detailed routing in the run before. A run on the RTL before operations passed placements of their set met every check with +119.4 ps setup at WC and +6.9 ps hold at BC (61,341 cells), and global routing had left 42 tracks of overflow.
+* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the compaction engine (+196.8 ps to ``bg_next_row[12]``, through the next request of its background port), followed by the front end (+277.5 ps into the age matrix of the issue selection, ``u_table.u_issue.u_age.older``) and the MSHR file (+621.0 ps into the answer arbiter, ``u_ans_arb.start_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
+* ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. On the current RTL setup at WC is +174.3 ps on a path from an input into T4 (``status_pool_avail[1]`` to ``u_tag_pipe.t4_final[237]``), and hold at BC is +11.1 ps on the register-driven output ``mshr_alloc_data[262]``, with 78,937 cells and a hold margin of 60 ps. The first run on this RTL, with the 50 ps margin, missed hold at BC by 0.5 ps on that output and met every other check. Global routing left 20 tracks of overflow on 20 gcell edges, none short of tracks, and detailed routing went from 5,585 violations to none in six iterations (5,585, 1,006, 391, 197, 139 and 0). ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=3`` took 13 minutes with synthesis and the equivalence check, with a peak of 2.5 GB in detailed routing. The run before, on the RTL before partial writes passed a lock and the announced access was shortened, met every check with +164.5 ps setup at WC and +10.6 ps hold at BC (72,321 cells). A run on the RTL before operations passed placements of their set met every check with +119.4 ps setup at WC and +6.9 ps hold at BC (61,341 cells), and global routing had left 42 tracks of overflow.
 
   The three runs before had not routed, and the cause lay in ``fakeregfile_128x64``. Its signal pins sit on M4 at one long edge, and its M4 supply stripes end 0.052 um outside its M4 obstruction, next to the pins. The shorts and spacing faults lay where the router had entered a pin by a via and extended the pin wire by the 0.083 um that the minimum area of M4 needs, towards the inside of the macro and across the stripe ends. The third run, with the same floorplan, stopped after four iterations with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The blockages keep V3 and V4 out of a band from the obstruction to 0.2 um outside each pin edge, so every pin is reached by an M4 wire that comes in from outside and has the minimum area by itself. A test block of four such macros in two facing columns showed the same faults (818 violations at the pin edges, 164 of them shorts to the stripes). M4 blockages over the strip between the pins and the obstruction made it worse (3,355 violations), because the wire was still extended inwards, and the via blockages routed it clean. The first run with the blockages ended global routing with the figures of the third run (35 tracks of overflow, +102.1 ps setup at WC and +25.6 ps hold at BC). The router leaves out 257 places where a supply via of the grid between M4 and M5 lies in a band, because a blockage is no metal, and the DRC check of the final layout finds no violation.
 
   A first run with the blockages and the 20 ps margin also routed clean, and its routed netlist was proved equal, but it missed hold at BC by 8.2 ps on 63 register-driven outputs (``engine_handoff_op[10]`` the worst, the others bits of ``engine_handoff_op``, ``fg_next_req``, ``mshr_alloc_data``, ``fg_req``, ``engine_handoff_tags``, ``res_res`` and ``res_set_tags``). Those outputs had kept the 20 ps margin after global routing, so the extracted layout took 28 ps or more from them. The 50 ps margin added about 5,200 cells (61,341 against 56,111) and cost 0.3 ps of setup at WC. In the final run the worst setup slack at WC was +4.0 ps after the clock tree and +103.9 ps after global routing, and hold at BC was +50.0 ps after global routing.
 
   The script takes its bands from the placed macros and their masters, wherever a supply shape of a macro reaches past its obstruction on the pin layer, so it applies unchanged to the controller's metadata pipeline, which has the same macro and the same faults. It was not run there. Of the earlier runs, the first, at full size with 80 macros placed by the flow's macro placer, had stopped in detailed routing with 11,904 violations at the same edges, and the second failed in global routing, because 4,099 nets, most of them port nets, had to cross the columns on M6.
-* ``coo_compactor`` meets every check on the current RTL with a hold margin of 40 ps (``make pnr-unit-coo_compactor PNR_UNIT_CORES=4``, 21 minutes with synthesis and the equivalence check), with +5.9 ps setup at WC and +5.6 ps hold at BC on the register-driven output ``bg_next_wdata[122]``. The latest path is still the steering of the background port around the next foreground access, from the access that the tag pipeline announces to the write data (``engine_next_sub_base[1]`` to ``bg_next_wdata[266]``), with 750 ps for its logic. The port takes the announced access itself and forms its two sub-array sums, for the start row and the row after it, and compares them with the picked row's sub-array, which comes from registers. The set buffer reads the write data of both candidate rows of every bank, so the compare only chooses between two ready words at the end. The requests of the port are the same in every cycle as before. The final layout has 122,736 cells. A first run of the change, before the engine locked the set without a LOCK operation, met every check with +18.5 ps setup at WC and +2.8 ps hold at BC (120,343 cells, against 117,666 before the change).
+* ``coo_compactor`` meets every check on the current RTL with a hold margin of 40 ps (``make pnr-unit-coo_compactor PNR_UNIT_CORES=3``, about 30 minutes with synthesis and the equivalence check on a loaded machine), with +12.5 ps setup at WC and +6.8 ps hold at BC on the register-driven output ``engine_op_op[296]``. The latest path is still the steering of the background port around the next foreground access, from the access that the tag pipeline announces to the write data (``engine_next_sub_base[0]`` to ``bg_next_wdata[395]``). The port takes the announced access itself and forms its two sub-array sums, for the start row and the row after it, and compares them with the picked row's sub-array, which comes from registers. The set buffer reads the write data of both candidate rows of every bank, so the compare only chooses between two ready words at the end. The requests of the port are the same in every cycle as before. The final layout has 123,957 cells. The run before the engine's packing kept pace with its read pass met every check with +5.9 ps setup at WC and +5.6 ps hold at BC (122,736 cells), and a first run of the two-candidate steering, before the engine locked the set without a LOCK operation, with +18.5 ps and +2.8 ps (120,343 cells, against 117,666 before that change).
 
-  The unit's synthesis (``make pnr-synth-coo_compactor``) now puts the layout estimate at 1,682 ps with +96.6 ps in the report (103,333 cells). Before the change it missed the clock by 67 ps by the estimate and by 27.2 ps in the report (101,970 cells), and its layout missed setup at WC by 88.9 ps on the same path, the reset's setup by 16.4 ps through the same steering and, with the 20 ps margin, hold at BC by 3.2 ps on three outputs of the engine's operation that lost about 24 ps after global routing. Two runs on older RTL had missed on that path as well, by 81.0 ps and, with a late select of the background request, by 43.2 ps. That late select was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). The 5.9 ps left are small against the spread of synthesis from build to build, so a change on this path needs the unit laid out again.
+  On the current RTL the unit's synthesis (``make pnr-synth-coo_compactor``) puts the layout estimate at 1,722 ps with −2.5 ps in the report (102,993 cells), and the layout meets setup with the 12.5 ps above. On the RTL before the early packing it gave 1,682 ps and +96.6 ps (103,333 cells). Before the change it missed the clock by 67 ps by the estimate and by 27.2 ps in the report (101,970 cells), and its layout missed setup at WC by 88.9 ps on the same path, the reset's setup by 16.4 ps through the same steering and, with the 20 ps margin, hold at BC by 3.2 ps on three outputs of the engine's operation that lost about 24 ps after global routing. Two runs on older RTL had missed on that path as well, by 81.0 ps and, with a late select of the background request, by 43.2 ps. That late select was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). The 12.5 ps left on the current RTL are small against the spread of synthesis from build to build, so a change on this path needs the unit laid out again.
 
-* ``coo_frontend`` meets every check on the current RTL with a hold margin of 50 ps, with +11.6 ps hold at BC on the register-driven output ``front_op_op[600]`` and +157.1 ps setup at WC from the input ``s_axi_bready`` into the AW ready register (``u_intake.s_axi_awready``). A run on the RTL before the read hold of ``lock_reads`` had +12.3 ps hold at BC and +211.2 ps setup at WC. With the 20 ps margin of the other slice units the same netlist missed hold at BC by 4.8 ps on 26 register-driven outputs (``commit_op_op[314]`` the worst, the others bits of ``commit_op_op``, ``s_axi_rdata`` and ``write_req_req``). Those outputs had +27.3 ps after global routing and carry no hold buffer (a register, an inverter and the output buffer), so the extracted layout took about 32 ps from them at BC. Two runs on older RTL with 8 R slots had missed the same way, by 11.5 ps without a margin and by 10.9 ps with 20 ps. The hold buffers of the higher margin add about 12,800 cells (256,617 against 243,858) and cost 8.5 ps of setup at WC.
+* ``coo_frontend`` meets every check on the current RTL with a hold margin of 50 ps, with +23.8 ps hold at BC on the register-driven output ``write_req_req[501]`` and +185.8 ps setup at WC from the input ``s_axi_araddr[37]`` into the line block of the dependency registers (``u_table.u_deps.line_block``), with 259,378 cells. The run before partial writes passed a lock had +11.6 ps hold at BC and +157.1 ps setup at WC, and a run on the RTL before the read hold of ``lock_reads`` +12.3 ps and +211.2 ps. With the 20 ps margin of the other slice units the same netlist missed hold at BC by 4.8 ps on 26 register-driven outputs (``commit_op_op[314]`` the worst, the others bits of ``commit_op_op``, ``s_axi_rdata`` and ``write_req_req``). Those outputs had +27.3 ps after global routing and carry no hold buffer (a register, an inverter and the output buffer), so the extracted layout took about 32 ps from them at BC. Two runs on older RTL with 8 R slots had missed the same way, by 11.5 ps without a margin and by 10.9 ps with 20 ps. The hold buffers of the higher margin add about 12,800 cells (256,617 against 243,858) and cost 8.5 ps of setup at WC.
 
 * ``coo_data_ctrl`` has no final figures, and both of its runs are used. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. Global routing then started from an overflow of 3,017,346 tracks and was down to 44,752 tracks on 35,224 gcell edges after 32 rounds, with setup at −13.7 ps on one end after the repairs. The run was stopped in global routing when its session of work ended, so no routed netlist exists and no equivalence check ran. The overflow fell by about two orders of magnitude over the 32 rounds but had not reached zero, and a third run would need a wider channel between the macro columns or fewer bank buses in each channel. The unit is listed as a miss with these figures.
 
@@ -702,7 +702,7 @@ The same pattern sets the tightest hold slack of every unit. ``clk_port`` has on
 Timing at the unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +213.8 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +366.3 ps, and the compaction engine's steering (``engine_next_sub_base`` to ``bg_next_wdata``) with +5.9 ps. No register was added at a unit boundary. The engine's write data select was rebuilt for its layout without a change of cycle (see the unit's note above), and no other RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
+A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +213.8 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +299.6 ps, and the compaction engine's steering (``engine_next_sub_base`` to ``bg_next_wdata``) with +12.5 ps. No register was added at a unit boundary. The engine's write data select was rebuilt for its layout without a change of cycle (see the unit's note above), and no other RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
 
 With the compaction engine's late select of the second run, ``make synth SYNTH_THREADS=2`` failed with −12.8 ps worst report slack (489,154 cells, 67,093 registers, the layout estimate at 1,593 ps). The failing paths lie inside the front end, from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), which the change did not touch. The same command on the RTL without the change passed with +103.2 ps (491,179 cells, the layout estimate at 1,512 ps). Two nets of 16 and 17 loads on the failing path are driven by the smallest inverter with slews above 200 ps, which costs about 210 ps. We read the miss as the variation of the front end's report slack noted under Line storage, but ``make synth`` must pass, so the change was left out of the product.
 
