@@ -371,7 +371,7 @@ The other unit suites each drive one unit with its checker bound.
 
 CI runs three seeds of each test with 3,000 requests each. The seed alone decides a run's stimulus: the environment's own generator, which draws the pauses and the AXI side fields, is seeded from the run's seed at its start, so a seed gives the same requests alone or after others. A failing seed prints the make command that runs it alone, for example ``make test-top_random RANDOM_SEEDS=34 RANDOM_REQUESTS=12000 TEST_FILTER=test_random_wide``. Before this change the wide test added 1,000 to its seeds and the generator ran on from the seeds before, so the runs listed below drew other stimulus than the same seeds do now. A make run of the suite answers and checks about 15,700 requests, read-backs included, in about 100 seconds on one core (``make test-top_random``). ``RANDOM_SEEDS`` and ``RANDOM_REQUESTS`` on the make command line run other seeds and lengths, for example ``make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=10000``.
 
-Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 with 6,000 requests (20 to 27 under Verilator) and seeds 28 to 35 with 12,000. A set answered and checked about 76,000 requests at 6,000 and 146,000 at 12,000, in 6 to 7 and 12.5 minutes on one core. Seeds 4 to 27 ran before the front end counted the requests it held. On that RTL seed 34 of test_random_wide with 12,000 requests stopped the slice with 48 requests accepted, their write data all taken and nothing outstanding downstream, while a clean command kept BUSY set. With the count in place seeds 28 to 35 pass (``make test-top_random RANDOM_SEEDS="28 29 30 31 32 33 34 35" RANDOM_REQUESTS=12000``). The cause of that stop has since been found, and the count only changed the order of requests around it. A front-end write held the eviction pool turn while the compaction engine reserved its set. The request table held the write back because of the reservation, and the engine's EVICT was refused because the write held the turn. The holder is now sent in while its set is only reserved, and ``top_pool::test_pool_holder_in_reserved_set`` builds the case directly. It stops without the change and passes with it. After the changes to the commit queue, the pool turn and the CCOMMIT timing, and with the seed alone deciding the stimulus, we ran seeds 4 to 35 of both tests with 12,000 requests again, in four sets of eight seeds side by side (``make test-top_random RANDOM_SEEDS="4 5 6 7 8 9 10 11" RANDOM_REQUESTS=12000`` and likewise, with ``SUITE_TIMEOUT=3600`` because the machine's load average stood between 10 and 20). Every seed passed, and the four sets answered and checked 579,042 requests in 42 to 44 minutes each. The RTL was the current one, but the checkers had not yet ``a_pass_data``. The other top-level suites ran with one to six further seeds each (7, 23, 31, 47, 101 and 211), thirteen of them also under Verilator, and passed apart from their known issues. On the current RTL, with the engine turn wait of every source, the early release of a compacting set's held requests and 16 R slots, seeds 4 to 11 of test_random_small and seeds 4 to 7 of test_random_wide passed with 12,000 requests each (``make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=12000 SUITE_TIMEOUT=2400``, the longer time limit because eight seeds of both tests ran past the suite's 1,200 s on the loaded machine).
+Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 with 6,000 requests (20 to 27 under Verilator) and seeds 28 to 35 with 12,000. A set answered and checked about 76,000 requests at 6,000 and 146,000 at 12,000, in 6 to 7 and 12.5 minutes on one core. Seeds 4 to 27 ran before the front end counted the requests it held. On that RTL seed 34 of test_random_wide with 12,000 requests stopped the slice with 48 requests accepted, their write data all taken and nothing outstanding downstream, while a clean command kept BUSY set. With the count in place seeds 28 to 35 pass (``make test-top_random RANDOM_SEEDS="28 29 30 31 32 33 34 35" RANDOM_REQUESTS=12000``). The cause of that stop has since been found, and the count only changed the order of requests around it. A front-end write held the eviction pool turn while the compaction engine reserved its set. The request table held the write back because of the reservation, and the engine's EVICT was refused because the write held the turn. The holder is now sent in while its set is only reserved, and ``top_pool::test_pool_holder_in_reserved_set`` builds the case directly. It stops without the change and passes with it. After the changes to the commit queue, the pool turn and the CCOMMIT timing, and with the seed alone deciding the stimulus, we ran seeds 4 to 35 of both tests with 12,000 requests again, in four sets of eight seeds side by side (``make test-top_random RANDOM_SEEDS="4 5 6 7 8 9 10 11" RANDOM_REQUESTS=12000`` and likewise, with ``SUITE_TIMEOUT=3600`` because the machine's load average stood between 10 and 20). Every seed passed, and the four sets answered and checked 579,042 requests in 42 to 44 minutes each. The RTL was the current one, but the checkers had not yet ``a_pass_data``. The other top-level suites ran with one to six further seeds each (7, 23, 31, 47, 101 and 211), thirteen of them also under Verilator, and passed apart from their known issues. On the current RTL, with the engine turn wait of every source, the early release of a compacting set's held requests and 16 R slots, seeds 4 to 11 of test_random_small and seeds 4 to 7 of test_random_wide passed with 12,000 requests each (``make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=12000 SUITE_TIMEOUT=2400``, the longer time limit because eight seeds of both tests ran past the suite's 1,200 s on the loaded machine). On the current RTL, with partial writes that pass a compaction lock, seeds 4 to 7 of both tests with 12,000 requests passed (``make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=12000 SUITE_TIMEOUT=3600``, on a loaded machine, where the suite's own limit of 1,200 s was too short for them).
 
 .. list-table:: top_replace
    :header-rows: 1
