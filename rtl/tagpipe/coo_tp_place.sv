@@ -76,49 +76,41 @@ module coo_tp_place
   end
 
   // DIRTY VICTIMS
-  always_comb begin
-    victims = '0;
-    if (plan.evict_sblock || plan.clean) begin
-      for (int sub = 0; sub < SB_LINES; sub++) begin
-        victims[sub] = target_lines[sub].valid && target_lines[sub].dirty;
-      end
-    end else if (plan.evict_line) begin
-      victims[plan.evict_idx] = target_lines[plan.evict_idx].dirty;
-    end
-  end
-
-  // FIRST ACCESS
-  // The first victim is found in every way and the op's way is selected last, because the way
-  // comes late from T2. A missing run or a pool refusal clears only the valid, which keeps the
-  // fit's outcome and the pool check off the select between a victim and the own access.
-  logic [WAYS-1:0]                way_dirty;
-  logic [WAYS-1:0][SEG_IDX_W-1:0] way_start;
-  logic [WAYS-1:0][   SIZE_W-1:0] way_size;
-  logic                           own_access;
+  // They are found in every way and the op's way is selected last, because the way comes late
+  // from T2.
+  logic [WAYS-1:0][VICTIMS-1:0] way_victims;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      line_state_t [SB_LINES-1:0] lines;
-      logic        [ VICTIMS-1:0] dirty;
-      lines = state.tags[way].lines;
-      dirty = '0;
+      way_victims[way] = '0;
       if (plan.evict_sblock || plan.clean) begin
         for (int sub = 0; sub < SB_LINES; sub++) begin
-          dirty[sub] = lines[sub].valid && lines[sub].dirty;
+          way_victims[way][sub] = state.tags[way].lines[sub].valid && state.tags[way].lines[sub].dirty;
         end
       end else if (plan.evict_line) begin
-        dirty[plan.evict_idx] = lines[plan.evict_idx].dirty;
+        way_victims[way][plan.evict_idx] = state.tags[way].lines[plan.evict_idx].dirty;
       end
-      way_dirty[way] = dirty != '0;
-      way_start[way] = lines[first_victim(dirty)].start;
-      way_size[way]  = lines[first_victim(dirty)].size;
     end
   end
 
-  assign own_access = plan.pass || plan.read_dst != DST_NONE || (plan.place && op.size != '0);
-  assign first_valid = !no_run && !pool_refuse && (way_dirty[plan.way] || own_access);
-  assign first_start = way_dirty[plan.way] ? way_start[plan.way] : retire.access_req.start;
-  assign first_size = way_dirty[plan.way] ? way_size[plan.way] : retire.access_req.size;
+  assign victims = way_victims[plan.way];
+
+  // FIRST ACCESS
+  // A missing run or a pool refusal clears only the valid, which keeps the fit's outcome and the
+  // pool check off the select between a victim and the own access.
+  logic [WAYS-1:0][SEG_IDX_W-1:0] way_start;
+  logic [WAYS-1:0][   SIZE_W-1:0] way_size;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      way_start[way] = state.tags[way].lines[first_victim(way_victims[way])].start;
+      way_size[way]  = state.tags[way].lines[first_victim(way_victims[way])].size;
+    end
+  end
+
+  assign first_valid = retire.victims != '0 || retire.access;
+  assign first_start = victims != '0 ? way_start[plan.way] : retire.access_req.start;
+  assign first_size = victims != '0 ? way_size[plan.way] : retire.access_req.size;
 
   // FIRST FIT
   assign fit_free = state.free | (plan.place ? plan.place_runs : '0);
