@@ -307,11 +307,13 @@ module coo_tag_pipe
   logic t4_set_watch;
   logic set_busy_q;
 
-  assign t3_set_watch = t3_valid && t3_plan.changes && t3_plan.res != RES_REPLAY
-      && !(t3_op.kind inside {OP_READ, OP_PWRITE, OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT})
+  function automatic logic watched_kind(op_kind_t kind);
+    return !(kind inside {OP_READ, OP_PWRITE, OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT});
+  endfunction
+
+  assign t3_set_watch = t3_valid && t3_plan.changes && t3_plan.res != RES_REPLAY && watched_kind(t3_op.kind)
       && addr_set(t3_op.addr) == status.resv_set;
-  assign t4_set_watch = t4_valid && t4_ret.changes && t4_ret.res != RES_REPLAY
-      && !(t4_op.kind inside {OP_READ, OP_PWRITE, OP_EVICT, OP_PLACE, OP_LOCK, OP_CCOMMIT})
+  assign t4_set_watch = t4_valid && t4_ret.changes && t4_ret.res != RES_REPLAY && watched_kind(t4_op.kind)
       && t4_set == status.resv_set;
 
   always_ff @(posedge clk) begin
