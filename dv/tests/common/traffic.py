@@ -119,9 +119,11 @@ def issue_random(env, rng, lines, identifiers, write_share=0.5, full_share=0.4, 
 
 
 # STREAMS
-async def write_stream(env, rng, name, sets, requests, read_share=0.0, full_share=0.45, tags=11, outstanding=64):
+async def write_stream(env, rng, name, sets, requests, read_share=0.0, full_share=0.45, tags=11, outstanding=64,
+                       side=None):
     """Full-line and strobed two-beat writes, and full-line reads if asked, to the super-blocks of the sets,
-    offered back to back with 256 IDs."""
+    offered back to back with 256 IDs. A draw for which side() returns True goes to it instead of to a
+    request."""
     lines = [line for set_index in sets for tag in range(0x400, 0x400 + tags)
              for line in sblock_lines(tag, set_index)]
     for line in lines:
@@ -130,6 +132,8 @@ async def write_stream(env, rng, name, sets, requests, read_share=0.0, full_shar
     for _ in range(requests):
         while len(env.upstream.pending) >= outstanding:
             await env.cycles(1)
+        if side is not None and side():
+            continue
         line = rng.choice(lines)
         identifier = rng.randrange(256)
         if read_share and rng.random() < read_share:

@@ -7,7 +7,7 @@ import cocotb
 import cover_points
 from coo_model.compression import RAW_SIZE, compress
 from llc_env import LlcEnv
-from set_layout import FragmentedSet, fragmented_plan, grow_write, sized_line
+from set_layout import FragmentedSet, fragmented_plan, grow_write, holed_choices, sized_line
 from traffic import SETS, address
 
 WRITEBACK_LIMIT = 16
@@ -418,12 +418,7 @@ def holed_runs(rng):
     Run k lies in segments 2k and 2k+1. No two holes touch, and run 30 is kept so that no hole reaches the
     free run at the top, so every free run has 2 segments.
     """
-    while True:
-        holes = sorted(rng.sample(range(HOLED_LINES - 1), HOLES))
-        if all(second - first > 1 for first, second in zip(holes, holes[1:])):
-            break
-    free = set(holes) | {HOLED_LINES}
-    enclosed = [run for run in range(HOLED_LINES) if not {run - 1, run, run + 1} & free]
+    holes, free, enclosed = holed_choices(rng, HOLED_LINES, HOLES)
     beside = [run for run in range(HOLED_LINES - 1) if run not in free and {run - 1, run + 1} & set(holes)]
     return holes, rng.choice(enclosed), rng.choice(beside)
 
@@ -587,6 +582,18 @@ async def test_lock_woken_requests_of_every_kind(dut):
     await finish(env)
 
 
+def judge_worst_wait(env, worst_case, trials, name):
+    """Give the worst (added cycles, request) of the compared trials as a result, and a wait beyond the
+    limit as an error."""
+    if worst_case is None:
+        env.error(f"none of {trials} trials compacted exactly once, so no wait was measured")
+        return
+    env.result(name, worst_case[0], "cycles")
+    if worst_case[0] > OWN_SET_WAIT_LIMIT:
+        env.error(f"limit missed: own-set wait {worst_case[0]} cycles beyond the stream without the compaction"
+                  f" ({worst_case[1]}, limit {OWN_SET_WAIT_LIMIT})")
+
+
 # WOKEN REQUESTS DRAWN ONE BY ONE
 DRAWN_TRIALS = 32
 READ_SHARE = 0.8
@@ -656,13 +663,7 @@ async def test_lock_woken_drawn_mix(dut):
                             compacting_count, fitting_count)
         await env.read_back(compacting.lines + fitting.lines)
 
-    if worst_case is None:
-        env.error(f"none of {DRAWN_TRIALS} trials compacted exactly once, so no wait was measured")
-    else:
-        env.result("lock_woken_drawn_added", worst_case[0], "cycles")
-        if worst_case[0] > OWN_SET_WAIT_LIMIT:
-            env.error(f"limit missed: own-set wait {worst_case[0]} cycles beyond the stream without the compaction"
-                      f" ({worst_case[1]}, limit {OWN_SET_WAIT_LIMIT})")
+    judge_worst_wait(env, worst_case, DRAWN_TRIALS, "lock_woken_drawn_added")
     await finish(env)
 
 
@@ -990,12 +991,7 @@ async def test_lock_woken_port_drawn(dut):
                             compacting_count, fitting_count)
         await env.read_back(compacting.lines + fitting.lines)
 
-    if worst_case is None:
-        env.error(f"none of {PORT_DRAWN_TRIALS} trials compacted exactly once, so no wait was measured")
-    else:
+    if worst_case is not None:
         env.result("lock_woken_port_drawn_trials_compared", compared, "trials")
-        env.result("lock_woken_port_drawn_added", worst_case[0], "cycles")
-        if worst_case[0] > OWN_SET_WAIT_LIMIT:
-            env.error(f"limit missed: own-set wait {worst_case[0]} cycles beyond the stream without the compaction"
-                      f" ({worst_case[1]}, limit {OWN_SET_WAIT_LIMIT})")
+    judge_worst_wait(env, worst_case, PORT_DRAWN_TRIALS, "lock_woken_port_drawn_added")
     await finish(env)

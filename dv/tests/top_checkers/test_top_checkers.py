@@ -6,11 +6,10 @@ import cocotb
 from cocotb.triggers import Event
 
 import cover_points
-from coo_model.axi import FULL_BEAT_SIZE, INCR
 from coo_model.compression import RAW_SIZE
 from llc_env import LlcEnv
 from set_layout import FragmentedSet, sized_line
-from traffic import SETS, address, mixed_line, random_write_beats, sblock_lines, write_stream
+from traffic import SETS, address, write_stream
 
 
 async def checked_stream(dut, name, seed, sets, requests, read_share=0.0, read=(1, 5), write=(1, 5), watchdog=4000):
@@ -179,33 +178,18 @@ class RegisterTraffic:
             self.idle = True
 
 
-async def busy_sets_stream(env, rng, registers, sets, requests):
-    lines = [line for set_index in sets for tag in range(0x400, 0x400 + BUSY_SBLOCKS)
-             for line in sblock_lines(tag, set_index)]
-    for line in lines:
-        env.preload(line, mixed_line(rng))
-
-    issued = []
-    for _ in range(requests):
-        while len(env.upstream.pending) >= BUSY_OUTSTANDING:
-            await env.cycles(1)
-        if rng.random() < BUSY_REGISTER_SHARE:
-            if rng.random() < 0.5:
-                registers.queue.append(("maint", rng.choice(sets), rng.randrange(8), rng.random() < 0.5))
-            else:
-                registers.queue.append(("read", rng.choice(COUNTERS)))
-            continue
-        line = rng.choice(lines)
-        identifier = rng.randrange(256)
-        if rng.random() < BUSY_READ_SHARE:
-            issued.append(env.read(line, identifier))
-        elif rng.random() < BUSY_FULL_SHARE:
-            issued.append(env.write_line(line, mixed_line(rng), identifier))
+async def busy_sets_stream(env, rng, registers, name, sets, requests):
+    def register_action():
+        if rng.random() >= BUSY_REGISTER_SHARE:
+            return False
+        if rng.random() < 0.5:
+            registers.queue.append(("maint", rng.choice(sets), rng.randrange(8), rng.random() < 0.5))
         else:
-            beats = random_write_beats(rng, (line, 1, FULL_BEAT_SIZE, INCR), density=0.5)
-            issued.append(env.write(line, beats, identifier))
-    await env.wait(issued)
-    return lines
+            registers.queue.append(("read", rng.choice(COUNTERS)))
+        return True
+
+    return await write_stream(env, rng, name, sets, requests, read_share=BUSY_READ_SHARE, full_share=BUSY_FULL_SHARE,
+                              tags=BUSY_SBLOCKS, outstanding=BUSY_OUTSTANDING, side=register_action)
 
 
 @cocotb.test()
@@ -224,8 +208,9 @@ async def test_layout_checks_two_busy_sets(dut):
     sets = rng.sample(range(SETS), 2 * BUSY_PAIRS)
     pairs = [sets[2 * index:2 * index + 2] for index in range(BUSY_PAIRS)]
     env.log.info("streams on sets %s", pairs)
-    streams = [cocotb.start_soon(busy_sets_stream(env, random.Random(rng.random()), registers, pair, BUSY_REQUESTS))
-               for pair in pairs]
+    streams = [cocotb.start_soon(busy_sets_stream(env, random.Random(rng.random()), registers, f"busy_pair{index}",
+                                                  pair, BUSY_REQUESTS))
+               for index, pair in enumerate(pairs)]
     touched = []
     for stream in streams:
         touched += await stream

@@ -174,6 +174,19 @@ def interleaved_plan(rng, set_index, first_tag, tries=100000):
     raise AssertionError("no interleaved layout found")
 
 
+def holed_choices(rng, runs, count):
+    """Runs of 2 segments to zero in a set of the given runs written in order, no two touching and none
+    the last run, so that every free run has 2 segments. Returns the holes, the free runs with the top
+    one, and the runs with a free run on neither side."""
+    while True:
+        holes = sorted(rng.sample(range(runs - 1), count))
+        if all(second - first > 1 for first, second in zip(holes, holes[1:])):
+            break
+    free = set(holes) | {runs}
+    enclosed = [run for run in range(runs) if not {run - 1, run, run + 1} & free]
+    return holes, free, enclosed
+
+
 def longest(free):
     best = length = 0
     for segment_free in free:

@@ -9,7 +9,7 @@ import cover_points
 from coo_model.axi import BEAT_BYTES, LINE_BYTES
 from coo_model.compression import RAW_SIZE, compress
 from llc_env import LlcEnv, sample
-from set_layout import FragmentedSet, fragmented_plan, grow_write, sized_line
+from set_layout import FragmentedSet, fragmented_plan, grow_write, holed_choices, sized_line
 from traffic import SET_SHIFT, SETS, address, random_line
 
 SET_MASK = SETS - 1
@@ -472,12 +472,7 @@ HOLES = 8
 
 def holed_layout(rng):
     """Runs of 2 segments to zero, none touching another or the free top, and a run with none beside it."""
-    while True:
-        holes = sorted(rng.sample(range(HOLED_LINES - 1), HOLES))
-        if all(second - first > 1 for first, second in zip(holes, holes[1:])):
-            break
-    free = set(holes) | {HOLED_LINES}
-    enclosed = [run for run in range(HOLED_LINES) if not {run - 1, run, run + 1} & free]
+    holes, _, enclosed = holed_choices(rng, HOLED_LINES, HOLES)
     return holes, rng.choice(enclosed)
 
 
