@@ -481,11 +481,11 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - 78,937
+     - 75,284
      - 40
-     - 19,746
+     - 19,472
      - 356 x 256
-     - 22%
+     - 21%
    * - ``coo_frontend``
      - 259,378
      - 36
@@ -553,10 +553,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - +174.3
-     - +109.5
-     - +456.0
-     - +11.1
+     - +165.2
+     - +111.4
+     - +441.5
+     - +14.5
      - 0
      - equal
    * - ``coo_frontend``
@@ -632,10 +632,10 @@ Reset paths, measured in the same runs:
      - not timed
      - not timed
    * - ``coo_tag_pipe``
-     - +439.7
-     - +302.6
-     - +706.6
-     - +370.9
+     - +511.4
+     - +228.8
+     - +759.7
+     - +312.5
    * - ``coo_frontend``
      - +277.5
      - +150.7
@@ -682,7 +682,7 @@ Notes on the units:
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
 * ``coo_mshr`` meets every check on the current RTL with a hold margin of 40 ps, with +17.2 ps hold at BC on the register-driven output ``status_mshr_busy[15]`` and +213.8 ps setup at WC on its T1 lookup (``pipe_lookup_addr[10]`` to ``pipe_lookup_full``). The routed netlist was made before the status interface gained the compaction's ``lock_reads`` bit, which the MSHR file does not read, and was proved equal to the current RTL. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
 * The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the compaction engine (+196.8 ps to ``bg_next_row[12]``, through the next request of its background port), followed by the front end (+277.5 ps into the age matrix of the issue selection, ``u_table.u_issue.u_age.older``) and the MSHR file (+621.0 ps into the answer arbiter, ``u_ans_arb.start_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
-* ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. On the current RTL setup at WC is +174.3 ps on a path from an input into T4 (``status_pool_avail[1]`` to ``u_tag_pipe.t4_final[237]``), and hold at BC is +11.1 ps on the register-driven output ``mshr_alloc_data[262]``, with 78,937 cells and a hold margin of 60 ps. The first run on this RTL, with the 50 ps margin, missed hold at BC by 0.5 ps on that output and met every other check. Global routing left 20 tracks of overflow on 20 gcell edges, none short of tracks, and detailed routing went from 5,585 violations to none in six iterations (5,585, 1,006, 391, 197, 139 and 0). ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=3`` took 13 minutes with synthesis and the equivalence check, with a peak of 2.5 GB in detailed routing. The run before, on the RTL before partial writes passed a lock and the announced access was shortened, met every check with +164.5 ps setup at WC and +10.6 ps hold at BC (72,321 cells). A run on the RTL before operations passed placements of their set met every check with +119.4 ps setup at WC and +6.9 ps hold at BC (61,341 cells), and global routing had left 42 tracks of overflow.
+* ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. On the current RTL setup at WC is +165.2 ps on a path from input to output (``fg_stall`` to ``fg_next_req[226]``), and hold at BC is +14.5 ps on the register-driven output ``res_set_tags[251]``, with 75,284 cells and a hold margin of 60 ps. Global routing left 70 tracks of overflow on 70 gcell edges, none short of tracks, and detailed routing went from 5,683 violations to none in six iterations (5,683, 891, 364, 170, 118 and 0). ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=4`` took 11 minutes with synthesis and the equivalence check, with a peak of 2.5 GB in detailed routing. A run on the RTL before the placement derived the op's dirty victims from those of every way, the same logic written twice, met every check with +174.3 ps setup at WC and +11.1 ps hold at BC on ``mshr_alloc_data[262]`` (78,937 cells), and the run before it, with the 50 ps margin, missed hold at BC by 0.5 ps on that output and met every other check. The run before, on the RTL before partial writes passed a lock and the announced access was shortened, met every check with +164.5 ps setup at WC and +10.6 ps hold at BC (72,321 cells). A run on the RTL before operations passed placements of their set met every check with +119.4 ps setup at WC and +6.9 ps hold at BC (61,341 cells), and global routing had left 42 tracks of overflow.
 
   The three runs before had not routed, and the cause lay in ``fakeregfile_128x64``. Its signal pins sit on M4 at one long edge, and its M4 supply stripes end 0.052 um outside its M4 obstruction, next to the pins. The shorts and spacing faults lay where the router had entered a pin by a via and extended the pin wire by the 0.083 um that the minimum area of M4 needs, towards the inside of the macro and across the stripe ends. The third run, with the same floorplan, stopped after four iterations with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The blockages keep V3 and V4 out of a band from the obstruction to 0.2 um outside each pin edge, so every pin is reached by an M4 wire that comes in from outside and has the minimum area by itself. A test block of four such macros in two facing columns showed the same faults (818 violations at the pin edges, 164 of them shorts to the stripes). M4 blockages over the strip between the pins and the obstruction made it worse (3,355 violations), because the wire was still extended inwards, and the via blockages routed it clean. The first run with the blockages ended global routing with the figures of the third run (35 tracks of overflow, +102.1 ps setup at WC and +25.6 ps hold at BC). The router leaves out 257 places where a supply via of the grid between M4 and M5 lies in a band, because a blockage is no metal, and the DRC check of the final layout finds no violation.
 
