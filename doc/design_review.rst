@@ -406,7 +406,7 @@ A stream of woken requests offered on both address channels and the layout check
    * - N3
      - Whole-slice synthesis misses 533 MHz by 133.4 ps on paths from the write-back buffer's free count through the eviction pool check of T3, which chose between a victim and the operation's own access in the announced foreground access, and through the compaction engine's steering into a bank's background write data
      - timing
-     - Fixed. The write-back buffer registers its free-entry flag from the entries of the next cycle, T3 finds the first victim in every way and selects by the operation's way last, and a missing run or a pool refusal clears only the valid of the announced access. ``make synth`` gives +44.1 ps
+     - Fixed. The write-back buffer registers its free-entry flag from the entries of the next cycle, T3 finds the first victim in every way and selects by the operation's way last, and a missing run or a pool refusal clears only the valid of the announced access. ``make synth`` gives +72.7 ps
      - ``make synth``
 
 Model findings

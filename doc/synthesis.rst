@@ -69,7 +69,7 @@ With 16 R slots in the front end, the engine turn wait of every source and the e
 
 With the compaction lock taken without a pipeline operation and operations passing placements of their set in the tag pipeline, ``make synth SYNTH_THREADS=3`` failed with −133.4 ps in the report, on paths from the write-back buffer's free count (``u_wb_buf.free_count_q``) through the eviction pool check of T3 and the announced foreground access into the background write data of a bank. With the four changes below alone it gave +114.2 ps (517,796 cells), with its worst path from the compaction port's row register (``u_compactor.u_port.row``) into the same write data.
 
-On the current RTL, which adds the partial writes that pass a lock and the compaction engine's early packing, ``make synth SYNTH_THREADS=3`` gives +44.1 ps in the report with no negative slack, 522,200 cells, 71,605 registers and a period of 1,492 ps by the layout estimate. The worst report path runs in the front end, from an error flag of the request table (``u_frontend.u_table.err``) through the issue pick into the read address of the W buffer's payload macros (``u_frontend.u_wbuf.u_payload_ram``). The layout estimate puts its latest path from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) into a bank's foreground access register (``fg_access_q``).
+On the current RTL, which adds the partial writes that pass a lock and the compaction engine's early packing, ``make synth SYNTH_THREADS=3`` gives +72.7 ps in the report with no negative slack, 519,065 cells, 71,605 registers and a period of 1,501 ps by the layout estimate. The worst report path runs from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) through the announced access and the compaction engine's steering into the background write data of a bank (``u_data_ctrl.g_bank[0].u_bank.bg_wdata_q``). The layout estimate puts its latest path from the T3 operation (``u_tag_pipe.t3_op``) into a sub-array enable register of a bank (``sub_en_q``). The run before the placement derived the op's dirty victims from those of every way, the same logic written twice, gave +44.1 ps (522,200 cells), with its worst path in the front end from an error flag of the request table into the read address of the W buffer's payload macros.
 
 The announced foreground access crosses the tag pipeline, the compaction engine and the data controller, so only the whole-slice synthesis times it whole. We keep it short in four places:
 

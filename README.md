@@ -98,8 +98,8 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with hits every cycle sweeping the set's sub-arrays or holding one shared sub-array, on a packed set and on a set with holes of 2, and 2 cycles when requests to the compacting set are in flight at the hand-off as well. The sum of parts exceeds the limit for some patterns (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +44.1 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
-| Cells, full size | none | 522,200 with 256 + 80 + 84 macros, 71,605 registers | `make synth` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +72.7 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
+| Cells, full size | none | 519,065 with 256 + 80 + 84 macros, 71,605 registers | `make synth` |
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 9 of the 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, front end, compaction engine (+12.5 ps setup at WC, +6.8 ps hold at BC) and tag pipeline (at 512 sets, with via blockages at its macro pin edges). Neither run of the data controller finished | `make pnr` (`make pnr-unit-<unit>`) |
 | Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for every unit but the data controller, which has no routed netlist. The decompressor, compressor and AXI master keep layouts made before the R slot change, proved equal to the current RTL | `make pnr` (`make pnr-eq-<unit>`) |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 520,028 cells synthesized with the port clock | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
