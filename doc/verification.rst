@@ -85,6 +85,8 @@ Most tests end by reading back the lines they touched and comparing them with th
      - With RREADY throttled, hits and misses of eight IDs all complete within the watchdog
    * - test_hit_under_miss
      - Hits of other IDs complete while an older miss waits for memory, and a hit of the same ID stays behind it
+   * - test_hit_behind_written_line_under_miss
+     - A partial write of ID 0x11 misses and waits for its held fill, and a full-line or partial write of the same ID hits another line. Reads and a write of other IDs to that line, offered at once or 24 cycles later, complete within 300 cycles while both B responses wait, and the two B responses return in order
    * - test_write_to_filling_line
      - Narrow writes and reads queued behind outstanding fills of the same lines apply in order, with one fill per line
 

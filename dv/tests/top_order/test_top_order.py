@@ -171,3 +171,52 @@ async def test_write_to_filling_line(dut):
         if env.downstream.fill_count.get(line) != 1:
             env.error(f"line {line:#x} filled {env.downstream.fill_count.get(line, 0)} times")
     await finish(env)
+
+
+@cocotb.test()
+async def test_hit_behind_written_line_under_miss(dut):
+    env, rng = await start(dut)
+    cases = [(full, delay) for full in (True, False) for delay in (0, 24)]
+    worst = 0
+    for index, (full, delay) in enumerate(cases):
+        hit_line = address(0xC0 + index, 420 + 2 * index)
+        miss_line = address(0xC8 + index, 421 + 2 * index)
+        env.preload(hit_line, random_line(rng))
+        env.preload(miss_line, random_line(rng))
+        await env.read_back([hit_line])
+
+        # Same-ID writes, the first waiting for its fill
+        held = ["ar"] if index % 2 else ["r"]
+        env.hold_downstream(held)
+        miss_write = env.write_partial(miss_line + 8, rng.getrandbits(256), identifier=0x11, size=3)
+        if full:
+            hit_write = env.write_line(hit_line, random_line(rng), identifier=0x11)
+        else:
+            hit_write = env.write_partial(hit_line + 48, rng.getrandbits(256), identifier=0x11, size=4)
+        while hit_write.handshake_cycle is None:
+            await env.cycles(1)
+
+        # Other-ID requests to the written line
+        reads = [env.read(hit_line, identifier=0x20, delay=delay),
+                 env.read(hit_line + 32, identifier=0x21, burst=WRAP, delay=delay + 1),
+                 env.read(hit_line + 40, identifier=0x22, length=0, size=3, delay=delay + 2)]
+        other_write = env.write_partial(hit_line + 4, rng.getrandbits(256), identifier=0x30, size=2,
+                                        delay=delay + 6)
+        reads.append(env.read(hit_line, identifier=0x23, delay=delay + 10))
+        await env.cycles(300)
+
+        for request in [*reads, other_write]:
+            if not request.done:
+                env.error(f"{request.describe()} to a line written by a done write waited behind the fill of"
+                          f" {miss_line:#x}, whose write with ID 0x11 holds that write's B")
+        if miss_write.done or hit_write.done:
+            env.error(f"a write with ID 0x11 was answered while the fill of {miss_line:#x} was held")
+        env.hold_downstream(held, held=False)
+        await env.wait([miss_write, hit_write, *reads, other_write])
+        if hit_write.done_cycle <= miss_write.done_cycle:
+            env.error("the B of a hit write overtook the B of an older miss write with the same ID")
+        worst = max(worst, *(read.done_cycle - read.start_cycle for read in reads))
+        await env.read_back([hit_line, miss_line])
+
+    env.result("written_line_hit_latency_max", worst, "cycles")
+    await finish(env)
