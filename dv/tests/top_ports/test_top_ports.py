@@ -14,7 +14,7 @@ from llc_env import LlcEnv, pauses, sample
 from port_watch import watch_ports
 from set_layout import FragmentedSet, fragmented_plan, grow_write, sized_line
 from traffic import (DECERR_FLAG, ERROR_BASE, FULL_STROBES, address, compressible_line, mixed_line, random_line,
-                     random_write_beats)
+                     random_read_shape, random_write_beats)
 
 # The hit figures the slice reaches today, one cycle inside the specification's limits of 10 and 12.
 # Tests check them exactly, so that an extra stage on the R path fails here.
@@ -367,6 +367,116 @@ async def test_request_limit_with_responses_held(dut):
         env.error(f"with R and B held the slice took more than {REQUEST_LIMIT} supported requests"
                   f" ({', '.join(over_limit)})")
     await finish(env, watch)
+
+
+# READS WITH B HELD
+ALWAYS = itertools.repeat(True)
+HELD_B_READ_LIMIT = 200
+HELD_B_FIRST_WRITES = ("full", "full_wrap", "half", "narrow", "half", "narrow", "full", "half")
+HELD_B_SECOND_WRITES = ("narrow", "half", "full")
+HELD_B_WRITE_IDS = (1, 2, 2, 3, 5, 5, 5, 7)
+
+
+def held_b_write(env, rng, line, kind, identifier, delay):
+    if kind == "full":
+        return env.write_line(line, mixed_line(rng), identifier, delay=delay)
+    if kind == "full_wrap":
+        beats = list(reversed(line_beats(mixed_line(rng))))
+        return env.write(line + 32, beats, identifier, burst=WRAP, delay=delay)
+    if kind == "half":
+        addr = line + 32 * rng.randrange(2)
+        return env.write(addr, random_write_beats(rng, (addr, 0, 5, INCR)), identifier, length=0, delay=delay)
+    size = rng.randrange(5)
+    addr = line + rng.randrange(64) // (1 << size) * (1 << size)
+    return env.write_partial(addr, rng.getrandbits(256), identifier, size=size, burst=rng.choice((INCR, WRAP)),
+                             delay=delay)
+
+
+def held_b_read(env, rng, line, identifier, delay):
+    addr, length, size, burst = random_read_shape(rng, line)
+    return env.read(addr, identifier, length=length, size=size, burst=burst, delay=delay)
+
+
+@cocotb.test()
+async def test_read_of_written_line_with_b_held(dut):
+    """Lines are written and read again with RREADY high while BREADY is held low.
+
+    A write orders the reads of its line only until it is stored, so every read must end with the
+    newest data within 200 cycles of its AR handshake, before BREADY rises. Every B must then arrive.
+    """
+    env, watch, rng = await start(dut)
+    resident = [address(0x360 + index, 440 + index % 4, index % 4) for index in range(8)]
+    await warm(env, resident, [mixed_line(rng) for _ in resident])
+    absent = address(0x370, 444, 2)
+    env.preload(absent, random_line(rng))
+
+    # Each channel offers its queue in order, so the plan is issued sorted by cycle. Its twelve writes
+    # stay within the 16 whose data the slice holds, so no AW has to wait for a B.
+    plan = []  # (delay, line, write kind or None for a read, identifier)
+    for index, line in enumerate(resident):
+        delay = 4 + 8 * index
+        plan.append((delay, line, HELD_B_FIRST_WRITES[index], HELD_B_WRITE_IDS[index]))
+        if index % 2 == 0:
+            plan.append((delay + 1, line, None, 8 + index % 3))
+        plan.append((delay + 30 + rng.randrange(20), line, None, rng.randrange(8, 16)))
+    for index, (line, kind) in enumerate(zip(resident, HELD_B_SECOND_WRITES)):
+        delay = 80 + 6 * index
+        plan.append((delay, line, kind, HELD_B_WRITE_IDS[index]))
+        plan.append((delay + 1, line, None, 12 + index))
+    plan.append((100, absent, "half", 2))
+    plan.append((101, absent, None, 9))
+    plan.append((130, absent, None, 14))
+    plan.sort(key=lambda step: step[0])
+
+    # Requests with B held
+    env.upstream.pause["b"] = ALWAYS
+    writes = []
+    reads = []
+    newest = {}  # line -> latest write issued
+    for delay, line, kind, identifier in plan:
+        if kind is None:
+            reads.append((held_b_read(env, rng, line, identifier, delay), newest[line]))
+        else:
+            newest[line] = held_b_write(env, rng, line, kind, identifier, delay)
+            writes.append(newest[line])
+
+    late = set()
+    while not all(read.done or position in late for position, (read, _) in enumerate(reads)):
+        for position, (read, _) in enumerate(reads):
+            if read.done or position in late:
+                continue
+            if read.handshake_cycle is not None and env.cycle - read.handshake_cycle > HELD_B_READ_LIMIT:
+                late.add(position)
+                env.error(f"{read.describe()} accepted in cycle {read.handshake_cycle} was not answered within"
+                          f" {HELD_B_READ_LIMIT} cycles with BREADY low")
+            elif read.handshake_cycle is None and env.cycle - read.not_before > HELD_B_READ_LIMIT:
+                late.add(position)
+                env.error(f"{read.describe()} due in cycle {read.not_before} was not accepted within"
+                          f" {HELD_B_READ_LIMIT} cycles with BREADY low")
+        await env.cycles(1)
+
+    # Checks before BREADY rises
+    for read, write in reads:
+        if write.handshake_cycle is None:
+            env.error(f"the AW of {write.describe()} was not accepted before {read.describe()}")
+            continue
+        if read.done:
+            env.log.info("%s accepted %d cycles after the AW of %s, answered in %d cycles", read.describe(),
+                         read.handshake_cycle - write.handshake_cycle, write.describe(),
+                         read.done_cycle - read.handshake_cycle)
+        if read.handshake_cycle is not None and read.handshake_cycle <= write.handshake_cycle:
+            env.error(f"{read.describe()} was accepted in cycle {read.handshake_cycle}, not after the AW of"
+                      f" {write.describe()} in cycle {write.handshake_cycle}")
+    if not watch.b.stalls:
+        env.error("no B response was valid while BREADY was low")
+    worst = max((read.done_cycle - read.handshake_cycle for read, _ in reads if read.done), default=None)
+    env.result("read_after_write_b_held_worst_cycles", worst, "cycles")
+
+    env.upstream.pause["b"] = NEVER
+    await env.wait(writes)
+    await env.read_back(resident + [absent])
+    await finish(env, watch)
+
 
 # WRITE-BACK W CHANNEL
 def throttle_writebacks(env, name):
