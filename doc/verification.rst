@@ -422,6 +422,8 @@ Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 wit
      - 900 hits offered one per cycle, two single-beat reads to one full-line write, are accepted at one per cycle. AR and AW with W are then both offered every cycle with misses and R and B pauses, and the slice must refuse some. Every accepted AR ends in exactly one R burst and every AW in exactly one B
    * - test_request_limit_with_responses_held
      - RREADY and BREADY are held low for 160 to 300 cycles while requests are offered every cycle: a mix of reads and writes, reads of every shape, two-beat reads, full-line writes and partial writes. The slice must refuse requests, hold at most 64 supported requests unanswered, and answer every request after the release. The test counts supported requests only, while the slice counts unsupported ones against its 64 as well
+   * - test_read_of_written_line_with_b_held
+     - With RREADY high and BREADY held low, eight resident lines in four sets take full-line, 32-byte half and narrow writes on shared and separate AWIDs, three of them twice, and an absent line takes a partial write that needs a fill. Reads on several ARIDs follow each write one cycle after its AW or 30 to 50 cycles later. Every read must return the newest data within 200 cycles of its AR handshake while BREADY is still low, and every B must arrive once BREADY rises
    * - test_writeback_w_throttled
      - Full-line writes of 12 super-blocks into each of four sets that share sub-arrays evict dirty super-blocks while the downstream WREADY is held for 600 cycles, toggles in either phase or pauses at random, and the sets are then flushed under random pauses. WVALID, WDATA, WSTRB and WLAST must hold until WREADY, each write-back's beats must equal the model's line, and memory must hold every line
    * - test_apb_reads
@@ -493,7 +495,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 - ``writebacks_outstanding_with_b_held`` from test_sixteen_writebacks_slow_b and ``engine_busy_follower_response`` from test_grow_waits_for_busy_engine
 - ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, ``lock_held_subarray_one_set_added`` from test_lock_shared_subarray_other_sets, the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed, ``lock_in_flight_other_set_added`` and ``lock_in_flight_own_set_wait`` from test_lock_stream_with_own_set_in_flight, and ``lock_holed_row<row>_other_set_added`` for rows 15, 0 and 8 from test_lock_holed_set_shared_subarray. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction
-- ``r_stalled_cycles_<pattern>`` (cycles a valid R beat waited for RREADY), ``raw_hit_cycles``, ``compressed_hit_cycles`` and ``hit_lines_per_two_cycles``, ``accepted_requests_per_cycle`` and ``refused_cycles_saturated_<channel>``, ``requests_held_unanswered_<mix>_<round>``, ``writeback_w_stalled_cycles_<pattern>`` and ``writebacks_compared``, ``cnt_lines_reads_under_traffic``, ``compactions_per_episode`` and ``requests_during_growing_write`` from top_ports
+- ``r_stalled_cycles_<pattern>`` (cycles a valid R beat waited for RREADY), ``raw_hit_cycles``, ``compressed_hit_cycles`` and ``hit_lines_per_two_cycles``, ``accepted_requests_per_cycle`` and ``refused_cycles_saturated_<channel>``, ``requests_held_unanswered_<mix>_<round>``, ``read_after_write_b_held_worst_cycles`` (the longest read from AR handshake to last beat with BREADY low), ``writeback_w_stalled_cycles_<pattern>`` and ``writebacks_compared``, ``cnt_lines_reads_under_traffic``, ``compactions_per_episode`` and ``requests_during_growing_write`` from top_ports
 
 Limits
 ------
