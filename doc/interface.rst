@@ -85,6 +85,8 @@ A request takes effect at its address handshake. The order of requests is the or
      - The read returns the data from before the write
    * - Write after write, same line
      - Bytes written by both hold the later write's data
+   * - Request after a write of its line whose B has not been taken
+     - Waits until the write is stored, never for the B handshake, so it goes on while BREADY is low or the B waits behind an older write of its ID
    * - Requests to different lines
      - Independent. The order of their responses is free
    * - Same ID, same direction
