@@ -256,3 +256,23 @@ row is listed in ``dv/known_issues.txt``, the row is killed only when the
 stale data still fail the suite, which checks that an entry excuses only
 the errors it names. No test is listed now, so the row is killed as any
 other.
+Reported row
+------------
+
+m081 is written by hand, not drawn. It comes from a fault reported against
+the front end, and it is kept as a deliberate test bug like every other
+row. The fault keeps a write in the dependency rows of later requests to
+its line until its B response is taken, instead of until the write is
+stored. No output shows it while BREADY is high and the write's B is sent
+at once. Two tests see it at the ports, and each fails on the mutant by a
+check, not by a time-out:
+
+- ``top_order::test_hit_behind_written_line_under_miss``, which the row
+  runs. A write that hits has its B held behind an older partial-write
+  miss of its ID, whose fill is held, and reads of other IDs to the
+  written line must end within 300 cycles. The interface specification
+  (Ordering) says that a hit is never held behind an older miss of
+  another ID.
+- ``top_ports::test_read_of_written_line_with_b_held``. With BREADY low,
+  every read of a line written before it must end within 200 cycles of
+  its AR handshake.
