@@ -104,7 +104,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for every unit but the data controller, which has no routed netlist. The decompressor, compressor and AXI master keep layouts made before the R slot change, proved equal to the current RTL | `make pnr` (`make pnr-eq-<unit>`) |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 519,309 cells synthesized with the port clock | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.3% lines, 97.0% branches, every cover point hit | `make coverage` |
-| Planted faults in the slice (32 rows) | every one killed, proved equivalent or waived, at most two waived | 27 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Planted faults in the slice (33 rows) | every one killed, proved equivalent or waived, at most two waived | 28 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
 ### Known issues
 
