@@ -115,6 +115,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. Both runs came before the reset was timed in the layouts. doc/synthesis.rst (Unit results) gives the figures reached |
 | Compaction limits under a full-rate hit stream | Hits offered at one per cycle lose every pipeline slot that the compaction takes. The lock takes none, and reads of the set keep theirs until shortly before the CCOMMIT, so the stream loses the CCOMMIT's slot and the write pass's forced row (2 cycles). By the sum of parts in doc/microarchitecture.rst (Hits in other sets), a stall that moves the CCOMMIT's T4 off the read pass's last rows forces one of them as well (3 cycles), a request to the set behind a handed-off operation that evicts waits 2 cycles in T1, and a request of the set held or replayed while the stream has none waiting costs a slot when it re-enters. Every lock test meets the limit (`make test-top_bounds`) |
 | Own-set wait of woken requests | The requests that one compaction wakes are sent again before the lock ends and re-enter the tag pipeline at one per cycle while the stream goes on, so each operation among them without a request of its own (the COMMIT of a partial write, an INSTALL) delays every younger request of the set by a cycle. By the sum of parts in doc/microarchitecture.rst (Own set), a write behind sixteen such operations and a commit behind twelve wait 49 cycles (limit 48), and four fewer suffice when foreground traffic makes packing wait for the end of the read pass. The sum leaves out the R channel and the chains of partial writes to one line. When nearly every read of a stream waits behind a held write of its line or an older read of its ID, R sits idle for most of the lock and then carries the reads at one beat per cycle, and `top_bounds::test_lock_woken_port_drawn` measures 50 cycles (`make test-top_bounds`, seed 1010, either simulator). It is listed in `dv/known_issues.txt` |
+| Order of B responses within one ID | The scoreboard gives each B response to the oldest open write of its ID and checks its BRESP and that the write's last W beat came first. B carries no data, so two OKAY responses of one ID sent in the wrong order look alike at the port. The tests see such a swap only where they check the timing of B themselves, as `top_order::test_hit_behind_written_line_under_miss` does |
 
 ## Cooma-MCC
 
