@@ -25,6 +25,7 @@ COMPRESSED_HIT_LIMIT = 12
 ACCEPT_SHARE = 0.98
 REQUEST_LIMIT = 64
 NEVER = itertools.repeat(False)
+ALWAYS = itertools.repeat(True)
 GROW_DELAY = 12
 
 
@@ -80,17 +81,18 @@ def read_shape(rng, line):
     return line, 1, 5, FIXED
 
 
-def issue_read(env, rng, line, identifier, delay=0):
-    addr, length, size, burst = read_shape(rng, line)
+def issue_read(env, rng, line, identifier, delay=0, shape=read_shape):
+    addr, length, size, burst = shape(rng, line)
     return env.read(addr, identifier, length=length, size=size, burst=burst, delay=delay)
 
 
-def issue_write(env, rng, line, identifier, delay=0):
-    """Full-line write in either beat order, or a strobed partial write."""
-    choice = rng.randrange(3)
-    if choice == 0:
+def issue_write(env, rng, line, identifier, delay=0, kind=None):
+    """Full-line write in either beat order, or a strobed write of one half; drawn when kind is None."""
+    if kind is None:
+        kind = ("full", "full_wrap", "half")[rng.randrange(3)]
+    if kind == "full":
         return env.write_line(line, mixed_line(rng), identifier, delay=delay)
-    if choice == 1:
+    if kind == "full_wrap":
         data = mixed_line(rng)
         beats = list(reversed(line_beats(data)))
         return env.write(line + 32, beats, identifier, burst=WRAP, delay=delay)
@@ -370,7 +372,6 @@ async def test_request_limit_with_responses_held(dut):
 
 
 # READS WITH B HELD
-ALWAYS = itertools.repeat(True)
 HELD_B_READ_LIMIT = 200
 HELD_B_FIRST_WRITES = ("full", "full_wrap", "half", "narrow", "half", "narrow", "full", "half")
 HELD_B_SECOND_WRITES = ("narrow", "half", "full")
@@ -378,23 +379,12 @@ HELD_B_WRITE_IDS = (1, 2, 2, 3, 5, 5, 5, 7)
 
 
 def held_b_write(env, rng, line, kind, identifier, delay):
-    if kind == "full":
-        return env.write_line(line, mixed_line(rng), identifier, delay=delay)
-    if kind == "full_wrap":
-        beats = list(reversed(line_beats(mixed_line(rng))))
-        return env.write(line + 32, beats, identifier, burst=WRAP, delay=delay)
-    if kind == "half":
-        addr = line + 32 * rng.randrange(2)
-        return env.write(addr, random_write_beats(rng, (addr, 0, 5, INCR)), identifier, length=0, delay=delay)
+    if kind != "narrow":
+        return issue_write(env, rng, line, identifier, delay, kind=kind)
     size = rng.randrange(5)
     addr = line + rng.randrange(64) // (1 << size) * (1 << size)
     return env.write_partial(addr, rng.getrandbits(256), identifier, size=size, burst=rng.choice((INCR, WRAP)),
                              delay=delay)
-
-
-def held_b_read(env, rng, line, identifier, delay):
-    addr, length, size, burst = random_read_shape(rng, line)
-    return env.read(addr, identifier, length=length, size=size, burst=burst, delay=delay)
 
 
 @cocotb.test()
@@ -435,7 +425,7 @@ async def test_read_of_written_line_with_b_held(dut):
     newest = {}  # line -> latest write issued
     for delay, line, kind, identifier in plan:
         if kind is None:
-            reads.append((held_b_read(env, rng, line, identifier, delay), newest[line]))
+            reads.append((issue_read(env, rng, line, identifier, delay, shape=random_read_shape), newest[line]))
         else:
             newest[line] = held_b_write(env, rng, line, kind, identifier, delay)
             writes.append(newest[line])
