@@ -832,6 +832,27 @@ def longest_busy(cycles):
     return best
 
 
+def request_table(stream, offsets, zero, loaded, reference_zero, reference):
+    """Added cycles of each request, the rows of the per-request table and the number of address
+    handshakes that differ from the offered cycle, with and without the compaction.
+
+    The table counts the cycles of each run from its growing write's AW handshake (zero).
+    """
+    added = [(with_compaction.done_cycle - with_compaction.handshake_cycle)
+             - (without.done_cycle - without.handshake_cycle) for with_compaction, without in zip(loaded, reference)]
+    rows = ["  #  kind        ID  run  offered  handshake/done with  handshake/done without  added"]
+    late = [0, 0]
+    for index, ((kind, key, identifier, _), offset) in enumerate(zip(stream, offsets)):
+        with_compaction, without = loaded[index], reference[index]
+        shakes = (with_compaction.handshake_cycle - zero, without.handshake_cycle - reference_zero)
+        for run, shake in enumerate(shakes):
+            late[run] += shake != offset
+        rows.append(f"{index:3d}  {PORT_KIND_LABELS[kind]:<10}  {identifier:2d}  {key:3d}  {offset:7d}"
+                    f"  {shakes[0]:9d}/{with_compaction.done_cycle - zero:<9d}"
+                    f"  {shakes[1]:11d}/{without.done_cycle - reference_zero:<10d}  {added[index]:5d}")
+    return added, rows, late
+
+
 @cocotb.test()
 async def test_lock_woken_port_stream(dut):
     """Requests woken by one compaction, offered on AR and AW in the same cycles.
@@ -873,17 +894,8 @@ async def test_lock_woken_port_stream(dut):
                   f" {fitting_count} with the one to set {fitting_set}, expected 1 and 0")
 
     # PER-REQUEST TABLE
-    added = [(with_compaction.done_cycle - with_compaction.handshake_cycle)
-             - (without.done_cycle - without.handshake_cycle) for with_compaction, without in zip(loaded, reference)]
-    rows = ["  #  kind        ID  run  offered  handshake/done with  handshake/done without  added"]
-    late_handshakes = 0
-    for index, ((kind, key, identifier, _), offset) in enumerate(zip(stream, offsets)):
-        with_compaction, without = loaded[index], reference[index]
-        shakes = (with_compaction.handshake_cycle - zero, without.handshake_cycle - reference_zero)
-        late_handshakes += sum(shake != offset for shake in shakes)
-        rows.append(f"{index:3d}  {PORT_KIND_LABELS[kind]:<10}  {identifier:2d}  {key:3d}  {offset:7d}"
-                    f"  {shakes[0]:9d}/{with_compaction.done_cycle - zero:<9d}"
-                    f"  {shakes[1]:11d}/{without.done_cycle - reference_zero:<10d}  {added[index]:5d}")
+    added, rows, late = request_table(stream, offsets, zero, loaded, reference_zero, reference)
+    late_handshakes = sum(late)
     env.log.info("requests of set %d against set %d, cycles from the growing write's AW handshake:\n%s", PORT_SET,
                  fitting_set, "\n".join(rows))
     env.log.info("longest run of R beats in consecutive cycles: %d to %d with the compaction, %d to %d without",
