@@ -286,11 +286,21 @@ The capacity runs read their lines instead of writing them, and the run without 
    * - test_lock_woken_drawn_mix
      - The sets and streams of test_lock_woken_requests_of_every_kind, except that each request is drawn on its own as a read with probability 0.8 and as a write otherwise, each half of one form and half of the other. The number of writes thus varies from trial to trial, and some trials wake more writes ahead of a read than the fixed mix holds. The same limit of 48 cycles applies over 32 trials
    * - test_lock_woken_port_stream
-     - The set of test_lock_woken_requests_of_every_kind with holes at lines 1, 5, ..., 29 of set 297, grown at line 19, which compacts it. Eleven strobed and full-line writes are offered on AW in cycles 8 to 18 after the growing write's AW handshake, and 41 reads on AR in cycles 8 to 48, all to line 0 of super-blocks 1 to 7. The same stream then runs in the set 64 away, whose growing write to line 0 fits beside a hole. CNT_COMPACTIONS must advance by one and then by none, and each request may take at most 48 cycles more than its counterpart. The suite top_bounds_512 runs this test on the slice built at 512 sets
+     - The set of test_lock_woken_requests_of_every_kind with holes at lines 1, 5, ..., 29 of set 297, grown at line 19, which compacts it. Eleven strobed and full-line writes are offered on AW in cycles 8 to 18 after the growing write's AW handshake, and 41 reads on AR in cycles 8 to 48, all to line 0 of super-blocks 1 to 7. The same stream then runs in the set 64 away, whose growing write to line 0 fits beside a hole. CNT_COMPACTIONS must advance by one and then by none, and each request may take at most 48 cycles more than its counterpart
    * - test_lock_woken_port_drawn
      - The set of test_lock_woken_port_stream is built in two fresh sets per trial, 16 apart, and the same growing writes compact one and fit in place in the other. In each of 16 trials a burst of 11 writes, strobed or full-line, is offered on AW one per cycle from a cycle drawn between 8 and 11 after the growing write's AW handshake, and 41 single-beat or two-beat reads on AR in cycles 8 to 48. The kinds, the IDs (2 to 9) and the lines are drawn from the seed, and a trial takes its lines either from line 0 of super-blocks 1 to 7 or from every line that is neither a hole nor grown. Each request may take at most 48 cycles more than its counterpart, and only trials where CNT_COMPACTIONS advances by one and then by none are compared
    * - test_lock_holed_set_shared_subarray
      - For row 15, 0 and 8 of three sets that each hold 23 lines of 2 segments and 8 zero lines with holes of 2, four empty neighbours whose rows share the row's sub-array take raw lines up to the sharing row. The last line of each is read by 16-byte hits offered one per cycle in turn for 96 cycles from 2 cycles after a full-line write that grows a line with no hole beside it, and hits to the set take the stream's place 18, 21, 24 and 27 cycles after the write. The same stream runs first in the set 64 away, which holds the same contents and maps its rows to the same sub-arrays, after a growing write with a hole above it that needs no compaction. Each hit to another set may take at most 2 cycles more than its counterpart there.
+
+.. list-table:: top_bounds_512
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_lock_woken_port_stream
+     - The test of top_bounds, on the slice built at 512 sets
+   * - test_lock_woken_held_aw_stream
+     - Set 85 is built like the set of test_lock_woken_port_stream, with holes at lines 1, 5, ..., 29, and is compacted by a full-line write of raw data to line 19. From 8 cycles after its AW handshake, 22 strobed and full-line writes are offered on AW in cycles 8 to 31, and 30 single-beat and two-beat reads on AR one per cycle in cycles 8 to 37, all to line 0 of super-blocks 1 to 7 with the kinds, IDs, strobed quarters and byte offsets that the test lists. Each write must find its line at its listed size and leave it at the next, and most strobed writes make their line raw. Without the compaction every request is accepted in the cycle it is offered, and with it AWREADY may hold the last five writes back until after younger reads of their lines. The same stream then runs in the set 64 away, whose growing write to line 0 fits beside a hole. CNT_COMPACTIONS must advance by one and then by none, each request may take at most 48 cycles more than its counterpart, and every line must read back
 
 .. list-table:: top_buffers
    :header-rows: 1

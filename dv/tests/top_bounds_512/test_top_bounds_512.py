@@ -1,3 +1,173 @@
-"""Tests of top_bounds run on the slice at 512 sets."""
+"""Tests of the slice built at 512 sets."""
 
+import cocotb
+
+from coo_model.compression import RAW_SIZE, compress
+from set_layout import sized_line
+from test_top_bounds import (ALIAS_DISTANCE, HOLED_LINES, OWN_SET_WAIT_LIMIT, PORT_COMPACTING_RUN, PORT_FITTING_RUN,
+                             PORT_HOLES, finish, holed_set, longest_busy, request_table, run_offered_stream, start,
+                             watch_r_beats)
 from test_top_bounds import test_lock_woken_port_stream  # noqa: F401
+
+# AW HELD DURING THE LOCK
+HELD_AW_SET = 85
+HELD_AW_TAG = 0x240
+HELD_AW_WRITES = (  # (offered cycle, kind, ID, run, first strobed byte, size before, size after)
+    (8, "partial write", 4, 16, 16, 2, 4), (9, "full-line write", 6, 4, None, 2, 2),
+    (10, "full-line write", 8, 8, None, 2, 2), (11, "full-line write", 6, 12, None, 2, 2),
+    (12, "partial write", 5, 20, 32, 2, 4), (13, "partial write", 8, 24, 48, 2, 4),
+    (14, "full-line write", 4, 8, None, 2, 2), (15, "full-line write", 6, 28, None, 2, 2),
+    (16, "partial write", 9, 24, 16, 4, 4), (17, "partial write", 5, 20, 16, 4, 4),
+    (18, "partial write", 4, 24, 0, 4, 4), (19, "partial write", 4, 28, 0, 2, 4),
+    (20, "full-line write", 8, 16, None, 4, 2), (21, "partial write", 5, 20, 32, 4, 2),
+    (22, "full-line write", 3, 12, None, 2, 2), (23, "full-line write", 6, 12, None, 2, 2),
+    (24, "full-line write", 4, 24, None, 4, 2), (25, "full-line write", 4, 12, None, 2, 2),
+    (26, "full-line write", 9, 28, None, 4, 2), (28, "full-line write", 4, 20, None, 2, 2),
+    (29, "partial write", 7, 16, 48, 2, 4), (31, "full-line write", 8, 8, None, 2, 2),
+)
+HELD_AW_FIRST_READ = 8
+HELD_AW_READS = (  # ID/run of the AR in each cycle from HELD_AW_FIRST_READ, b for two beats, +n for a byte offset
+    "4/12b 9/28b 2/8+63 7/4b 6/4b 6/20+8 3/24+54 6/24+32 9/20b 7/12b 3/16b 5/8+19 9/8b 3/8+63 6/8+57 6/28b"
+    " 9/8b 7/8+3 2/24b 5/8+24 4/28b 3/8b 2/28+28 5/8+27 6/16+12 7/24+29 3/20+13 2/8b 4/16+60 9/28+26"
+)
+QUARTER_BYTES = 16
+QUARTER_TRIES = 64
+
+
+def quarter_write(rng, current, first, size, own_base):
+    """Two beats that strobe the 16 bytes from byte first with two elements of another 2-segment line,
+    and the merged line, which the compressor stores in the given size.
+
+    The elements lie near the line's own base when that gives the size, so that a later write of the
+    line can bring it back to 2 segments, and are taken from an unrelated line otherwise.
+    """
+    near = [[(own_base + rng.randint(-100, 100)) % (1 << 64) for _ in range(2)] for _ in range(QUARTER_TRIES)]
+    unrelated = []
+    for _ in range(QUARTER_TRIES):
+        other = sized_line(rng, 2)
+        unrelated.append([int.from_bytes(other[first + 8 * index:first + 8 * index + 8], "little") for index in (0, 1)])
+    for elements in near + unrelated:
+        merged = bytearray(current)
+        for index, value in enumerate(elements):
+            merged[first + 8 * index:first + 8 * index + 8] = value.to_bytes(8, "little")
+        if compress(bytes(merged))[0] == size:
+            break
+    else:
+        raise AssertionError(f"no 16 bytes at byte {first} give a line of {size} segments")
+
+    lane = first % 32
+    quarter = int.from_bytes(merged[first:first + QUARTER_BYTES], "little") << 8 * lane
+    strobes = ((1 << QUARTER_BYTES) - 1) << lane
+    beats = [(0, 0), (0, 0)]
+    beats[first // 32] = (quarter, strobes)
+    return beats, bytes(merged)
+
+
+def held_aw_stream(rng, contents):
+    """Offsets and (kind, key, ID, payload) of the 22 writes and 30 reads, in the order they are offered.
+
+    The data of each write is worked out from the contents its line holds at its AW handshake, and the
+    line's size before and after it must be the listed ones.
+    """
+    contents = dict(contents)
+    own_bases = {key: int.from_bytes(data[:8], "little") for key, data in contents.items()}
+    entries = []
+    for cycle, kind, identifier, key, first, before, after in HELD_AW_WRITES:
+        if compress(contents[key])[0] != before:
+            raise AssertionError(f"run {key} holds {compress(contents[key])[0]} segments before the write offered"
+                                 f" in cycle {cycle}, listed {before}")
+        if kind == "full-line write":
+            payload = sized_line(rng, after)
+            contents[key] = payload
+            own_bases[key] = int.from_bytes(payload[:8], "little")
+        else:
+            payload, contents[key] = quarter_write(rng, contents[key], first, after, own_bases[key])
+        entries.append((cycle, 1, (kind, key, identifier, payload)))
+
+    for index, text in enumerate(HELD_AW_READS.split()):
+        identifier, run = text.split("/")
+        if run.endswith("b"):
+            kind, key, payload = "two-beat read", int(run[:-1]), None
+        else:
+            key, offset = run.split("+")
+            kind, key, payload = "single-beat read", int(key), int(offset)
+        entries.append((HELD_AW_FIRST_READ + index, 0, (kind, key, int(identifier), payload)))
+
+    entries.sort(key=lambda entry: entry[:2])
+    return [cycle for cycle, _, _ in entries], [entry for _, _, entry in entries]
+
+
+@cocotb.test()
+async def test_lock_woken_held_aw_stream(dut):
+    """Writes of a compacting set that AWREADY holds back until after younger reads of their lines.
+
+    Set 85 holds lines 0 to 3 of super-blocks 0 to 7, all but line 3 of super-block 7, written whole in that
+    order with 2-segment base-delta data, so that run i = 4b + l lies in segments 2i and 2i+1. Runs 1, 5,
+    ..., 29 are then zeroed, which leaves holes of 2 segments. A full-line write of raw data with ID 1 to
+    run 19, which has no hole beside it, compacts the set. Its AW handshake is cycle 0.
+
+    From cycle 8, the 22 writes of HELD_AW_WRITES are offered on AW and 30 reads on AR, one per cycle in
+    cycles 8 to 37 as HELD_AW_READS lists them, all to line 0 of super-blocks 1 to 7 with IDs 2 to 9.
+    Full-line writes carry 2-segment data. Strobed writes are two-beat writes that strobe one aligned
+    quarter of the line and bring it to the listed size. Single-beat reads are 32-byte INCR reads at the
+    listed byte offset. Every cycle listed is the one in which the request is first offered, and without
+    the compaction every request is accepted in it. With the compaction AWREADY can fall during the lock,
+    so the writes offered in cycles 25, 26, 28, 29 and 31 may be accepted later. The write of run 28 with
+    ID 9, offered in cycle 26, then follows the read of its line with ID 2 offered in cycle 30 and waits
+    for it, and that read waits through its ID for a chain of writes to run 24.
+
+    The same stream then runs in the set 64 away, which holds the same contents and maps its rows to
+    the same sub-arrays, after a growing write to run 0, which grows into the hole above it.
+    CNT_COMPACTIONS must advance by exactly one in the first run and not at all in the second. Each
+    request's cycles from its address handshake to its last R beat or its B may exceed those of its
+    counterpart by at most 48 (Latency and throughput, Compaction, own set).
+    """
+    env, rng = await start(dut, watchdog=4000)
+    fitting_set = HELD_AW_SET + ALIAS_DISTANCE
+    contents_seed = rng.getrandbits(32)
+    compacting = await holed_set(env, contents_seed, HELD_AW_SET, HELD_AW_TAG, PORT_HOLES)
+    fitting = await holed_set(env, contents_seed, fitting_set, HELD_AW_TAG, PORT_HOLES)
+    if compacting.layout.store(compacting.lines[PORT_COMPACTING_RUN], RAW_SIZE) != "compact":
+        raise AssertionError(f"growing run {PORT_COMPACTING_RUN} of set {HELD_AW_SET} does not compact it")
+    if fitting.layout.store(fitting.lines[PORT_FITTING_RUN], RAW_SIZE, own_free=True) != "fit":
+        raise AssertionError(f"growing run {PORT_FITTING_RUN} of set {fitting_set} does not fit in place")
+    contents = {key: env.model.line(compacting.lines[key]) for key in range(HOLED_LINES)}
+    offsets, stream = held_aw_stream(rng, contents)
+    beats = watch_r_beats(env)
+
+    # BOTH RUNS
+    runs = []
+    for lines, grow in ((compacting.lines, compacting.lines[PORT_COMPACTING_RUN]),
+                        (fitting.lines, fitting.lines[PORT_FITTING_RUN])):
+        opened = len(beats)
+        write, requests, counted = await run_offered_stream(env, rng, lines, grow, stream, offsets)
+        zero = write.handshake_cycle
+        busy = longest_busy([cycle - zero for cycle in beats[opened:]])
+        runs.append((zero, requests, counted, busy))
+    (zero, loaded, compacting_count, busy), (reference_zero, reference, fitting_count, reference_busy) = runs
+    if compacting_count != 1 or fitting_count != 0:
+        env.error(f"CNT_COMPACTIONS advanced by {compacting_count} with the growing write to set {HELD_AW_SET} and"
+                  f" by {fitting_count} with the one to set {fitting_set}, expected 1 and 0")
+
+    # PER-REQUEST TABLE
+    added, rows, late = request_table(stream, offsets, zero, loaded, reference_zero, reference)
+    env.log.info("requests of set %d against set %d, cycles from the growing write's AW handshake:\n%s",
+                 HELD_AW_SET, fitting_set, "\n".join(rows))
+    env.log.info("longest run of R beats in consecutive cycles: %d to %d with the compaction, %d to %d without",
+                 *busy, *reference_busy)
+    env.log.info("address handshakes later than offered: %d with the compaction, %d without", *late)
+    if late[1]:
+        env.log.warning("without the compaction %d address handshakes fell later than offered, so the stream"
+                        " differs from the one listed", late[1])
+
+    worst = max(range(len(stream)), key=lambda index: added[index])
+    kind, key, identifier, _ = stream[worst]
+    env.result("lock_woken_held_aw_added", added[worst], "cycles")
+
+    # The limit is raised after the read-back, which would stop at the first error.
+    await env.read_back(compacting.lines + fitting.lines)
+    if added[worst] > OWN_SET_WAIT_LIMIT:
+        env.error(f"limit missed: own-set wait {added[worst]} cycles beyond the stream without the compaction"
+                  f" ({kind} of run {key} with ID {identifier} offered in cycle {offsets[worst]}, limit"
+                  f" {OWN_SET_WAIT_LIMIT})")
+    await finish(env)
