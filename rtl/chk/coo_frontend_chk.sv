@@ -47,7 +47,11 @@ module coo_frontend_chk
     input logic      [RT_ENTRIES-1:0]                 low_free_oh,
     input logic      [RT_ENTRIES-1:0]                 high_free_oh,
     input logic                                       init_done,
-    input logic      [  WBUF_IDX_W:0]                 w_queue_count,
+    input logic      [    RT_IDX_W:0]                 w_queue_count,
+    input logic                                       w_head_err,
+    input logic                                       w_head_lined,
+    input logic      [WBUF_IDX_W-1:0]                 w_head_line,
+    input logic                                       wbuf_alloc,
     input logic      [RT_ENTRIES-1:0]                 pending,
     input logic      [RT_ENTRIES-1:0][RT_ENTRIES-1:0] line_dep,
     input logic      [RT_ENTRIES-1:0]                 line_block,
@@ -243,8 +247,19 @@ module coo_frontend_chk
   a_table_room_aw :
   assert property (s_axi_awready |-> $countones(~entry_valid) >= 2);
 
-  a_wbuf_room :
-  assert property (s_axi_awready |-> !(&wbuf_busy));
+  // Every write that owes W beats has its place in the W order queue.
+  a_w_queue_room :
+  assert property (s_axi_awvalid && s_axi_awready |-> w_queue_count < (RT_IDX_W + 1)'(RT_ENTRIES));
+
+  // WREADY is high only with a line for the head, one it holds or a free one that it takes with
+  // its first beat. Error bursts sink their beats without a line.
+  a_w_line :
+  assert property (s_axi_wready |-> w_queue_count != '0
+      && (w_head_err || w_head_lined || !wbuf_busy[w_head_line]));
+
+  a_w_alloc_free :
+  assert property (wbuf_alloc |-> s_axi_wvalid && s_axi_wready && !w_head_err && !w_head_lined
+      && !wbuf_busy[w_head_line]);
 
   a_cq_bound :
   assert property ($countones(cq_busy) <= CQ_ENTRIES);
@@ -281,15 +296,55 @@ module coo_frontend_chk
     end
   end
 
+  // OFFER ORDER
+  // Offers are dated by the cycle their VALID rose. An offer that was not taken still waits in the
+  // next cycle, and of two offers of one cycle the AR counts as first.
+  logic [31:0] cycle;
+  logic        ar_waited;
+  logic        aw_waited;
+  logic [31:0] ar_rose;
+  logic [31:0] aw_rose;
+  logic [31:0] ar_date;
+  logic [31:0] aw_date;
+  logic        aw_ahead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle     <= '0;
+      ar_waited <= 1'b0;
+      aw_waited <= 1'b0;
+    end else begin
+      cycle     <= cycle + 1'b1;
+      ar_waited <= s_axi_arvalid && !s_axi_arready;
+      aw_waited <= s_axi_awvalid && !s_axi_awready;
+      ar_rose   <= ar_date;
+      aw_rose   <= aw_date;
+    end
+  end
+
+  assign ar_date  = ar_waited ? ar_rose : cycle;
+  assign aw_date  = aw_waited ? aw_rose : cycle;
+  assign aw_ahead = aw_waited && !(ar_waited && ar_rose <= aw_rose);
+
+  // An AR and an AW taken in one cycle are ordered read first.
+  a_ar_order :
+  assert property (s_axi_arvalid && s_axi_arready |-> !(s_axi_awvalid && aw_date < ar_date));
+
+  a_aw_order :
+  assert property (s_axi_awvalid && s_axi_awready
+      |-> !(s_axi_arvalid && !s_axi_arready && ar_date <= aw_date));
+
   a_ar_ready :
-  assert property (s_axi_arready == (init_seen && |low_free_oh && held < HeldW'(RequestLimit)));
+  assert property (s_axi_arready == (init_seen && |low_free_oh && held < HeldW'(RequestLimit)
+      && !aw_ahead));
 
   a_aw_ready :
-  assert property (s_axi_awready == (init_seen && low_free_oh != high_free_oh && !(&wbuf_busy)
-      && w_queue_count != (WBUF_IDX_W + 1)'(WBUF_LINES) && held < HeldW'(RequestLimit - 1)));
+  assert property (s_axi_awready == (init_seen && low_free_oh != high_free_oh
+      && held < HeldW'(RequestLimit - 1)));
 
   a_w_ready :
-  assert property (s_axi_wready == (init_seen && w_queue_count != '0));
+  assert property (s_axi_wready == (init_seen && w_queue_count != '0
+      && (w_head_err || w_head_lined || !(&wbuf_busy))));
 
   // ISSUE
   a_one_issue :
@@ -402,6 +457,10 @@ bind coo_frontend coo_frontend_chk u_frontend_chk (
     .high_free_oh   (u_table.high_free_oh),
     .init_done      (status.init_done),
     .w_queue_count  (u_intake.queue_count),
+    .w_head_err     (u_intake.head.err),
+    .w_head_lined   (u_intake.head_lined),
+    .w_head_line    (u_intake.head_line),
+    .wbuf_alloc     (u_intake.line_alloc),
     .pending        (u_table.pending),
     .line_dep       (u_table.u_deps.line_dep),
     .line_block     (u_table.line_block),

@@ -31,7 +31,7 @@ module coo_fe_intake
     input logic                  table_two_free_next,
     input logic [  RT_IDX_W-1:0] aw_entry,
     input logic                  wbuf_avail_next,
-    input logic [WBUF_IDX_W-1:0] wbuf_free_line,
+    input logic [WBUF_IDX_W-1:0] wbuf_free_next,
 
     // Answers on R and B
     input logic read_answer,
@@ -50,6 +50,8 @@ module coo_fe_intake
     output logic                    aw_err,
 
     // W beats
+    output logic                  line_alloc,
+    output logic [  RT_IDX_W-1:0] line_entry,
     output logic                  beat_valid,
     output logic [WBUF_IDX_W-1:0] beat_line,
     output logic                  beat_half,
@@ -61,7 +63,8 @@ module coo_fe_intake
     output logic                  wdone_err
 );
 
-  localparam int unsigned QueueDepth = WBUF_LINES;
+  // Every accepted write waits here until its last W beat, and writes take at most 63 requests.
+  localparam int unsigned QueueDepth = RT_ENTRIES;
   localparam int unsigned QueueW = $clog2(QueueDepth);
   localparam logic [2:0] SizeLine = 3'd5;  // 32-byte beats
   localparam int unsigned RequestLimit = RT_ENTRIES;
@@ -83,11 +86,10 @@ module coo_fe_intake
 
   // W ORDER QUEUE
   typedef struct packed {
-    logic [RT_IDX_W-1:0]   entry;
-    logic                  err;
-    logic [WBUF_IDX_W-1:0] line;
-    logic                  half;
-    logic [7:0]            len;
+    logic [RT_IDX_W-1:0] entry;
+    logic                err;
+    logic                half;
+    logic [7:0]          len;
   } wq_entry_t;
 
   wq_entry_t [QueueDepth-1:0] queue;
@@ -95,17 +97,60 @@ module coo_fe_intake
   logic [QueueW-1:0] queue_tail;
   logic [QueueW:0] queue_count;
   logic [QueueW:0] queue_count_next;
-  logic queue_full_next;
   logic queue_empty_next;
+  logic [QueueW-1:0] head_index_next;
+  wq_entry_t aw_fields;
+  wq_entry_t head;  // copy of queue[queue_head]
+  wq_entry_t head_next;
   logic [7:0] beat_count;
   logic w_take;
   logic w_last;
-  wq_entry_t head;
 
   assign queue_count_next = queue_count + (QueueW + 1)'(aw_take) - (QueueW + 1)'(wdone_valid);
-  assign queue_full_next = queue_count_next == (QueueW + 1)'(QueueDepth);
   assign queue_empty_next = queue_count_next == '0;
-  assign head = queue[queue_head];
+  assign head_index_next = queue_head + QueueW'(wdone_valid);
+
+  assign aw_fields = '{
+      entry: aw_entry,
+      err: aw_err,
+      half: s_axi_awaddr[5],
+      len: s_axi_awlen
+  };
+
+  // The head is kept in a register, so the W beat path starts at flip-flops and not at the
+  // 64-entry queue. A write accepted into an empty queue goes straight to it.
+  always_comb begin
+    if (aw_take && queue_tail == head_index_next) begin
+      head_next = aw_fields;
+    end else if (wdone_valid) begin
+      head_next = queue[queue_head+1'b1];
+    end else begin
+      head_next = head;
+    end
+  end
+
+  // HEAD LINE
+  // The head takes its W buffer line with its first beat. Until then head_line holds the lowest
+  // line that is free in its cycle, which nothing else can take, because only the head allocates.
+  logic                  head_lined;
+  logic [WBUF_IDX_W-1:0] head_line;
+  logic                  lined_next;
+
+  assign line_alloc = w_take && !head.err && !head_lined;
+  assign line_entry = head.entry;
+  assign lined_next = !wdone_valid && (head_lined || line_alloc);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_lined <= 1'b0;
+    end else begin
+      head_lined <= lined_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!lined_next) head_line <= wbuf_free_next;
+  end
 
   // REQUESTS HELD
   // A read leaves the table before its data reach R, so the table alone does not bound the
@@ -130,19 +175,46 @@ module coo_fe_intake
     end
   end
 
+  // OFFER ORDER
+  // An offer that was not taken still waits in the next cycle, because VALID stays high until its
+  // handshake. Of two offers that rose in one cycle the AR counts as first.
+  logic ar_wait;
+  logic aw_wait;
+  logic ar_first;  // of the waiting AR and AW, the AR rose first
+  logic ar_first_now;
+  logic aw_ahead_next;
+
+  assign ar_first_now  = ar_wait && aw_wait ? ar_first : !aw_wait;
+  assign aw_ahead_next = s_axi_awvalid && !aw_take
+      && !(s_axi_arvalid && !ar_take && ar_first_now);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_wait  <= 1'b0;
+      aw_wait  <= 1'b0;
+      ar_first <= 1'b0;
+    end else begin
+      ar_wait  <= s_axi_arvalid && !ar_take;
+      aw_wait  <= s_axi_awvalid && !aw_take;
+      ar_first <= ar_first_now;
+    end
+  end
+
   // HANDSHAKES
   // The ready outputs come straight from registers, loaded with the next cycle's table, W buffer,
-  // queue and request room. They stay low until the cycle after init_done.
+  // queue, request room and offer order. They stay low until the cycle after init_done.
+  // An AR waits behind an AW offered before it. AWREADY needs no such term, because room for a
+  // write is always room for a read, so an AR offered first is taken with or before the AW.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s_axi_arready <= 1'b0;
       s_axi_awready <= 1'b0;
       s_axi_wready  <= 1'b0;
     end else begin
-      s_axi_arready <= init_done && table_one_free_next && one_room_next;
-      s_axi_awready <= init_done && table_two_free_next && two_room_next && wbuf_avail_next
-          && !queue_full_next;
-      s_axi_wready <= init_done && !queue_empty_next;
+      s_axi_arready <= init_done && table_one_free_next && one_room_next && !aw_ahead_next;
+      s_axi_awready <= init_done && table_two_free_next && two_room_next;
+      s_axi_wready <= init_done && !queue_empty_next
+          && (lined_next || head_next.err || wbuf_avail_next);
     end
   end
 
@@ -163,7 +235,7 @@ module coo_fe_intake
   assign w_last = beat_count == head.len;
 
   assign beat_valid = w_take && !head.err;
-  assign beat_line = head.line;
+  assign beat_line = head_line;
   assign beat_half = head.half ^ beat_count[0];
   assign beat_last = w_last;
   assign beat_data = s_axi_wdata;
@@ -193,14 +265,9 @@ module coo_fe_intake
   end
 
   always_ff @(posedge clk) begin
+    head <= head_next;
     if (aw_take) begin
-      queue[queue_tail] <= '{
-          entry: aw_entry,
-          err: aw_err,
-          line: wbuf_free_line,
-          half: s_axi_awaddr[5],
-          len: s_axi_awlen
-      };
+      queue[queue_tail] <= aw_fields;
     end
   end
 

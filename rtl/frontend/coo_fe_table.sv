@@ -17,12 +17,14 @@ module coo_fe_table
     input  logic       [    S_ID_W-1:0] aw_id,
     input  line_addr_t                  aw_line,
     input  logic                        aw_err,
-    input  logic       [WBUF_IDX_W-1:0] aw_wbuf,
     output logic                        one_free_next,
     output logic                        two_free_next,
     output logic       [  RT_IDX_W-1:0] aw_entry,
 
     // W data and compression
+    input  logic                  wbuf_alloc,
+    input  logic [  RT_IDX_W-1:0] wbuf_alloc_entry,
+    input  logic [WBUF_IDX_W-1:0] wbuf_alloc_line,
     input  logic                  wdone_valid,
     input  logic [  RT_IDX_W-1:0] wdone_entry,
     input  logic                  wdone_err,
@@ -605,7 +607,9 @@ module coo_fe_table
         line[i]     <= aw_line;
         half[i]     <= 1'b0;
         len[i]      <= '0;
-        wbuf[i]     <= aw_wbuf;
+      end
+      if (wbuf_alloc && wbuf_alloc_entry == RT_IDX_W'(i)) begin
+        wbuf[i] <= wbuf_alloc_line;
       end
     end
   end

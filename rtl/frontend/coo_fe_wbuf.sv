@@ -5,9 +5,9 @@ module coo_fe_wbuf
     input logic clk,
     input logic rst_n,
 
-    // Allocation at AW
+    // Allocation at the first W beat of a write
     output logic                  avail_next,
-    output logic [WBUF_IDX_W-1:0] free_line,
+    output logic [WBUF_IDX_W-1:0] free_next,
     input  logic                  alloc,
     input  logic [  RT_IDX_W-1:0] alloc_entry,
 
@@ -55,17 +55,11 @@ module coo_fe_wbuf
   logic [WBUF_IDX_W-1:0] payload_line;
 
   // FREE LINES
-  always_comb begin
-    free_line = '0;
-    for (int l = WBUF_LINES - 1; l >= 0; l--) begin
-      if (!busy[l]) free_line = WBUF_IDX_W'(l);
-    end
-  end
-
+  // A line is allocated with the first beat written to it, at the line the intake named.
   always_comb begin
     busy_next = busy;
     for (int l = 0; l < WBUF_LINES; l++) begin
-      if (alloc && free_line == WBUF_IDX_W'(l)) begin
+      if (alloc && beat_line == WBUF_IDX_W'(l)) begin
         busy_next[l] = 1'b1;
       end else if ((release_valid[0] && release_line[0] == WBUF_IDX_W'(l))
           || (release_valid[1] && release_line[1] == WBUF_IDX_W'(l))) begin
@@ -75,6 +69,13 @@ module coo_fe_wbuf
   end
 
   assign avail_next = ~&busy_next;
+
+  always_comb begin
+    free_next = '0;
+    for (int l = WBUF_LINES - 1; l >= 0; l--) begin
+      if (!busy_next[l]) free_next = WBUF_IDX_W'(l);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -86,21 +87,22 @@ module coo_fe_wbuf
 
   // BEAT WRITE
   line_strb_t beat_mask;
+  line_strb_t strb_before;
   line_strb_t strb_after;
 
-  assign beat_mask  = beat_half ? {beat_strb, {AXI_STRB_W{1'b0}}} : {{AXI_STRB_W{1'b0}}, beat_strb};
-  assign strb_after = strb[beat_line] | beat_mask;
-  assign last_full  = &strb_after;
+  // The first beat of a line starts from cleared strobes, and data bytes are written only under
+  // their strobe.
+  assign beat_mask   = beat_half ? {beat_strb, {AXI_STRB_W{1'b0}}} : {{AXI_STRB_W{1'b0}}, beat_strb};
+  assign strb_before = alloc ? '0 : strb[beat_line];
+  assign strb_after  = strb_before | beat_mask;
+  assign last_full   = &strb_after;
 
-  // Strobes start cleared when a line is allocated, and data bytes are written only under their strobe.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       strb <= '0;
     end else begin
       for (int l = 0; l < WBUF_LINES; l++) begin
-        if (alloc && free_line == WBUF_IDX_W'(l)) begin
-          strb[l] <= '0;
-        end else if (beat_valid && beat_line == WBUF_IDX_W'(l)) begin
+        if (beat_valid && beat_line == WBUF_IDX_W'(l)) begin
           strb[l] <= strb_after;
         end
       end
@@ -112,7 +114,7 @@ module coo_fe_wbuf
       packed_line <= '0;
     end else begin
       for (int l = 0; l < WBUF_LINES; l++) begin
-        if (alloc && free_line == WBUF_IDX_W'(l)) begin
+        if (alloc && beat_line == WBUF_IDX_W'(l)) begin
           packed_line[l] <= 1'b0;
         end else if (payload_write && payload_line == WBUF_IDX_W'(l)) begin
           packed_line[l] <= 1'b1;
@@ -123,7 +125,7 @@ module coo_fe_wbuf
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < WBUF_LINES; l++) begin
-      if (alloc && free_line == WBUF_IDX_W'(l)) begin
+      if (alloc && beat_line == WBUF_IDX_W'(l)) begin
         owner[l] <= alloc_entry;
       end
       if (payload_write && payload_line == WBUF_IDX_W'(l)) begin

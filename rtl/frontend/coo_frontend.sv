@@ -84,7 +84,9 @@ module coo_frontend
   logic                        table_two_free_next;
   logic       [  RT_IDX_W-1:0] aw_entry;
   logic                        wbuf_avail_next;
-  logic       [WBUF_IDX_W-1:0] wbuf_free_line;
+  logic       [WBUF_IDX_W-1:0] wbuf_free_next;
+  logic                        wbuf_alloc;
+  logic       [  RT_IDX_W-1:0] wbuf_alloc_entry;
   logic                        beat_valid;
   logic       [WBUF_IDX_W-1:0] beat_line;
   logic                        beat_half;
@@ -126,7 +128,7 @@ module coo_frontend
       .table_two_free_next(table_two_free_next),
       .aw_entry           (aw_entry),
       .wbuf_avail_next    (wbuf_avail_next),
-      .wbuf_free_line     (wbuf_free_line),
+      .wbuf_free_next     (wbuf_free_next),
       .read_answer        (read_answer),
       .write_answer       (write_answer),
       .ar_take            (ar_take),
@@ -139,6 +141,8 @@ module coo_frontend
       .aw_id              (aw_id),
       .aw_line            (aw_line),
       .aw_err             (aw_err),
+      .line_alloc         (wbuf_alloc),
+      .line_entry         (wbuf_alloc_entry),
       .beat_valid         (beat_valid),
       .beat_line          (beat_line),
       .beat_half          (beat_half),
@@ -171,9 +175,9 @@ module coo_frontend
       .clk            (clk),
       .rst_n          (rst_n),
       .avail_next     (wbuf_avail_next),
-      .free_line      (wbuf_free_line),
-      .alloc          (aw_take && !aw_err),
-      .alloc_entry    (aw_entry),
+      .free_next      (wbuf_free_next),
+      .alloc          (wbuf_alloc),
+      .alloc_entry    (wbuf_alloc_entry),
       .beat_valid     (beat_valid),
       .beat_line      (beat_line),
       .beat_half      (beat_half),
@@ -235,10 +239,12 @@ module coo_frontend
       .aw_id            (aw_id),
       .aw_line          (aw_line),
       .aw_err           (aw_err),
-      .aw_wbuf          (wbuf_free_line),
       .one_free_next    (table_one_free_next),
       .two_free_next    (table_two_free_next),
       .aw_entry         (aw_entry),
+      .wbuf_alloc       (wbuf_alloc),
+      .wbuf_alloc_entry (wbuf_alloc_entry),
+      .wbuf_alloc_line  (beat_line),
       .wdone_valid      (wdone_valid),
       .wdone_entry      (wdone_entry),
       .wdone_err        (wdone_err),
