@@ -186,6 +186,12 @@ A read frees its request table entry when its answer takes an R slot, which is b
 
 A write thus leaves the last place to an AR of the same cycle, as it does with the table entries, and an AR and an AW accepted together never bring the count above 64. Writes offered alone stop at 63. While responses are taken the count frees a place in the cycle of the answer, so reads are still accepted at one per cycle below the limit. ``coo_frontend_chk`` keeps its own count from the port handshakes and asserts that it never exceeds 64.
 
+A write takes its W buffer line with its first W beat, not at its AW, so AWREADY waits only for room for the request. The W order queue has 64 places, one for every write the count allows, and holds each accepted write until its last W beat. Only the write at its head allocates a line. WREADY is high while the queue is not empty and its head holds its line, sinks an unsupported burst, or finds a line free for its first beat. A write whose data are not in yet waits in the table as it always has, and the table learns its line when the line is allocated. While a compaction lock holds lines until the release, W stops at the head and AW keeps accepting requests.
+
+Holding W cannot deadlock. W data arrive in AW order, so every write older than the head has all of its data in a line, and every held line belongs to one of those writes or to the head. An older write waits only for older requests and, in a locked set, for the release, which the front end does not hold up. Those writes are therefore stored and free their lines, and the head then takes one.
+
+The AR and the AW are accepted in the order in which they were offered. The intake registers for each channel whether its offer was left waiting, and which of two waiting offers rose first, the AR when both rose in the same cycle. ARREADY is loaded low when an AW will still wait in the next cycle and no AR that rose before it waits too. AWREADY needs no such term, because room for a write is always room for a read. An AR offered before the AW is therefore accepted in the same cycle or earlier, and an AR and an AW of one cycle are ordered read first. A waiting AW needs only the room that responses free, so the AR behind it is delayed but never held for good. ``coo_frontend_chk`` dates every offer by the cycle its VALID rose and asserts the order of acceptance (``a_ar_order``, ``a_aw_order``), and it asserts that WREADY is high only with a line for the head (``a_w_line``).
+
 Slave port outputs
 ------------------
 
@@ -202,18 +208,18 @@ Every output of the AXI4 slave port is driven by a register with no logic behind
      - the next beat to present, whenever the register is empty or its beat is taken
    * - ``s_axi_arready``
      - ``coo_fe_intake``
-     - ``init_done``, a free request table entry and fewer than 64 requests held, all in the next cycle
+     - ``init_done``, a free request table entry, fewer than 64 requests held and no AW waiting that was offered before the AR, all in the next cycle
    * - ``s_axi_awready``
      - ``coo_fe_intake``
-     - ``init_done``, two free table entries, fewer than 63 requests held, a free W buffer line and room in the W order queue, all in the next cycle
+     - ``init_done``, two free table entries and fewer than 63 requests held, all in the next cycle
    * - ``s_axi_wready``
      - ``coo_fe_intake``
-     - ``init_done`` and a W order queue that is not empty in the next cycle
+     - ``init_done`` and a W order queue that is not empty, with a head that holds its W buffer line, sinks an unsupported burst or finds a free line, all in the next cycle
    * - ``s_axi_bvalid``, ``s_axi_bid``, ``s_axi_bresp``
      - B register of ``coo_fe_bret``
      - the next B response, whenever the register is empty or its response is taken
 
-The table, the W buffer, the W order queue and the request count form their next room from the handshakes of the current cycle, and the intake registers it. The ready registers are therefore high in exactly the cycles with room, and one request per cycle is still accepted on each channel.
+The table, the W buffer, the W order queue, the request count and the waiting offers form their next state from the handshakes of the current cycle, and the intake registers it. The ready registers are therefore high in exactly the cycles with room and no older offer of the other channel waiting, and one request per cycle is still accepted on each channel.
 
 R return
 ~~~~~~~~
