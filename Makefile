@@ -79,7 +79,7 @@ CI_SUITES := $(filter-out gl_%,$(SUITES))
 KNOWN_ISSUES := dv/known_issues.txt
 # The longest suites start first, so that they do not finish alone at the end of a parallel run. The
 # slice's top-level suites come next, then the controller's (dv/tests/mcc_*), then every unit suite.
-LONG_SUITES := top_capacity top_stress top_compaction top_bounds top_review top_compress
+LONG_SUITES := top_capacity top_stress top_compaction top_bounds top_review top_compress top_own_set
 TOP_SUITES := $(filter $(notdir $(patsubst %/suite.mk,%,$(filter dv/tests/%,$(SUITE_FILES)))),$(CI_SUITES))
 MCC_SUITES := $(filter mcc_%,$(CI_SUITES))
 LLC_SUITES := $(filter-out $(MCC_SUITES),$(CI_SUITES))
@@ -92,7 +92,7 @@ absolute_list = sed -E -e 's|//.*||' -e '/^[[:space:]]*$$/d' \
 	-e 's|^[[:space:]]*(\+incdir\+)?([^/+-])|\1$(CURDIR)/\2|' $(1)
 
 .PHONY: help lint lint-units elab elab-units synth test coverage model formal mutants ci venv clean suite-run \
-	versions
+	search-own-set versions
 
 help:
 	@echo "Targets:"
@@ -106,6 +106,7 @@ help:
 	@echo "  make pnr-unit-NAME    layout and equivalence of one unit ($(PNR_UNITS))"
 	@echo "  make test             every suite of both blocks in parallel (JOBS=$(JOBS)), with a summary"
 	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
+	@echo "  make search-own-set   top_own_set with SEARCH_TRIALS=$(SEARCH_TRIALS) stream shapes (not in ci)"
 	@echo "  make coverage         every suite under Verilator, line, branch and cover-point coverage of each block (BLOCK=NAME for one)"
 	@echo "  make mutants          run every row of dv/mutants/mutants.tsv against its suite"
 	@echo "  make ci               lint, test, elab, coverage, formal and mutants, stopping at the first failure"
@@ -359,6 +360,11 @@ test:
 
 test-%:
 	@$(MAKE) --no-print-directory suite-run SUITE=$*
+
+# A longer search of the own-set wait than the suite runs in CI, not part of make test or make ci
+SEARCH_TRIALS ?= 500
+search-own-set:
+	@$(MAKE) --no-print-directory suite-run SUITE=top_own_set OWN_SET_TRIALS=$(SEARCH_TRIALS) SUITE_TIMEOUT=3600
 
 ifdef SUITE
 SUITE_DIR := $(patsubst %/suite.mk,%,$(filter %/$(SUITE)/suite.mk,$(SUITE_FILES)))

@@ -292,6 +292,18 @@ The capacity runs read their lines instead of writing them, and the run without 
    * - test_lock_holed_set_shared_subarray
      - For row 15, 0 and 8 of three sets that each hold 23 lines of 2 segments and 8 zero lines with holes of 2, four empty neighbours whose rows share the row's sub-array take raw lines up to the sharing row. The last line of each is read by 16-byte hits offered one per cycle in turn for 96 cycles from 2 cycles after a full-line write that grows a line with no hole beside it, and hits to the set take the stream's place 18, 21, 24 and 27 cycles after the write. The same stream runs first in the set 64 away, which holds the same contents and maps its rows to the same sub-arrays, after a growing write with a hole above it that needs no compaction. Each hit to another set may take at most 2 cycles more than its counterpart there.
 
+The suite top_own_set searches for request streams that miss the own-set limit of a compaction, against the same stream without it. Each trial draws its stream shape from its own generator, seeded from the suite's seed and the trial number, so a trial draws the same stream whichever trials run with it. CI runs 160 trials, which take about 2.5 minutes on one core. ``OWN_SET_TRIALS=N`` on the make command line runs more, and ``OWN_SET_PICK="N ..."`` runs only the trials listed, which is how a failing trial is run alone. ``make search-own-set`` runs 500 trials (``SEARCH_TRIALS=N`` for another count) and is not part of ``make test`` or ``make ci``. The slice at 1,024 sets has room for 512 trials, because every trial takes two fresh sets. The log gives each trial's shape, a table of every request of a trial over the limit, the ten worst trials and the spread of worst waits over the trials.
+
+BREADY is held low in a quarter of the trials, for a number of cycles after a number of B responses of the run. A stretch at a fixed cycle would charge the slice with the whole stretch for a B that the compaction moves into it, and so would a stretch after a fixed number of responses once the compaction changes the order of the B responses. The cycles in which a valid B is refused are therefore taken off the wait of every write whose B comes in or after them, in both runs. This can hide up to the length of the stretch of a write's own wait, so only the trials with BREADY high bound the wait exactly.
+
+.. list-table:: top_own_set
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - test_lock_woken_search
+     - Each trial builds the set of top_bounds::test_lock_woken_port_stream in two fresh sets 64 apart. A full-line write of raw data to line 19 compacts the first, and one to line 0 grows into the hole above it in the second. The same drawn stream follows each. The shape drawn per trial is: 32 to 56 requests, 0 to 60% of them writes, full-line writes of 2-segment data or two-beat strobed writes (strobing one element in each half, which keeps 2 segments, or one aligned 16-byte quarter with bytes of another 2-segment line, which can turn up to four lines with a hole above them raw), 1 to 8 lines drawn either from line 0 of super-blocks 1 to 7 or from every line that is neither a hole nor grown, 1 to 8 IDs from 2 to 9, single-beat reads at any byte offset and two-beat reads, writes on AW in a burst at one per cycle or with gaps, reads on AR at one per cycle with or without gaps of up to 6 cycles, a first request 0 to 40 cycles after the growing write's AW handshake (writes up to 3 cycles later), and BREADY held low for 8 to 60 cycles after 0 to 12 B responses in a quarter of the trials. RREADY stays high. Each request's cycles from its address handshake to its last R beat or its B, less the cycles in which a valid B was refused in between, may exceed those of its counterpart by at most 48. Only trials where CNT_COMPACTIONS advances by one and then by none are compared, and the worst request of every failing trial is one error. Every read is checked against the model, and every line of both sets is read back after each trial
+
 .. list-table:: top_buffers
    :header-rows: 1
 
@@ -471,7 +483,7 @@ Cover points are sampled with cocotb-coverage and written to ``cover_points.yml`
 Running
 -------
 
-Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_lock_partial``, ``top_capacity``, ``top_bounds``, ``top_bounds_512``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool``, ``top_ports`` and ``top_checkers``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
+Each top-level suite is a folder under ``dv/tests`` and runs with ``make test-top_basic`` (likewise ``top_order``, ``top_stress``, ``top_perf``, ``top_regs``, ``top_compress``, ``top_review``, ``top_compaction``, ``top_lock_partial``, ``top_capacity``, ``top_bounds``, ``top_bounds_512``, ``top_own_set``, ``top_buffers``, ``top_random``, ``top_replace``, ``top_pool``, ``top_ports`` and ``top_checkers``). The unit suites are folders under ``dv/unit`` and run the same way (``make test-tag_pipe``, likewise ``compactor``, ``compressor``, ``data_ctrl``, ``decompressor``, ``regs`` and ``seg_alloc``). ``make test`` runs all of them but the netlist suite ``gl_smoke``. ``SEED=N`` changes the seed and ``TEST_FILTER=REGEX`` picks tests. Setting ``COO_TRACE_LINES`` to a comma-separated list of line addresses logs every request, response, fill and write-back of those lines, which is the quickest way to turn a failure into a short case.
 
 A suite passes when every test passes or fails only on a known issue. The environment fails a test with the number of its errors on the first line of the failure message and each error on a line of its own, at most 200 of them. A missed limit is one error that begins with ``limit missed:`` and gives the figure and the limit. ``dv/known_issues.txt`` lists each known issue as the test's name and its reason, followed by ``excuse:`` lines, each a regular expression that must match a whole error line. A listed test fails the suite when any of its errors matches no excuse, when its failure does not list its errors (an exception, or more than 200 errors) and when its entry has no excuse. A listed test that passes is reported by the suite and in the summary of ``make test``, so that its entry can be removed. Mutant m079 checks that the read-back of a listed test still fails the suite (see the mutant notes, section Known-issue row).
 
@@ -491,7 +503,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
 - ``random_small_requests`` and ``random_wide_requests`` (requests answered and checked over all seeds) from the random suite, and ``rrip_checked_evictions`` from test_rrip_victim_order
 - ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding``, the cycles the misses took with the pool short, ``pool_install_wait_under_eviction_stream``, ``fill_reservation_wait_under_pool_stream``, ``no_allocate_merge_fills_held`` and ``no_allocate_merge_fills_slow`` (fills for 128 reads of four lines) and ``engine_wait_against_handoff_stream``, and from test_pool_waiters_against_repeated_compaction ``pool_chain_compactions``, ``pool_chain_turns_passed_on`` (turns that ended without a grant), ``pool_chain_waiter_answered_max`` (cycles from the AW release to the last waiting write's B) and ``pool_chain_waiter_full_cycles_max``, from the pool suite
-- ``lock_woken_added`` (the largest latency added by the compaction to a request of the stream) and ``lock_woken_trials_compared`` from test_lock_woken_requests_of_every_kind, ``lock_woken_drawn_added`` from test_lock_woken_drawn_mix, and ``lock_woken_port_drawn_added`` and ``lock_woken_port_drawn_trials_compared`` from test_lock_woken_port_drawn
+- ``lock_woken_added`` (the largest latency added by the compaction to a request of the stream) and ``lock_woken_trials_compared`` from test_lock_woken_requests_of_every_kind, ``lock_woken_drawn_added`` from test_lock_woken_drawn_mix, and ``lock_woken_port_drawn_added`` and ``lock_woken_port_drawn_trials_compared`` from test_lock_woken_port_drawn, and ``lock_woken_search_added`` (the largest over all compared trials), ``lock_woken_search_over_limit``, ``lock_woken_search_trials``, ``lock_woken_search_compared`` and ``lock_woken_search_left_out`` from test_lock_woken_search
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 - ``writebacks_outstanding_with_b_held`` from test_sixteen_writebacks_slow_b and ``engine_busy_follower_response`` from test_grow_waits_for_busy_engine
 - ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, ``lock_held_subarray_one_set_added`` from test_lock_shared_subarray_other_sets, the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed, ``lock_in_flight_other_set_added`` and ``lock_in_flight_own_set_wait`` from test_lock_stream_with_own_set_in_flight, and ``lock_holed_row<row>_other_set_added`` for rows 15, 0 and 8 from test_lock_holed_set_shared_subarray. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction
