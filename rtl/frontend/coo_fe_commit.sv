@@ -28,7 +28,6 @@ module coo_fe_commit
     // Second pass
            coo_op_if.source     commit_op,
            coo_status_if.reader status,
-    input  logic                lock_set_read,  // a read of the lock's set waits only for the lock
     output logic                lock_wait
 );
 
@@ -42,8 +41,6 @@ module coo_fe_commit
   } cq_state_t;
 
   localparam int unsigned CqW = $clog2(CQ_ENTRIES);
-  localparam int unsigned READ_FIRST = 4;  // cycles after an unlock that the set's reads go first
-  localparam int unsigned READ_FIRST_W = $clog2(READ_FIRST + 1);
 
   cq_state_t  [CQ_ENTRIES-1:0]                 state;
   logic       [CQ_ENTRIES-1:0][  RT_IDX_W-1:0] entry;
@@ -168,46 +165,21 @@ module coo_fe_commit
   // after the table, and both reach T2 when the tag pipeline stops replaying the set.
   logic                        lock_ending_q;
   logic                        lock_hold;
-  logic                        lock_hold_q;
 
   assign lock_hold = status.lock_valid && !lock_ending_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lock_ending_q <= 1'b0;
-      lock_hold_q   <= 1'b0;
     end else begin
       lock_ending_q <= status.lock_ending;
-      lock_hold_q   <= lock_hold;
     end
   end
-
-  // READS FIRST AFTER AN UNLOCK
-  // Commits of the set just unlocked wait while the request table still holds reads of it that
-  // wait for nothing but the lock, for at most READ_FIRST cycles. A read takes one pipeline slot,
-  // while a commit that allocates holds the set's next operation in T1 for two more, so the reads'
-  // wait no longer grows with the commits woken beside them. A read behind a write of its line or
-  // an older read of its ID cannot go first, and holding the commits for it would only delay the
-  // writes it waits for.
-  logic     [READ_FIRST_W-1:0] read_first_q;
-  logic                        read_first;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_first_q <= '0;
-    end else if (lock_hold_q && !lock_hold) begin
-      read_first_q <= READ_FIRST_W'(READ_FIRST - 1);
-    end else if (read_first_q != '0) begin
-      read_first_q <= read_first_q - 1'b1;
-    end
-  end
-
-  assign read_first = (read_first_q != '0 || (lock_hold_q && !lock_hold)) && lock_set_read;
 
   for (genvar c = 0; c < CQ_ENTRIES; c++) begin : gen_request
     assign entry_set[c] = addr_set(line[c]);
     assign request[c]   = state[c] == CQ_READY && retry_clear[c]
-        && !((read_first || lock_hold) && entry_set[c] == status.lock_set);
+        && !(lock_hold && entry_set[c] == status.lock_set);
   end
 
   logic [CQ_ENTRIES-1:0] entry_waiting;

@@ -67,7 +67,6 @@ module coo_fe_table
 
     // Requests waiting on a set locked for compaction
     output logic lock_wait,
-    output logic lock_set_read, // a read of the lock's set held only by the lock, one cycle late
 
     // B channel
     output logic [S_ID_W-1:0] s_axi_bid,
@@ -270,24 +269,6 @@ module coo_fe_table
       lock_wait <= 1'b0;
     end else begin
       lock_wait <= lock_wait_next;
-    end
-  end
-
-  // WOKEN READS
-  // The commit queue lets the reads of a set it shares with them go first after an unlock. Only
-  // reads that wait for nothing but the lock count, and the blocks are registers.
-  logic [Entries-1:0] lock_set_hit;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_lock_read
-    assign lock_set_hit[i] = entry_waiting[i] && !is_write[i] && !line_block[i] && !id_block[i]
-        && entry_set[i] == status.lock_set;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lock_set_read <= 1'b0;
-    end else begin
-      lock_set_read <= |lock_set_hit;
     end
   end
 

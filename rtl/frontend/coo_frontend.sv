@@ -219,7 +219,6 @@ module coo_frontend
   logic       [         1:0][R_SLOT_W-1:0] slot_void_idx;
 
   logic                                    table_lock_wait;
-  logic                                    lock_set_read;
   logic                                    commit_lock_wait;
 
   coo_fe_table u_table (
@@ -275,7 +274,6 @@ module coo_frontend
       .slot_void        (slot_void),
       .slot_void_idx    (slot_void_idx),
       .lock_wait        (table_lock_wait),
-      .lock_set_read    (lock_set_read),
       .s_axi_bid        (s_axi_bid),
       .s_axi_bresp      (s_axi_bresp),
       .s_axi_bvalid     (s_axi_bvalid),
@@ -329,7 +327,6 @@ module coo_frontend
       .comp_res     (comp_res),
       .commit_op    (commit_op),
       .status       (status),
-      .lock_set_read(lock_set_read),
       .lock_wait    (commit_lock_wait)
   );
 
