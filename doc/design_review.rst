@@ -256,7 +256,7 @@ The limits that release 1.0 missed, the eviction pool's wait in cycles and the l
    * - W1
      - A read replayed on the lock waits 54 cycles, because the unlock wakes three growing COMMITs of the set first, each holding the next operation in T1 for two cycles behind its allocation, and a partial write that found the commit queue full
      - target missed
-     - Fixed for this case. For 4 cycles after the held requests are released the commit queue holds back commits of the set while the request table holds reads of it. The read waits 41 cycles
+     - Fixed. The held commits of the set are now released ahead of the held requests, with no hold for reads, and the read waits 1 cycle
      - top_review::test_review_lock_wait_with_commits_behind
    * - W2
      - The lock wakes as many requests as the channels bring in its time: reads, full-line writes, growing partial writes and one that finds the commit queue full

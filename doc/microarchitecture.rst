@@ -464,7 +464,7 @@ The front end holds every full-line write to a set from the cycle after the engi
 
 In a set rewritten whole the release comes in cycle 30. When foreground traffic makes packing wait for the end of the read pass (section Lock timing), the highest row is packed by cycle 35 and every bank is down to six rows by cycle 33. With the CCOMMIT resolved in cycle 18 the release then comes in cycle 34 at the latest.
 
-After the release the set's waiting requests re-enter in age order, except that for 4 cycles the commit queue holds back the set's commits while the request table holds a read of the set that waits for nothing but the lock. A read behind a write of its line or behind an older read of its ID cannot go first, so it does not hold the commits back. Each takes one pipeline slot. An operation into a resident super-block passes an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so the woken requests are not held behind the woken writes. An operation still waits in T1 behind an eviction, behind an allocation of its own line, or when it places a new super-block, for 2 cycles when it follows directly and 1 when one operation lies between, and every younger request of the set waits with it.
+After the release the set's waiting operations re-enter in age order. The held commits are the oldest, and because the commit queue is ahead of the request table in T0 they reach T2 first. An operation that was replayed because the engine was busy with its own set is sent again with the held requests, since the compaction has normally made room for it. Each operation takes one pipeline slot. An operation into a resident super-block passes an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so the woken requests are not held behind the woken writes. An operation still waits in T1 behind an eviction, behind an allocation of its own line, or when it places a new super-block, for 2 cycles when it follows directly and 1 when one operation lies between, and every younger request of the set waits with it.
 
 The held requests re-enter at one per cycle while the stream goes on offering one per cycle, so the backlog does not shrink before the stream ends. Every operation that takes a slot without a request of its own (the COMMIT of a partial write, an INSTALL) therefore delays every younger request of the set by one cycle. A write waits, beyond the same request in a stream without the compaction, for the parts below. A read is held only from ``lock_reads`` (cycle 12), so a read whose handshake falls in that cycle reaches T2 in cycle 34 instead of cycle 16 and waits 18 cycles before the last two parts.
 
@@ -479,18 +479,14 @@ The held requests re-enter at one per cycle while the stream goes on offering on
      - 30
    * - release to T2, against handshake to T2 of a request that is not held (4 each)
      - 0
-   * - reads of the set first after the release, for a commit
-     - 4
    * - slots of older operations of the set without a request of their own that enter after the release
      - 1 each
    * - T1 waits of older woken operations behind an eviction or an allocation of their own line
      - 2 each
-   * - Total for a write with no such operation ahead
+   * - Total for a write or commit with no such operation ahead
      - 33
-   * - Total for a commit with seven such operations ahead
-     - 44
 
-The sum stays within 48 cycles for a write behind at most fifteen such operations, for a commit behind at most eleven and for a read behind at most 30. Foreground traffic that makes packing wait for the end of the read pass adds up to 4 cycles, and the bounds then fall to eleven, seven and 26. A write behind twelve partial writes whose COMMITs enter after the release, or a commit behind eight, can therefore exceed it, so the specification's limit is not met on paper for every mix of woken requests.
+The commits held at the release are at most four, the size of the commit queue. A partial write woken by the release makes its first pass then, so its COMMIT enters at least 19 cycles later. The INSTALLs waiting at the release are bounded only by the 32 MSHRs. The sum stays within 48 cycles for a write or commit behind at most fifteen such operations and for a read behind at most 30. Foreground traffic that makes packing wait for the end of the read pass adds up to 4 cycles, and the bounds then fall to eleven and 26. A write or commit behind sixteen such operations can therefore exceed it, so the specification's limit is not met on paper for every mix of woken requests.
 
 The sum follows one request through the pipeline. It leaves out the R channel, which carries one beat per cycle, and the chains of writes to one line. A partial write whose first pass went during the lock has only its COMMIT left at the release, but a second partial write of the same line makes its first pass only after that COMMIT, and each link of such a chain takes 19 to 21 cycles. A read waits for every older write of its line and, through per-ID order, for every older read of its ID. When most reads of a stream wait this way, the R channel stays idle for most of the lock and then carries the reads one beat per cycle after the chains end, so a young read of a busy ID waits for the beats of every older read that was held with it. The stream of ``test_lock_woken_port_drawn`` does this, and its worst read waits 50 cycles (a known issue).
 
@@ -502,9 +498,9 @@ The measured waits below are beyond the same stream without the compaction, at s
    * - Test
      - Worst wait
    * - ``test_lock_woken_requests_of_every_kind``, 52 requests of every kind on a set of 2-segment lines with holes of 2
-     - 29
-   * - ``test_lock_woken_drawn_mix``, the same with the kind of each request drawn on its own
      - 31
+   * - ``test_lock_woken_drawn_mix``, the same with the kind of each request drawn on its own
+     - 34
    * - ``test_lock_woken_port_stream``, 11 writes on AW and 41 reads on AR offered in the same cycles, at 1,024 and at 512 sets
      - 23
    * - ``test_lock_woken_port_drawn``, the same shape with kinds, lines and IDs drawn over 16 trials
@@ -512,7 +508,7 @@ The measured waits below are beyond the same stream without the compaction, at s
    * - ``test_lock_stream_with_own_set_in_flight``, a write held from the hand-off with hits at full rate on the set's sub-arrays
      - 35
    * - ``test_review_lock_wait_woken_requests``, four growing partial writes committing one behind the other among the woken requests
-     - 42
+     - 37
 
 Register block
 --------------
