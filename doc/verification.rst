@@ -436,6 +436,14 @@ Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 wit
      - As test_read_after_failed_fill_under_compaction, with the fill answered DECERR
    * - test_read_after_failed_fill
      - Without a compaction, eight absent lines in turn have their fills fail, alternately with SLVERR and DECERR, and a second read of each is accepted 1 to 8 cycles after the failed fill's last beat. Each second read must send a fill of its own and return the line's data with OKAY
+   * - test_writes_beyond_data_room
+     - With the downstream R channel held, 24 absent lines take a read miss each and then a full-line write each, offered back to back, so no write can be stored. AWREADY must stay high in every cycle with AWVALID high and fewer than 63 requests held, the W beats of exactly 16 writes must be taken and the first beat of the 17th must wait. Reads of every line follow the AWs, and once R is released every write and read must end with the model's data and every line must read back
+   * - test_partial_write_misses_data_room
+     - As test_writes_beyond_data_room, with partial writes of one or two beats to the 24 absent lines and no reads ahead of them, so each write waits for a fill of its own
+   * - test_offer_order_with_room_full
+     - With the downstream R channel held, 64 reads of 16 absent lines fill the request room. A full-line write of a resident line and a two-beat read of that line are then offered, the AW 1 or 6 cycles ahead, the AR 1 or 6 cycles ahead, or both in the same cycle, and R is released 40 cycles later. Neither may be accepted while the room is full. The one offered first must be accepted first, an AR offered with the AW must not be accepted after it, and the read must return the write's data exactly when the AW was offered first
+   * - test_w_before_aw
+     - The W beats of full-line and 32-byte writes to resident lines are offered 1 to 30 cycles before their AW, with a read of the line offered ahead of the AW and one after it. The read accepted before the AW must return the old data. The W of a further write is then offered 40 cycles before its AW while 16 full-line writes hold their data behind held fills, and none of its beats may be taken until R is released
 
 The port checks of top_ports run in the environment's clock loop. They also check the downstream AR and AW channels and the upstream B channel for stable payloads, and flag an X on any VALID or READY output. The exact hit figures are what the slice reaches today, one cycle inside the specification's limits, so that a stage added on the R path fails. The limits are checked as well. The suite runs in about 50 s on one core (``make test-top_ports JOBS=1``).
 
@@ -495,7 +503,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 - ``writebacks_outstanding_with_b_held`` from test_sixteen_writebacks_slow_b and ``engine_busy_follower_response`` from test_grow_waits_for_busy_engine
 - ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, ``lock_held_subarray_one_set_added`` from test_lock_shared_subarray_other_sets, the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed, ``lock_in_flight_other_set_added`` and ``lock_in_flight_own_set_wait`` from test_lock_stream_with_own_set_in_flight, and ``lock_holed_row<row>_other_set_added`` for rows 15, 0 and 8 from test_lock_holed_set_shared_subarray. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction
-- ``r_stalled_cycles_<pattern>`` (cycles a valid R beat waited for RREADY), ``raw_hit_cycles``, ``compressed_hit_cycles`` and ``hit_lines_per_two_cycles``, ``accepted_requests_per_cycle`` and ``refused_cycles_saturated_<channel>``, ``requests_held_unanswered_<mix>_<round>``, ``read_after_write_b_held_worst_cycles`` (the longest read from AR handshake to last beat with BREADY low), ``writeback_w_stalled_cycles_<pattern>`` and ``writebacks_compared``, ``cnt_lines_reads_under_traffic``, ``compactions_per_episode`` and ``requests_during_growing_write`` from top_ports
+- ``r_stalled_cycles_<pattern>`` (cycles a valid R beat waited for RREADY), ``raw_hit_cycles``, ``compressed_hit_cycles`` and ``hit_lines_per_two_cycles``, ``accepted_requests_per_cycle`` and ``refused_cycles_saturated_<channel>``, ``requests_held_unanswered_<mix>_<round>``, ``read_after_write_b_held_worst_cycles`` (the longest read from AR handshake to last beat with BREADY low), ``writeback_w_stalled_cycles_<pattern>`` and ``writebacks_compared``, ``cnt_lines_reads_under_traffic``, ``compactions_per_episode``, ``requests_during_growing_write``, ``held_writes_<kind>_aw_accepted`` and ``held_writes_<kind>_data_taken`` (AWs accepted and writes whose W beats were taken with every store held), ``offer_order_ar_minus_aw_handshake`` and ``w_before_aw_taken_early`` (writes whose W beats were all taken before their AW) from top_ports
 
 Limits
 ------
@@ -509,7 +517,9 @@ Limits
 - Write-back data are compared as they leave the slice only in test_writeback_w_throttled, where no line is written again after it is stored. Elsewhere lost or stale write-backs show up in the read-back at the end of each test, and in the memory checks after a clean or flush.
 - The limit of 12 fills in flight is checked as the number of fill ARs open on the downstream port.
 - The specification does not say whether a clean changes a re-reference value. The replacement test learns the ways by cleaning each one once, and assumes that a clean leaves the values alone.
-- A write's W data are held from the acceptance of its last W beat until its B, as far as the port shows. The pool suite's test_line_buffers_full counts 16 such writes, but the specification does not say that a 17th must wait, so it is only reported.
+- A write's W data are held from the acceptance of its last W beat until its B, as far as the port shows. The pool suite's test_line_buffers_full requires 16 such writes, and test_writes_beyond_data_room and test_partial_write_misses_data_room check the limit of 16 with every store held by held fills. A partial write that misses is counted until its fill returns, because the specification stores it only then.
+- An AR accepted in the same cycle as an AW is ordered before it, so test_offer_order_with_room_full counts an AR accepted together with an AW that was offered earlier as accepted out of order.
+- The specification does not say whether W beats offered before their AW may be taken. test_w_before_aw reports how many writes had their W beats taken early and checks only that such a write takes effect at its AW handshake and that no beat is taken beyond the data of 16 writes.
 - When a no-allocate line is let go cannot be seen at the ports, and the specification gives no time for the release to take effect. test_review_release_under_read_stream takes a read as taken on between its AR handshake and its first R beat less the quickest latency of a merged read, counts the next read from its handshake, and allows 5 cycles either side of the 15-cycle bound and 10 either side of the 255-cycle bound. Inside those margins either outcome passes.
 - The case of test_review_lock_wait_with_commits_behind cannot place its read on the lock directly, because the lock is not visible at the ports. The test varies the read's offset from the first growing write instead.
 - A request that waits behind other requests to its own set waits for them as well as for the lock. test_review_lock_wait_woken_requests therefore compares each request with the same stream on a set whose writes all find a run, so that only the compaction's share is counted.

@@ -124,6 +124,8 @@ class Offered:
         self.offered = 0
         self.handshakes = 0
         self.refused = 0  # cycles with VALID high and READY low
+        self.handshake_cycles = []
+        self.refused_cycles = []
 
     def step(self, cycle):
         if self.env.ready_cycle is None:
@@ -135,8 +137,10 @@ class Offered:
             self.offered += 1
             if ready:
                 self.handshakes += 1
+                self.handshake_cycles.append(cycle)
             else:
                 self.refused += 1
+                self.refused_cycles.append(cycle)
 
     def snapshot(self):
         return self.offered, self.handshakes, self.refused

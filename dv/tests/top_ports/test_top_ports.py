@@ -995,3 +995,272 @@ async def test_read_after_failed_fill(dut):
     env.result("failed_fill_second_read_gaps", ",".join(str(gap) for gap in gaps), "cycles")
     await env.read_back(lines + [other])
     await finish(env, watch)
+
+
+# REQUEST ROOM AND WRITE DATA
+DATA_ROOM = 16  # writes whose data the slice holds
+HELD_WRITES = 24
+AW_FREE_BELOW = 63  # AWREADY must be high with fewer requests held, one below the room for a registered count
+HELD_SETTLE = 300
+ORDER_CASES = (("aw_first", 1), ("aw_first", 6), ("ar_first", 1), ("ar_first", 6), ("same_cycle", 0))
+ORDER_OFFER = 4
+ORDER_WAIT = 40
+ROOM_LINES = 16
+W_LEADS = (1, 2, 4, 8, 16, 30)
+W_LEAD_HELD = 40
+
+
+def partial_write(env, rng, line, identifier, two_beats):
+    """A strobed write that never covers its whole line, so a miss needs a fill."""
+    if two_beats:
+        beats = random_write_beats(rng, (line, 1, 5, INCR))
+        beats[0] = (beats[0][0], beats[0][1] & ~1)
+        return env.write(line, beats, identifier)
+    addr = line + 32 * rng.randrange(2)
+    return env.write(addr, random_write_beats(rng, (addr, 0, 5, INCR)), identifier, length=0)
+
+
+def held_at(requests, cycle):
+    """Requests accepted before the cycle and not answered before it."""
+    return sum(request.handshake_cycle is not None and request.handshake_cycle < cycle
+               and (request.done_cycle is None or request.done_cycle >= cycle) for request in requests)
+
+
+def writes_with_data(writes, beats):
+    """How many of the writes, taken in W order, had a beat accepted once beats W beats were accepted."""
+    started = 0
+    for write in writes:
+        if beats <= 0:
+            break
+        started += 1
+        beats -= len(write.beats)
+    return started
+
+
+def read_line_data(read):
+    if any(beat is None or beat < 0 for beat in read.data):
+        return None
+    return b"".join(beat.to_bytes(32, "little") for beat in read.data)
+
+
+async def stores_held(env, rng, lines, behind_misses):
+    """With the fills held, offer one write per absent line back to back. Behind misses, a read of every
+    line is accepted first and a full-line write of each then waits for its fill. Otherwise every write
+    is a partial write that needs a fill of its own."""
+    for line in lines:
+        env.preload(line, random_line(rng))
+    env.hold_downstream(["r"])
+    misses = []
+    if behind_misses:
+        misses = [env.read(line, identifier=0x20 + index % 8) for index, line in enumerate(lines)]
+        await until(env, lambda: all(read.handshake_cycle is not None for read in misses),
+                    f"acceptance of {len(misses)} misses with the fills held")
+        writes = [env.write_line(line, random_line(rng), index % 8) for index, line in enumerate(lines)]
+    else:
+        writes = [partial_write(env, rng, line, index % 8, two_beats=index % 3 == 0)
+                  for index, line in enumerate(lines)]
+    return misses, writes
+
+
+async def writes_beyond_data_room(dut, behind_misses):
+    env, watch, rng = await start(dut)
+    tag = 0x620 if behind_misses else 0x630
+    lines = [address(tag + index % 4, 640 + index, index % 4) for index in range(HELD_WRITES)]
+    aw_watch, w_watch = watch.requests["aw"], watch.requests["w"]
+    aw_refused, w_taken = len(aw_watch.refused_cycles), len(w_watch.handshake_cycles)
+    misses, writes = await stores_held(env, rng, lines, behind_misses)
+    await env.cycles(HELD_SETTLE)
+
+    # AW and W with every store held
+    findings = []  # reported after the drain, so that the data checks still run
+    w_cycles = w_watch.handshake_cycles[w_taken:]
+    held = misses + writes
+    refused = [cycle for cycle in aw_watch.refused_cycles[aw_refused:] if held_at(held, cycle) < AW_FREE_BELOW]
+    if refused:
+        first = refused[0]
+        data = writes_with_data(writes, sum(cycle < first for cycle in w_cycles))
+        findings.append(f"AWREADY was low in {len(refused)} cycles with AWVALID high and fewer than {AW_FREE_BELOW}"
+                        f" requests held, first in cycle {first} with {held_at(held, first)} requests held and the"
+                        f" data of {data} writes taken")
+    accepted = sum(write.handshake_cycle is not None for write in writes)
+    started = writes_with_data(writes, len(w_cycles))
+    complete = sum(write.last_w_cycle is not None for write in writes)
+    kind = "behind_misses" if behind_misses else "partial_misses"
+    env.result(f"held_writes_{kind}_aw_accepted", accepted, "writes")
+    env.result(f"held_writes_{kind}_data_taken", started, "writes")
+    if accepted < len(writes):
+        findings.append(f"{accepted} of {len(writes)} AWs were accepted in {HELD_SETTLE} cycles with every store held")
+    if started != DATA_ROOM or complete != DATA_ROOM:
+        findings.append(f"W beats of {started} writes, {complete} of them whole, were taken with every store held,"
+                        f" expected the data of {DATA_ROOM} writes")
+
+    # Reads behind every AW
+    if accepted < len(writes):
+        env.hold_downstream(["r"], held=False)
+        await until(env, lambda: all(write.handshake_cycle is not None for write in writes),
+                    "the AW handshakes of the held writes")
+    reads = [env.read(line, identifier=8 + index % 8) for index, line in enumerate(lines)]
+    await env.cycles(40)
+    env.hold_downstream(["r"], held=False)
+    await env.wait(held + reads)
+    for write, read in zip(writes, reads):
+        if read.handshake_cycle <= write.handshake_cycle:
+            env.error(f"{read.describe()} was accepted in cycle {read.handshake_cycle}, not after the AW of"
+                      f" {write.describe()} in cycle {write.handshake_cycle}")
+    await env.read_back(lines)
+    for finding in findings:
+        env.error(finding)
+    await finish(env, watch)
+
+
+@cocotb.test()
+async def test_writes_beyond_data_room(dut):
+    """24 absent lines miss on reads whose fills are held, and a full-line write of each line is then
+    offered back to back, so no write can be stored.
+
+    Every AW must be accepted as offered, because AWREADY waits only for room for the request. The W
+    beats of exactly 16 writes are taken and the first beat of the 17th waits. Reads of every line are
+    offered after the AWs, and once the fills return every write and read must end with the model's data.
+    """
+    await writes_beyond_data_room(dut, behind_misses=True)
+
+
+@cocotb.test()
+async def test_partial_write_misses_data_room(dut):
+    """As test_writes_beyond_data_room, with partial writes to the 24 absent lines, each of which waits
+    for a fill of its own, and no reads ahead of them."""
+    await writes_beyond_data_room(dut, behind_misses=False)
+
+
+def offer_in_order(write, read):
+    """True when the AR and AW handshakes keep the order in which the two were offered."""
+    if write.start_cycle < read.start_cycle:
+        # An AR accepted in the same cycle as the AW is ordered before it.
+        return write.handshake_cycle < read.handshake_cycle
+    return read.handshake_cycle <= write.handshake_cycle
+
+
+@cocotb.test()
+async def test_offer_order_with_room_full(dut):
+    """64 reads of 16 absent lines fill the request room while their fills are held. A full-line write
+    of a resident line and a two-beat read of that line are then offered, the AW first, the AR first or
+    both in the same cycle, and the fills are released 40 cycles later.
+
+    Neither may be accepted while the room is full. The one offered first must be accepted first, and an
+    AR offered with the AW must not be accepted after it. The read returns the write's data exactly when
+    the AW was offered first.
+    """
+    env, watch, rng = await start(dut)
+    targets = [address(0x680 + index, 700 + index, index % 4) for index in range(len(ORDER_CASES))]
+    await warm(env, targets, [random_line(rng) for _ in targets])
+
+    fillers = []
+    handshake_gaps = []
+    findings = []
+    for round_, ((case, gap), target) in enumerate(zip(ORDER_CASES, targets)):
+        label = f"{case.replace('_', ' ')}, gap {gap}"
+        lines = [address(0x6A0 + round_, 720 + index, index % 4) for index in range(ROOM_LINES)]
+        for line in lines:
+            env.preload(line, random_line(rng))
+        fillers += lines
+
+        # Room filled with misses
+        env.hold_downstream(["r"])
+        room = [env.read(lines[index % ROOM_LINES], identifier=index % 32) for index in range(REQUEST_LIMIT)]
+        await until(env, lambda: all(read.handshake_cycle is not None for read in room),
+                    f"acceptance of {REQUEST_LIMIT} reads with the fills held ({label})")
+
+        # Write and read of one line
+        old = env.model.line(target)
+        new = random_line(rng)
+        write_delay, read_delay = {"aw_first": (ORDER_OFFER, ORDER_OFFER + gap),
+                                   "ar_first": (ORDER_OFFER + gap, ORDER_OFFER),
+                                   "same_cycle": (ORDER_OFFER, ORDER_OFFER)}[case]
+        write = env.write_line(target, new, identifier=0x40, delay=write_delay)
+        read = env.read(target, identifier=0x41, delay=read_delay)
+        await env.cycles(ORDER_WAIT)
+        for request in (write, read):
+            if request.handshake_cycle is not None:
+                findings.append(f"offer order {label}: {request.describe()} was accepted in cycle"
+                                f" {request.handshake_cycle} with {REQUEST_LIMIT} requests held")
+        if read.start_cycle - write.start_cycle != read_delay - write_delay:
+            findings.append(f"offer order {label}: AW offered in cycle {write.start_cycle} and AR in"
+                            f" {read.start_cycle}, not {read_delay - write_delay} cycles apart")
+        env.hold_downstream(["r"], held=False)
+        await env.wait(room + [write, read])
+
+        # Order and data
+        handshake_gaps.append(read.handshake_cycle - write.handshake_cycle)
+        if not offer_in_order(write, read):
+            findings.append(f"offer order {label}: AW offered in cycle {write.start_cycle} was accepted in"
+                            f" {write.handshake_cycle}, AR offered in {read.start_cycle} in {read.handshake_cycle}")
+        data = read_line_data(read)
+        wanted, unwanted = (new, old) if write.start_cycle < read.start_cycle else (old, new)
+        if data == unwanted:
+            findings.append(f"offer order {label}: the read returned the data from"
+                            f" {'after' if wanted is old else 'before'} the write")
+        await env.cycles(30)
+
+    env.result("offer_order_ar_minus_aw_handshake", ",".join(str(gap) for gap in handshake_gaps), "cycles")
+    await env.read_back(targets + fillers)
+    for finding in findings:
+        env.error(finding)
+    await finish(env, watch)
+
+
+@cocotb.test()
+async def test_w_before_aw(dut):
+    """W beats are offered 1 to 30 cycles before their AW, with a read of the line offered in between
+    and one after the AW. A write takes effect at its AW handshake, so a read accepted before it returns
+    the old data whether or not the W beats were taken, and the read after returns the new data.
+
+    The W of a further write is then offered 40 cycles before its AW while 16 full-line writes hold their
+    data, each waiting for a held fill of its line. None of its beats may be taken before a held write is
+    stored, and every write must end once the fills return.
+    """
+    env, watch, rng = await start(dut)
+    resident = [address(0x6C0 + index, 760 + index, index % 4) for index in range(len(W_LEADS) + 1)]
+    await warm(env, resident, [mixed_line(rng) for _ in resident])
+
+    # W ahead of its AW
+    findings = []
+    taken_early = 0
+    for index, lead in enumerate(W_LEADS):
+        line = resident[index]
+        old = env.model.line(line)
+        env.upstream.pause["aw"] = held_then_free(lead)
+        write = issue_write(env, rng, line, identifier=1, kind=("full", "full_wrap", "half")[index % 3])
+        before = env.read(line, identifier=2)
+        after = env.read(line, identifier=3, delay=lead + 6)
+        await env.wait([write, before, after])
+        env.upstream.pause["aw"] = NEVER
+        if write.start_cycle <= before.start_cycle:
+            findings.append(f"W ahead by {lead}: the AW was offered in cycle {write.start_cycle}, not after the read"
+                            f" offered in {before.start_cycle}")
+        if before.handshake_cycle <= write.handshake_cycle and read_line_data(before) != old:
+            findings.append(f"W ahead by {lead}: {before.describe()} accepted in cycle {before.handshake_cycle},"
+                            f" before the AW in {write.handshake_cycle}, did not return the old data")
+        taken_early += write.last_w_cycle < write.handshake_cycle
+        await env.cycles(20)
+    env.result("w_before_aw_taken_early", taken_early, "writes")
+
+    # W ahead of its AW with the data of 16 writes held
+    absent = [address(0x6E0 + index % 4, 780 + index, index % 4) for index in range(DATA_ROOM)]
+    misses, held = await stores_held(env, rng, absent, behind_misses=True)
+    await until(env, lambda: all(write.last_w_cycle is not None for write in held),
+                f"acceptance of the W beats of {DATA_ROOM} writes with the fills held")
+    w_taken = watch.requests["w"].handshakes
+    env.upstream.pause["aw"] = held_then_free(W_LEAD_HELD)
+    late = env.write_line(resident[-1], random_line(rng), identifier=4)
+    await env.cycles(2 * W_LEAD_HELD)
+    taken = watch.requests["w"].handshakes - w_taken
+    if taken:
+        findings.append(f"{taken} W beats of a write offered {W_LEAD_HELD} cycles before its AW were taken with the"
+                        f" data of {DATA_ROOM} writes held and no store possible")
+    env.upstream.pause["aw"] = NEVER
+    env.hold_downstream(["r"], held=False)
+    await env.wait(misses + held + [late])
+    await env.read_back(resident + absent)
+    for finding in findings:
+        env.error(finding)
+    await finish(env, watch)
