@@ -104,9 +104,9 @@ A request takes effect at its address handshake. The order of requests is the or
    * - Reads behind a miss
      - A hit to any line is never held behind an older miss of another ID. A hit behind an older miss of the same ID gives its first R beat at most its class's hit latency limit (10 or 12 cycles) after the miss's last beat
 
-Responses carry the request's ID. Flow control is by the READY signals only. The slice accepts up to 64 requests at once (reads and writes together) and holds the data of up to 16 writes:
+Responses carry the request's ID. Flow control is by the READY signals only. The slice accepts up to 64 requests at once (reads and writes together):
 
-- AWREADY waits only for room for the request, never for room for its data. A write whose AW was accepted while the data of 16 writes are held gets its data later, and WREADY stays low until one of them is stored.
+- Write data wait in a W buffer of 16 lines, from a write's first W beat until the write is stored or, for a partial write that misses, until its miss takes them. AWREADY waits only for room for the request, never for a free line, and WREADY stays low while every line is taken and the next beat starts a new write.
 - The AR and the AW are accepted in the order in which they were offered, which matters only while requests wait for room. A request is never accepted before a request of the other channel whose VALID rose in an earlier cycle and that still waits. Of an AR and an AW whose VALID rose in the same cycle, the AR counts as offered first.
 
 Downstream traffic
