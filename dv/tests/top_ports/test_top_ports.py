@@ -998,7 +998,7 @@ async def test_read_after_failed_fill(dut):
 
 
 # REQUEST ROOM AND WRITE DATA
-DATA_ROOM = 16  # writes whose data the slice holds
+DATA_ROOM = 16  # lines of the W buffer
 HELD_WRITES = 24
 AW_FREE_BELOW = 63  # AWREADY must be high with fewer requests held, one below the room for a registered count
 HELD_SETTLE = 300
@@ -1090,9 +1090,12 @@ async def writes_beyond_data_room(dut, behind_misses):
     env.result(f"held_writes_{kind}_data_taken", started, "writes")
     if accepted < len(writes):
         findings.append(f"{accepted} of {len(writes)} AWs were accepted in {HELD_SETTLE} cycles with every store held")
-    if started != DATA_ROOM or complete != DATA_ROOM:
+    if behind_misses and (started != DATA_ROOM or complete != DATA_ROOM):
         findings.append(f"W beats of {started} writes, {complete} of them whole, were taken with every store held,"
                         f" expected the data of {DATA_ROOM} writes")
+    if not behind_misses and complete < DATA_ROOM:
+        findings.append(f"W beats of {started} writes, {complete} of them whole, were taken with every store held,"
+                        f" expected the data of at least {DATA_ROOM} writes")
 
     # Reads behind every AW
     if accepted < len(writes):
@@ -1128,7 +1131,12 @@ async def test_writes_beyond_data_room(dut):
 @cocotb.test()
 async def test_partial_write_misses_data_room(dut):
     """As test_writes_beyond_data_room, with partial writes to the 24 absent lines, each of which waits
-    for a fill of its own, and no reads ahead of them."""
+    for a fill of its own, and no reads ahead of them.
+
+    A partial write that misses gives up its W buffer line once its miss takes the data, which may
+    happen before the fill returns, so more than 16 writes may have their data taken. The test requires
+    the data of at least 16 writes and reports how many were taken.
+    """
     await writes_beyond_data_room(dut, behind_misses=False)
 
 
