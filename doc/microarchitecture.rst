@@ -494,9 +494,11 @@ The held requests re-enter at one per cycle while the stream goes on offering on
 
 The commits held at the release are at most four, the size of the commit queue. A partial write woken by the release makes its first pass then, so its COMMIT enters at least 19 cycles later. The INSTALLs waiting at the release are bounded only by the 32 MSHRs. The sum stays within 48 cycles for a write or commit behind at most fifteen such operations and for a read behind at most 30. Foreground traffic that makes packing wait for the end of the read pass adds up to 4 cycles, and the bounds then fall to eleven and 26. A write or commit behind sixteen such operations can therefore exceed it, so the specification's limit is not met on paper for every mix of woken requests.
 
-The sum follows one request through the pipeline. It leaves out the R channel, which carries one beat per cycle, and the chains of writes to one line. A partial write whose first pass went during the lock has only its COMMIT left at the release, but a second partial write of the same line makes its first pass only after that COMMIT, and each link of such a chain takes 19 to 21 cycles. A read waits for every older write of its line and, through per-ID order, for every older read of its ID. When most reads of a stream wait this way, the R channel stays idle for most of the lock and then carries the reads one beat per cycle after the chains end, so a young read of a busy ID waits for the beats of every older read that was held with it. The stream of ``test_lock_woken_port_drawn`` does this, and its worst read waits 50 cycles (a known issue).
+The sum follows one request through the pipeline. It leaves out the R channel, which carries one beat per cycle, and the chains of writes to one line. A partial write whose first pass went during the lock has only its COMMIT left at the release, but a second partial write of the same line makes its first pass only after that COMMIT, and each link of such a chain takes 19 to 21 cycles. A read waits for every older write of its line and, because reads of one ID issue in order, for the issue of every older read of its ID. A read that waits for nothing but the lock therefore still waits for an older read of its ID behind such a chain. When the chain ends, the reads it frees issue at one per cycle in age order, together with every other read freed in those cycles, and their beats follow each other on R. In the worst trial of ``test_lock_woken_port_drawn`` a full-line write held from the hand-off heads a chain of its line, stored 33 cycles later than without the compaction. A young read of an ID behind a read of that line then gives its last beat 50 cycles later (a known issue).
 
-The measured waits below are beyond the same stream without the compaction, at seed 1010 of ``make test-top_bounds`` and ``make test-top_bounds_512`` and seed 606 of ``make test-top_review``, with the default simulator.
+The W buffer does not reorder the requests of a locked set. A write keeps its W buffer line until it is stored, so the set's writes fill the buffer during the lock. AWREADY waits only for room for the request and the intake takes AR and AW in the order offered (section Credits), so a write offered before a read of its line is still accepted first and never waits for that read.
+
+The measured waits below are beyond the same stream without the compaction, at seed 1010 of ``make test-top_bounds``, ``make test-top_bounds_512`` and ``make test-top_own_set`` and seed 606 of ``make test-top_review``, with the default simulator. Two of the 496 shapes of the longer search exceed the limit, with 49 and 51 cycles, both behind chains of partial writes.
 
 .. list-table::
    :header-rows: 1
@@ -515,6 +517,12 @@ The measured waits below are beyond the same stream without the compaction, at s
      - 35
    * - ``test_review_lock_wait_woken_requests``, four growing partial writes committing one behind the other among the woken requests
      - 37
+   * - ``test_lock_woken_held_aw_stream``, 22 writes on AW and 30 reads on AR at 512 sets, more writes than the W buffer holds during the lock
+     - 35
+   * - ``test_lock_woken_search``, 159 drawn stream shapes (``make test-top_own_set``)
+     - 38
+   * - ``test_lock_woken_search``, 496 drawn stream shapes (``make search-own-set``, not part of CI)
+     - 51
 
 Register block
 --------------
