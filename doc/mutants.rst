@@ -58,6 +58,10 @@ m038   Its line loaded a refilled word into the free-list cache from the
        beat register by a computed offset. The allocator now selects each
        entry's word through its own multiplexer, so the line is gone.
        m078 was drawn from the allocator's control lines in its place.
+m008   Its line let an operation replayed for the busy engine retry
+       once the engine was idle. Such an operation now also retries at
+       the end of the lock of its own set, and the line was rewritten.
+       m082 was drawn from the front end's control lines in its place.
 =====  ================================================================
 
 Eleven of the controller's drawn rows did not build. The simulator refuses
@@ -128,6 +132,7 @@ replacement that did not build was replaced in turn.
        -s mcc/alloc=mcc_alloc -s mcc/regs=mcc_regs \
        rtl/mcc/{frontend,meta,datapath,axi,repack,alloc,regs}/*.sv
    dv/scripts/draw_mutants.sh -n 1 -c control -s mcc/regs=mcc_regs rtl/mcc/regs/*.sv
+   dv/scripts/draw_mutants.sh -n 1 -c control -s frontend=top_bounds rtl/frontend/*.sv
 
 Running
 -------
@@ -256,6 +261,7 @@ row is listed in ``dv/known_issues.txt``, the row is killed only when the
 stale data still fail the suite, which checks that an entry excuses only
 the errors it names. No test is listed now, so the row is killed as any
 other.
+
 Reported row
 ------------
 
@@ -276,3 +282,82 @@ check, not by a time-out:
 - ``top_ports::test_read_of_written_line_with_b_held``. With BREADY low,
   every read of a line written before it must end within 200 cycles of
   its AR handshake.
+
+Front-end rows written by hand
+------------------------------
+
+m083 to m089 are written by hand, not drawn. They cover the front-end
+logic that takes a write's W buffer line at its first W beat, accepts AR
+and AW in the order offered and retries an operation at the end of the
+lock of its set, none of which has a drawn row. Each row is a slip that
+this logic could contain. With them the slice's table holds 40 rows, 31
+drawn and 9 written by hand.
+
+.. list-table:: Hand-written front-end rows
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Suite and test
+     - Result
+   * - m083
+     - ARREADY no longer waits behind an AW offered before the AR
+     - ``top_ports::test_offer_order_with_room_full``
+     - killed
+   * - m084
+     - the offer order forgets that a waiting AR rose first, so an AW
+       offered after it is accepted ahead of it
+     - ``top_ports::test_offer_order_with_room_full``
+     - killed
+   * - m085
+     - WREADY waits for a free line although the head write already
+       holds one, so with the data of 16 writes held the second beat of
+       the 16th waits until a store frees a line
+     - ``top_ports::test_writes_beyond_data_room``
+     - killed
+   * - m086
+     - every W beat takes a line, so the later beats of a write clear
+       the strobes of the earlier ones
+     - ``top_basic``
+     - killed
+   * - m087
+     - an AW accepted while the only queued write takes its last beat
+       is not loaded as the new head, which takes a stale queue entry
+     - ``top_stress``
+     - killed
+   * - m088
+     - the line taken at a first beat is written into every entry of
+       the request table, not only the head write's
+     - ``top_buffers``
+     - killed
+   * - m089
+     - an operation replayed because the engine was busy with its own
+       set no longer retries at lock_ending
+     - ``top_review::test_review_lock_wait_woken_requests``
+     - survived
+
+m084 and m085 fail their tests' own checks. m086, m087 and m088 fail on
+read-back data and on the cycle watchdog. m083 breaks the order that its
+test checks, and the test reports the AR accepted ahead of the AW and the
+read returning the old data. Those errors are the ones excused by the
+test's entry in ``dv/known_issues.txt``, which stays while the test is
+revised, so the run counts the kill from the front-end checker's offer
+order assertions. Once the entry is removed, the test kills the row on
+its own.
+
+m089 is not equivalent to its source. The growing write of the review
+stream waits 42 cycles beyond the stream without the compaction instead of
+37, which is within the own-set limit of 48, and top_bounds,
+top_bounds_512, top_own_set, top_compaction, top_lock_partial and
+top_stress pass on it as well. It is listed in ``dv/known_issues.txt`` as
+``mutants::m089``. A test that kills it needs an operation of the
+compacting set that meets the busy engine in a stream whose woken requests
+already wait close to the limit, so that waiting for the engine to go idle
+takes it past 48 cycles.
+
+After the front-end change we ran the slice's 40 rows with
+``dv/scripts/run_mutants.sh`` and ``JOBS=4`` in two batches, the 12 rows
+that were added or re-pointed and then the other 28. They ended with 34
+rows killed, 3 proved equivalent (m010, m020, m029), 2 waived (m002,
+m012) and m089 surviving as a known issue. The controller's rows were not
+run again, because none of their files changed.
