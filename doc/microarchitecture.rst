@@ -470,7 +470,7 @@ The front end holds every full-line write to a set from the cycle after the engi
 
 In a set rewritten whole the release comes in cycle 30. When foreground traffic makes packing wait for the end of the read pass (section Lock timing), the highest row is packed by cycle 35 and every bank is down to six rows by cycle 33. With the CCOMMIT resolved in cycle 18 the release then comes in cycle 34 at the latest.
 
-After the release the set's waiting operations re-enter in age order. The held commits are the oldest, and because the commit queue is ahead of the request table in T0 they reach T2 first. An operation that was replayed because the engine was busy with its own set is sent again with the held requests, since the compaction has normally made room for it. Each operation takes one pipeline slot. An operation into a resident super-block passes an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so the woken requests are not held behind the woken writes. An operation still waits in T1 behind an eviction, behind an allocation of its own line, or when it places a new super-block, for 2 cycles when it follows directly and 1 when one operation lies between, and every younger request of the set waits with it.
+After the release the set's waiting operations re-enter in age order. The held commits are the oldest, and because the commit queue is ahead of the request table in T0 they reach T2 first. Each operation takes one pipeline slot. An operation into a resident super-block passes an allocating operation of another line of the set that evicts nothing (section Tag pipeline), so the woken requests are not held behind the woken writes. An operation still waits in T1 behind an eviction, behind an allocation of its own line, or when it places a new super-block, for 2 cycles when it follows directly and 1 when one operation lies between, and every younger request of the set waits with it.
 
 The held requests re-enter at one per cycle while the stream goes on offering one per cycle, so the backlog does not shrink before the stream ends. Every operation that takes a slot without a request of its own (the COMMIT of a partial write, an INSTALL) therefore delays every younger request of the set by one cycle. A write waits, beyond the same request in a stream without the compaction, for the parts below. A read is held only from ``lock_reads`` (cycle 12), so a read whose handshake falls in that cycle reaches T2 in cycle 34 instead of cycle 16 and waits 18 cycles before the last two parts.
 

@@ -58,10 +58,6 @@ m038   Its line loaded a refilled word into the free-list cache from the
        beat register by a computed offset. The allocator now selects each
        entry's word through its own multiplexer, so the line is gone.
        m078 was drawn from the allocator's control lines in its place.
-m008   Its line let an operation replayed for the busy engine retry
-       once the engine was idle. Such an operation now also retries at
-       the end of the lock of its own set, and the line was rewritten.
-       m082 was drawn from the front end's control lines in its place.
 =====  ================================================================
 
 Eleven of the controller's drawn rows did not build. The simulator refuses
@@ -132,7 +128,6 @@ replacement that did not build was replaced in turn.
        -s mcc/alloc=mcc_alloc -s mcc/regs=mcc_regs \
        rtl/mcc/{frontend,meta,datapath,axi,repack,alloc,regs}/*.sv
    dv/scripts/draw_mutants.sh -n 1 -c control -s mcc/regs=mcc_regs rtl/mcc/regs/*.sv
-   dv/scripts/draw_mutants.sh -n 1 -c control -s frontend=top_bounds rtl/frontend/*.sv
 
 Running
 -------
@@ -286,12 +281,11 @@ check, not by a time-out:
 Front-end rows written by hand
 ------------------------------
 
-m083 to m089 are written by hand, not drawn. They cover the front-end
-logic that takes a write's W buffer line at its first W beat, accepts AR
-and AW in the order offered and retries an operation at the end of the
-lock of its set, none of which has a drawn row. Each row is a slip that
-this logic could contain. With them the slice's table holds 40 rows, 31
-drawn and 9 written by hand.
+m083 to m088 are written by hand, not drawn. They cover the front-end
+logic that takes a write's W buffer line at its first W beat and accepts
+AR and AW in the order offered, which has no drawn row. Each row is a slip
+that this logic could contain. With them the slice's table holds 39 rows,
+31 drawn and 8 written by hand.
 
 .. list-table:: Hand-written front-end rows
    :header-rows: 1
@@ -330,30 +324,12 @@ drawn and 9 written by hand.
        the request table, not only the head write's
      - ``top_buffers``
      - killed
-   * - m089
-     - an operation replayed because the engine was busy with its own
-       set no longer retries at lock_ending
-     - ``top_review::test_review_lock_wait_woken_requests``
-     - survived
 
 m084 and m085 fail their tests' own checks. m086, m087 and m088 fail on
 read-back data and on the cycle watchdog. m083 breaks the order that its
-test checks, and the test reports the AR accepted ahead of the AW and the
-read returning the old data. Those errors are the ones excused by the
-test's entry in ``dv/known_issues.txt``, which stays while the test is
-revised, so the run counts the kill from the front-end checker's offer
-order assertions. Once the entry is removed, the test kills the row on
-its own.
-
-m089 is not equivalent to its source. The growing write of the review
-stream waits 42 cycles beyond the stream without the compaction instead of
-37, which is within the own-set limit of 48, and top_bounds,
-top_bounds_512, top_own_set, top_compaction, top_lock_partial and
-top_stress pass on it as well. It is listed in ``dv/known_issues.txt`` as
-``mutants::m089``. A test that kills it needs an operation of the
-compacting set that meets the busy engine in a stream whose woken requests
-already wait close to the limit, so that waiting for the engine to go idle
-takes it past 48 cycles.
+test checks. The test reports the AR accepted ahead of the AW and the
+read returning the old data, and the front-end checker's offer order
+assertions stop the simulator as well.
 
 After the front-end change we ran the slice's 40 rows with
 ``dv/scripts/run_mutants.sh`` and ``JOBS=4`` in two batches, the 12 rows

@@ -423,7 +423,7 @@ Beyond CI we ran seeds 4 to 35 of both tests in sets of eight, seeds 4 to 27 wit
    * - test_no_allocate_reads_merge
      - With allocation disabled, 32 IDs read four absent lines in turn, one read per cycle, once with fill data held and once with them slow. While the data are held each line has exactly one fill, and no fill of a line is ever issued while another fill of it is open or within 15 cycles of the last beat of the one before. A write behind a read of a line every 2 cycles must be answered within 255 + 64 cycles of the line's fill. Every read returns the model's data, and the fills per line are reported
    * - test_engine_two_sets_against_handoff_stream
-     - Growing writes to two fragmented sets need compactions while four other sets full of two-segment lines hand the engine a growing partial write every 3 to 7 cycles, each line written once. Both writes must be answered while the stream runs, and at most 13 writes of the stream may be answered while either waits, which is the set in progress and two rounds of the three other kinds for each of the two writes of one kind
+     - Growing writes to two fragmented sets need compactions while four other sets full of two-segment lines hand the engine a growing partial write every 3 to 7 cycles, each line written once. Both writes must be answered while the stream runs, and at most 13 writes of the stream may be answered between the last W beat of either and its B, which is the set in progress and two rounds of the three other kinds for each of the two writes of one kind. The count starts at the last W beat, because a write needs the engine only once its data are in, and its beats can wait for a W buffer line that the stream's writes hold
    * - test_fill_reservation_under_pool_stream
      - Four sets are full of dirty raw lines, and with AW slowed a stream of eight full-line writes to new lines of those sets keeps the engine taking a pool entry for each eviction. One read miss to an empty set then needs only its fill reservation. Its fill must go out within 1,000 cycles of its AR handshake, and the read must return the model's data. One pool grant may pass the waiting fill, so only a few write-backs beyond five need their B first
    * - test_pool_waiters_against_repeated_compaction

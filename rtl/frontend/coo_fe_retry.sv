@@ -31,7 +31,6 @@ module coo_fe_retry
     logic set_locked;
     logic locked;
     logic mshr_ready;
-    logic engine_own;
     logic condition;
 
     // A read also retries when the lingering MSHR it waits on has a free target again.
@@ -50,18 +49,12 @@ module coo_fe_retry
     assign locked = !status.lock_ending && (set_locked || (status.resv_valid && !reads_set[i]
         && status.resv_set == set[i] && reason[i] != RSN_WB_POOL));
 
-    // An operation that found the engine busy with its own set is sent again with the requests
-    // the lock held. The compaction has made room for it in most cases, and waiting for the engine
-    // to go idle would put it several cycles behind them. If it still finds no room, it is
-    // replayed and waits for the engine again.
-    assign engine_own = status.lock_ending && status.lock_set == set[i];
-
     always_comb begin
       case (reason[i])
         RSN_MSHR_FULL:   condition = mshr_free;
         RSN_MSHR_BUSY:   condition = mshr_ready;
         RSN_WB_POOL:     condition = pool_front && status.pool_turn_tag == entry[i];
-        RSN_ENGINE_BUSY: condition = (~status.engine_busy & ~engine_hold) | engine_own;
+        RSN_ENGINE_BUSY: condition = ~status.engine_busy & ~engine_hold;
         default:         condition = 1'b1;
       endcase
     end

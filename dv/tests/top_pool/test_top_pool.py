@@ -517,13 +517,15 @@ async def test_engine_two_sets_against_handoff_stream(dut):
     await env.wait(grows, limit=8000)
     stopped = True
     await task
-    answered = [grow.done_cycle - grow.handshake_cycle for grow in grows]
+    # A growing write needs the engine only once its data are in, and its W beats can wait for a W buffer
+    # line that the stream's writes hold, so its wait is counted from its last W beat.
+    answered = [grow.done_cycle - grow.last_w_cycle for grow in grows]
     env.result("engine_wait_against_handoff_stream", max(answered), "cycles")
     # Each write of the stream needs the engine at most once, so the writes answered while a growing
     # write waits bound the sets the engine handled before it from above.
-    served = [sum(grow.handshake_cycle < t.done_cycle < grow.done_cycle for t in stream if t.done) for grow in grows]
+    served = [sum(grow.last_w_cycle < t.done_cycle < grow.done_cycle for t in stream if t.done) for grow in grows]
     env.result("engine_handoffs_served_while_waiting", max(served), "writes at most")
-    env.log.info("growing writes answered %s cycles after their AW, with %s writes of the stream answered"
+    env.log.info("growing writes answered %s cycles after their last W beat, with %s writes of the stream answered"
                  " meanwhile, %d handoffs offered", answered, served, len(stream))
     for grow, count in zip(grows, served):
         if count > ENGINE_ROUNDS_BOUND:
