@@ -409,6 +409,36 @@ A stream of woken requests offered on both address channels and the layout check
      - Fixed. The write-back buffer registers its free-entry flag from the entries of the next cycle, T3 finds the first victim in every way and selects by the operation's way last, and a missing run or a pool refusal clears only the valid of the announced access. ``make synth`` gives +72.7 ps
      - ``make synth``
 
+Own-set waits through the W buffer and the woken chains
+-------------------------------------------------------
+
+A listed stream of 22 writes and 30 reads at 512 sets, and a search over drawn stream shapes, found the cases below in the own-set limit of a compaction. The first two were worked through with tests that fail before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - The set's writes keep their W buffer lines through the lock, so AWREADY fell with the buffer full. A write offered before a read of its line was accepted after it and waited for that read, which waited through its ID for the partial writes of another line. The read behind the write waited 53 cycles beyond the stream without the compaction
+     - target missed
+     - Fixed. A write takes its W buffer line at its first W beat, AWREADY waits only for room for the request, and the intake accepts AR and AW in the order offered. The stream measures 35 cycles
+     - top_bounds_512::test_lock_woken_held_aw_stream, top_ports::test_writes_beyond_data_room, top_ports::test_offer_order_with_room_full, top_own_set::test_lock_woken_search
+   * - O2
+     - For 4 cycles after a release the commit queue held the set's commits back behind reads that waited only for the lock. The commits are the oldest operations of the set, so by the sum of parts a commit behind eight operations without a request of their own exceeded the limit
+     - open on paper
+     - Improved. The hold is removed and the commits re-enter first, in age order. On paper a write or commit now exceeds the limit behind sixteen such operations. Two fixed mixes of woken requests wait 2 and 3 cycles longer than with the hold (31 and 34), within the limit
+     - top_bounds::test_lock_woken_requests_of_every_kind, top_bounds::test_lock_woken_drawn_mix, top_review::test_review_lock_wait_with_commits_behind
+   * - O3
+     - Reads of one ID issue in order, so a read that waits only for the lock still waits for an older read of its ID behind a chain of writes to that read's line. The reads freed when the chain ends issue at one per cycle in age order and share R at one beat per cycle. The drawn port stream waits 50 cycles, and 2 of 496 searched shapes 49 and 51 cycles
+     - target missed
+     - Open. A mend needs reads of one ID that issue out of order with their R data kept in order, or partial writes that merge into an older write of their line, and neither was made
+     - top_bounds::test_lock_woken_port_drawn (a known issue), ``make search-own-set``
+
 Model findings
 --------------
 

@@ -516,7 +516,7 @@ The measured waits below are beyond the same stream without the compaction, at s
    * - ``test_lock_stream_with_own_set_in_flight``, a write held from the hand-off with hits at full rate on the set's sub-arrays
      - 35
    * - ``test_review_lock_wait_woken_requests``, four growing partial writes committing one behind the other among the woken requests
-     - 37
+     - 42
    * - ``test_lock_woken_held_aw_stream``, 22 writes on AW and 30 reads on AR at 512 sets, more writes than the W buffer holds during the lock
      - 35
    * - ``test_lock_woken_search``, 159 drawn stream shapes (``make test-top_own_set``)

@@ -71,7 +71,7 @@ With the compaction lock taken without a pipeline operation and operations passi
 
 On the RTL that added the partial writes that pass a lock and the compaction engine's early packing, ``make synth SYNTH_THREADS=3`` gave +72.7 ps in the report with no negative slack, 519,065 cells, 71,605 registers and a period of 1,501 ps by the layout estimate. The worst report path runs from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) through the announced access and the compaction engine's steering into the background write data of a bank (``u_data_ctrl.g_bank[0].u_bank.bg_wdata_q``). The layout estimate puts its latest path from the T3 operation (``u_tag_pipe.t3_op``) into a sub-array enable register of a bank (``sub_en_q``). The run before the placement derived the op's dirty victims from those of every way, the same logic written twice, gave +44.1 ps (522,200 cells), with its worst path in the front end from an error flag of the request table into the read address of the W buffer's payload macros.
 
-On the current RTL, whose front end takes the W buffer line at a write's first W beat, accepts AR and AW in the order offered and sends the woken operations of a compacting set in age order, ``make synth SYNTH_THREADS=2`` gives +87.1 ps in the report with no negative slack, 526,335 cells, 72,337 registers and a period of 1,494 ps by the layout estimate. The worst report path runs from the ID block of the request table (``u_frontend.u_table.u_deps.id_block``) into the W buffer line of the issue register (``u_frontend.u_table.u_issue.issue_wbuf``), followed by the background write data of a bank (+95.3 ps). The layout estimate puts its latest path from the T3 plan (``u_tag_pipe.t3_plan``) into a sub-array enable register of a bank (``sub_en_q``).
+On the current RTL, whose front end takes the W buffer line at a write's first W beat, accepts AR and AW in the order offered and sends the woken operations of a compacting set in age order, ``make synth SYNTH_THREADS=2`` gives +78.3 ps in the report with no negative slack, 521,083 cells, 72,337 registers and a period of 1,534 ps by the layout estimate. The worst report path runs from the T3 operation of the tag pipeline (``u_tag_pipe.t3_op``) into the background write data of a bank (``u_data_ctrl.g_bank[0].u_bank.bg_wdata_q``). The layout estimate puts its latest path from the T3 plan (``u_tag_pipe.t3_plan``) into a sub-array enable register of a bank (``sub_en_q``).
 
 The announced foreground access crosses the tag pipeline, the compaction engine and the data controller, so only the whole-slice synthesis times it whole. We keep it short in four places:
 
@@ -489,11 +489,11 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 356 x 256
      - 21%
    * - ``coo_frontend``
-     - 260,239
+     - 266,602
      - 36
-     - 36,504
-     - 313 x 313
-     - 37%
+     - 37,502
+     - 316 x 316
+     - 38%
    * - ``coo_mshr``
      - 48,863
      - 36
@@ -562,10 +562,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 0
      - equal
    * - ``coo_frontend``
-     - +202.5
-     - +88.8
-     - +608.3
-     - +12.0
+     - +179.4
+     - +90.1
+     - +596.4
+     - +6.0
      - 0
      - equal
    * - ``coo_mshr``
@@ -639,10 +639,10 @@ Reset paths, measured in the same runs:
      - +759.7
      - +312.5
    * - ``coo_frontend``
-     - +326.9
-     - +270.6
-     - +659.4
-     - +350.6
+     - +269.8
+     - +192.5
+     - +628.1
+     - +292.7
    * - ``coo_mshr``
      - +621.0
      - +271.3
@@ -683,7 +683,7 @@ Notes on the units:
 
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
 * ``coo_mshr`` meets every check on the current RTL with a hold margin of 40 ps, with +17.2 ps hold at BC on the register-driven output ``status_mshr_busy[15]`` and +213.8 ps setup at WC on its T1 lookup (``pipe_lookup_addr[10]`` to ``pipe_lookup_full``). The routed netlist was made before the status interface gained the compaction's ``lock_reads`` bit, which the MSHR file does not read, and was proved equal to the current RTL. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
-* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the compaction engine (+196.8 ps to ``bg_next_row[12]``, through the next request of its background port), followed by the front end (+326.9 ps into the age matrix of the issue selection, ``u_table.u_issue.u_age.older``) and the MSHR file (+621.0 ps into the answer arbiter, ``u_ans_arb.start_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
+* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the compaction engine (+196.8 ps to ``bg_next_row[12]``, through the next request of its background port), followed by the front end (+269.8 ps into the error block of the dependency registers, ``u_table.u_deps.err_block``) and the MSHR file (+621.0 ps into the answer arbiter, ``u_ans_arb.start_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
 * ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. On the current RTL setup at WC is +165.2 ps on a path from input to output (``fg_stall`` to ``fg_next_req[226]``), and hold at BC is +14.5 ps on the register-driven output ``res_set_tags[251]``, with 75,284 cells and a hold margin of 60 ps. Global routing left 70 tracks of overflow on 70 gcell edges, none short of tracks, and detailed routing went from 5,683 violations to none in six iterations (5,683, 891, 364, 170, 118 and 0). ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=4`` took 11 minutes with synthesis and the equivalence check, with a peak of 2.5 GB in detailed routing. A run on the RTL before the placement derived the op's dirty victims from those of every way, the same logic written twice, met every check with +174.3 ps setup at WC and +11.1 ps hold at BC on ``mshr_alloc_data[262]`` (78,937 cells), and the run before it, with the 50 ps margin, missed hold at BC by 0.5 ps on that output and met every other check. The run before, on the RTL before partial writes passed a lock and the announced access was shortened, met every check with +164.5 ps setup at WC and +10.6 ps hold at BC (72,321 cells). A run on the RTL before operations passed placements of their set met every check with +119.4 ps setup at WC and +6.9 ps hold at BC (61,341 cells), and global routing had left 42 tracks of overflow.
 
   The three runs before had not routed, and the cause lay in ``fakeregfile_128x64``. Its signal pins sit on M4 at one long edge, and its M4 supply stripes end 0.052 um outside its M4 obstruction, next to the pins. The shorts and spacing faults lay where the router had entered a pin by a via and extended the pin wire by the 0.083 um that the minimum area of M4 needs, towards the inside of the macro and across the stripe ends. The third run, with the same floorplan, stopped after four iterations with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The blockages keep V3 and V4 out of a band from the obstruction to 0.2 um outside each pin edge, so every pin is reached by an M4 wire that comes in from outside and has the minimum area by itself. A test block of four such macros in two facing columns showed the same faults (818 violations at the pin edges, 164 of them shorts to the stripes). M4 blockages over the strip between the pins and the obstruction made it worse (3,355 violations), because the wire was still extended inwards, and the via blockages routed it clean. The first run with the blockages ended global routing with the figures of the third run (35 tracks of overflow, +102.1 ps setup at WC and +25.6 ps hold at BC). The router leaves out 257 places where a supply via of the grid between M4 and M5 lies in a band, because a blockage is no metal, and the DRC check of the final layout finds no violation.
@@ -695,7 +695,7 @@ Notes on the units:
 
   On the current RTL the unit's synthesis (``make pnr-synth-coo_compactor``) puts the layout estimate at 1,722 ps with −2.5 ps in the report (102,993 cells), and the layout meets setup with the 12.5 ps above. On the RTL before the early packing it gave 1,682 ps and +96.6 ps (103,333 cells). Before the change it missed the clock by 67 ps by the estimate and by 27.2 ps in the report (101,970 cells), and its layout missed setup at WC by 88.9 ps on the same path, the reset's setup by 16.4 ps through the same steering and, with the 20 ps margin, hold at BC by 3.2 ps on three outputs of the engine's operation that lost about 24 ps after global routing. Two runs on older RTL had missed on that path as well, by 81.0 ps and, with a late select of the background request, by 43.2 ps. That late select was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). The 12.5 ps left on the current RTL are small against the spread of synthesis from build to build, so a change on this path needs the unit laid out again.
 
-* ``coo_frontend`` meets every check on the current RTL with a hold margin of 50 ps (``make pnr-unit-coo_frontend PNR_UNIT_CORES=4``, 11 minutes with synthesis and the equivalence check), with +12.0 ps hold at BC on the register-driven output ``write_req_req[55]`` and +202.5 ps setup at WC from the request table's write flags (``u_table.is_write``) into the line of the issue register (``u_table.u_issue.issue_line``), with 260,239 cells. This RTL takes the W buffer line at a write's first W beat, accepts AR and AW in the order offered and sends the woken operations of a compacting set in age order. The run before it had +23.8 ps hold at BC on ``write_req_req[501]`` and +185.8 ps setup at WC from the input ``s_axi_araddr[37]`` into the line block of the dependency registers (259,378 cells). The run before partial writes passed a lock had +11.6 ps hold at BC and +157.1 ps setup at WC, and a run on the RTL before the read hold of ``lock_reads`` +12.3 ps and +211.2 ps. With the 20 ps margin of the other slice units the same netlist missed hold at BC by 4.8 ps on 26 register-driven outputs (``commit_op_op[314]`` the worst, the others bits of ``commit_op_op``, ``s_axi_rdata`` and ``write_req_req``). Those outputs had +27.3 ps after global routing and carry no hold buffer (a register, an inverter and the output buffer), so the extracted layout took about 32 ps from them at BC. Two runs on older RTL with 8 R slots had missed the same way, by 11.5 ps without a margin and by 10.9 ps with 20 ps. The hold buffers of the higher margin add about 12,800 cells (256,617 against 243,858) and cost 8.5 ps of setup at WC.
+* ``coo_frontend`` meets every check on the current RTL with a hold margin of 50 ps (``make pnr-unit-coo_frontend PNR_UNIT_CORES=4``, 11 minutes with synthesis and the equivalence check), with +6.0 ps hold at BC on the register-driven output ``s_axi_rid[6]`` and +179.4 ps setup at WC from the input ``ans_tag_id[4]`` into the used flags of the R slots (``u_rret.used``), with 266,602 cells. This RTL takes the W buffer line at a write's first W beat, accepts AR and AW in the order offered and sends the held commits of a compacting set first, in age order. A run on the same RTL with a retry at the release for operations refused for their own busy engine, which was then dropped, had +12.0 ps hold at BC and +202.5 ps setup at WC (260,239 cells). The run before it had +23.8 ps hold at BC on ``write_req_req[501]`` and +185.8 ps setup at WC from the input ``s_axi_araddr[37]`` into the line block of the dependency registers (259,378 cells). The run before partial writes passed a lock had +11.6 ps hold at BC and +157.1 ps setup at WC, and a run on the RTL before the read hold of ``lock_reads`` +12.3 ps and +211.2 ps. With the 20 ps margin of the other slice units the same netlist missed hold at BC by 4.8 ps on 26 register-driven outputs (``commit_op_op[314]`` the worst, the others bits of ``commit_op_op``, ``s_axi_rdata`` and ``write_req_req``). Those outputs had +27.3 ps after global routing and carry no hold buffer (a register, an inverter and the output buffer), so the extracted layout took about 32 ps from them at BC. Two runs on older RTL with 8 R slots had missed the same way, by 11.5 ps without a margin and by 10.9 ps with 20 ps. The hold buffers of the higher margin add about 12,800 cells (256,617 against 243,858) and cost 8.5 ps of setup at WC.
 
 * ``coo_data_ctrl`` has no final figures, and both of its runs are used. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. Global routing then started from an overflow of 3,017,346 tracks and was down to 44,752 tracks on 35,224 gcell edges after 32 rounds, with setup at −13.7 ps on one end after the repairs. The run was stopped in global routing when its session of work ended, so no routed netlist exists and no equivalence check ran. The overflow fell by about two orders of magnitude over the 32 rounds but had not reached zero, and a third run would need a wider channel between the macro columns or fewer bank buses in each channel. The unit is listed as a miss with these figures.
 
