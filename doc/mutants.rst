@@ -331,9 +331,4 @@ test checks. The test reports the AR accepted ahead of the AW and the
 read returning the old data, and the front-end checker's offer order
 assertions stop the simulator as well.
 
-After the front-end change we ran the slice's 40 rows with
-``dv/scripts/run_mutants.sh`` and ``JOBS=4`` in two batches, the 12 rows
-that were added or re-pointed and then the other 28. They ended with 34
-rows killed, 3 proved equivalent (m010, m020, m029), 2 waived (m002,
-m012) and m089 surviving as a known issue. The controller's rows were not
-run again, because none of their files changed.
+After the front-end change we ran the 13 rows that were added or moved with ``dv/scripts/run_mutants.sh`` and ``JOBS=4`` (m008, m010, m011, m013, m014, m015, m032 and m083 to m088). Twelve were killed and m010 was proved equivalent again. The whole table runs in ``make mutants``, whose figures the README gives.
