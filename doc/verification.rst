@@ -834,4 +834,4 @@ The suite ``gl_smoke`` runs one top-level test on the netlist that ``make pnr`` 
 
 The checker modules are not bound, because the netlist is flat.
 
-We ran ``make test-gl_smoke`` (seed 7) on the netlist of ``make pnr-synth``, 615,475 cells. The test passed after 1,977 cycles in 753 s of run time, of which about six minutes went to settling the unknown values at time zero. Every control output was known from the second edge of reset on, and the raw and compressed hits took 9 and 11 cycles, the same as in RTL simulation. The test also passed on the netlists of two later versions of the RTL, with the line buffers in RAMs (476,080 and 486,136 cells), and in ``make pnr`` on the netlist of the second layout round (489,835 cells, with every output port driven by a register and the sub-array decode a cycle ahead), where it took 380 s of run time with the same 9 and 11 cycle hits. With 16 R slots it passed on the netlist of ``make pnr-synth`` (518,178 cells) in 692 s of run time, on the RTL with the compaction lock taken without a pipeline operation on a netlist of 520,842 cells in 668 s, on the RTL with partial writes that pass a lock and the engine's early packing on a netlist of 520,028 cells in 759 s, and on the current RTL, whose placement derives the op's dirty victims from those of every way, on a netlist of 519,309 cells in 741 s, both on a loaded machine and each with the same 9 and 11 cycle hits.
+We ran ``make test-gl_smoke`` (seed 7) on the netlist of ``make pnr-synth``, 615,475 cells. The test passed after 1,977 cycles in 753 s of run time, of which about six minutes went to settling the unknown values at time zero. Every control output was known from the second edge of reset on, and the raw and compressed hits took 9 and 11 cycles, the same as in RTL simulation. The test also passed on the netlists of two later versions of the RTL, with the line buffers in RAMs (476,080 and 486,136 cells), and in ``make pnr`` on the netlist of the second layout round (489,835 cells, with every output port driven by a register and the sub-array decode a cycle ahead), where it took 380 s of run time with the same 9 and 11 cycle hits. With 16 R slots it passed on the netlist of ``make pnr-synth`` (518,178 cells) in 692 s of run time, on the RTL with the compaction lock taken without a pipeline operation on a netlist of 520,842 cells in 668 s, on the RTL with partial writes that pass a lock and the engine's early packing on a netlist of 520,028 cells in 759 s, on the RTL whose placement derives the op's dirty victims from those of every way on a netlist of 519,309 cells in 741 s, and on the current RTL, whose front end takes the W buffer line at a write's first W beat, on a netlist of 527,196 cells in 318 s of simulation, each with the same 9 and 11 cycle hits.

@@ -102,7 +102,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Cells, full size | none | 521,083 with 256 + 80 + 84 macros, 72,337 registers | `make synth` |
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 9 of the 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, front end (+6.0 ps hold at BC), compaction engine (+12.5 ps setup at WC, +6.8 ps hold at BC) and tag pipeline (at 512 sets, with via blockages at its macro pin edges). Neither run of the data controller finished | `make pnr` (`make pnr-unit-<unit>`) |
 | Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for every unit but the data controller, which has no routed netlist. The decompressor, compressor and AXI master keep layouts made before the R slot change, proved equal to the current RTL | `make pnr` (`make pnr-eq-<unit>`) |
-| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 519,309 cells synthesized with the port clock | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
+| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 527,196 cells synthesized with the port clock | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.3% lines, 97.0% branches, every cover point hit | `make coverage` |
 | Planted faults in the slice (39 rows) | every one killed, proved equivalent or waived, at most two waived | 34 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
