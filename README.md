@@ -245,7 +245,7 @@ make formal
 
 The testbenches are written in cocotb from the interface specification, and expected values come from the reference model in `dv/model`. Details are in `doc/verification.rst`.
 
-- 18 top-level suites (`dv/tests/top_*`) run the whole slice under the simulator with the checker modules bound, from a random initial state with a fixed seed. Outside CI, seeds 4 to 7 of the random suite's small and wide tests, with 12,000 requests each, passed on the current RTL (`make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=12000 SUITE_TIMEOUT=3600`, doc/verification.rst).
+- 19 top-level suites (`dv/tests/top_*`) run the whole slice under the simulator with the checker modules bound, from a random initial state with a fixed seed. Outside CI, seeds 4 to 7 of the random suite's small and wide tests, with 12,000 requests each, passed on the current RTL (`make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=12000 SUITE_TIMEOUT=3600`, doc/verification.rst).
 - 7 unit suites (`dv/unit`) test the tag pipeline, the data controller, the compaction engine, the segment allocator, the compressor, the decompressor and the register block on their own.
 - The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`. `gl_mcc_smoke` runs the controller's netlist at full size from unknown values, with `make test-gl_mcc_smoke` after `make pnr-synth BLOCK=mcc` (Cooma-MCC verification, Netlist simulation).
 - `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, the compaction layout over all 4 line entries of an 8-segment set and on four of the shipped 32 at a time, and one whole compaction pass (layout, set buffer and pointer update) at 8 segments in a bounded proof of depth 16. For the controller it proves the locate and placement logic at 8 lines per page and one free list at a small size.
