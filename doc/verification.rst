@@ -796,7 +796,7 @@ Continuous integration
 
 For the controller the step also reads the register block ``rtl/mcc/regs/coo_mcc_regs.sv``. The offsets that its ``decode`` function selects, with the wildcard bits of the per-class labels expanded, must be exactly the offsets of the table, each selecting the register of its row. Every ``NAME_VALUE`` constant of the block must equal the reset value of register NAME in the table, and a read-only register with a nonzero reset (ID and VERSION) must have such a constant. The reset values of the other registers are not read from the RTL, because they are reset by assignments of zero, and the unit test ``test_reset_values`` of the mcc_regs suite reads them at the APB port. The slice's register block builds VERSION from two package constants and is not compared this way.
 
-We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on the 8-core build machine, while an equivalence check finished beside it in the first minute. The run started with no Verilator model, no simulator build and no Python environment, and took 16.5 minutes from the package install to the end of ``mutants``. No run on fewer cores has been timed, so no figure is given for one. The table is of that release run. The tests and proofs added since are timed in their own sections.
+We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on the 8-core build machine, while an equivalence check finished beside it in the first minute. The run started with no Verilator model, no simulator build and no Python environment, and took 16.5 minutes from the package install to the end of ``mutants``. The table is of that release run, and the end of this section gives a later run on 2 cores. The tests and proofs added since are timed in their own sections.
 
 .. list-table:: Time of each step of ``make ci``
    :header-rows: 1
@@ -820,7 +820,7 @@ We timed ``.ci/run`` on a fresh clone of the released RTL with an empty HOME on 
 
 The mutants figures are for the slice's 31 rows. With the controller's 30 rows added, ``make mutants JOBS=2`` took 21.5 min on the shared build machine while other simulations ran beside it.
 
-The longest single jobs are the simulation of top_capacity (5.3 min under the simulator in this run) and the build of the top-level Verilator model (1.9 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a ``make coverage`` run on the release RTL. A run on the final RTL of the compaction and pool changes, on a fresh clone with an empty HOME, passed with 98.6% of lines (1,442 of 1,462) and 96.6% of branches (881 of 912) and every cover point, in 337 s on 8 cores. In that run ``make test`` took 562 s with the controller's suites, ``make lint`` 27 s, ``make elab`` 2 s, ``make formal`` 385 s with the controller's proofs, and ``make mutants`` 336 s for the 61 rows of both blocks (56 killed, 3 proved equivalent, 2 waived). The coverage step first failed on two exclusions whose compactor lines had moved, and passed once they were updated, so ``coverage``, ``formal`` and ``mutants`` were run again on that clone after the fix. With the controller in ``make coverage`` and its new suites (mcc_plan, mcc_cover, mcc_stress, mcc_address_top), the final rehearsal of ``.ci/run`` on a fresh clone with an empty HOME on 8 cores passed in about 32 minutes from the package install: ``make lint`` 22 s, ``make test`` 516 s, ``make elab`` 2 s, ``make coverage`` 609 s for both blocks, ``make formal`` 375 s and ``make mutants`` 360 s for the 61 rows (56 killed, 3 proved equivalent, 2 waived). A rehearsal just before it had failed ``coverage`` on four controller exclusions whose lines had moved, and the final one was started afresh after the fix. No run on fewer cores has been timed. On the current RTL, with the 512-set suite and top_lock_partial, a rehearsal on a fresh clone with an empty HOME on 8 cores, with a unit layout and a netlist synthesis and simulation beside it for part of the run, passed ``make lint`` in 26 s, ``make test`` in 706 s and ``make elab`` in 2 s, and failed ``make coverage`` after 780 s on two exclusions whose compactor lines had moved. After the fix, ``coverage``, ``formal`` and ``mutants`` were run again on that clone and passed in 470 s (the slice at 98.3% of lines and 97.0% of branches), 405 s and 491 s. The whole ``.ci/run`` was not run again after that fix. With the two tests of written lines and the row m081, ``.ci/run`` on a fresh clone with an empty HOME on 8 cores passed in 37.4 min from the package install: ``make lint`` 28 s, ``make test`` 593 s (with the known issue), ``make elab`` 3 s, ``make coverage`` 764 s (the slice at 98.3% of lines and 97.0% of branches), ``make formal`` 408 s and ``make mutants`` 413 s for the 63 rows (58 killed, 3 proved equivalent, 2 waived). With the W buffer line taken at a write's first W beat, the suite top_own_set and the rows m083 to m088, ``.ci/run`` on a fresh clone with an empty HOME on 8 cores, with a netlist synthesis and simulation beside it, passed in 16.6 min from the package install: ``make lint`` 12 s, ``make test`` 243 s (with the known issue), ``make elab`` 1 s, ``make coverage`` 353 s (the slice at 98.3% of lines and 97.0% of branches, the controller at 100% and 99.6%), ``make formal`` 168 s and ``make mutants`` 203 s for the 69 rows (64 killed, 3 proved equivalent, 2 waived). No run on fewer cores has been timed.
+The longest single jobs are the simulation of top_capacity (5.3 min under the simulator in this run) and the build of the top-level Verilator model (1.9 min), so more cores shorten ``test`` and ``coverage`` only down to those. The coverage figures in the section Coverage come from a ``make coverage`` run on the release RTL. A run on the final RTL of the compaction and pool changes, on a fresh clone with an empty HOME, passed with 98.6% of lines (1,442 of 1,462) and 96.6% of branches (881 of 912) and every cover point, in 337 s on 8 cores. In that run ``make test`` took 562 s with the controller's suites, ``make lint`` 27 s, ``make elab`` 2 s, ``make formal`` 385 s with the controller's proofs, and ``make mutants`` 336 s for the 61 rows of both blocks (56 killed, 3 proved equivalent, 2 waived). The coverage step first failed on two exclusions whose compactor lines had moved, and passed once they were updated, so ``coverage``, ``formal`` and ``mutants`` were run again on that clone after the fix. With the controller in ``make coverage`` and its new suites (mcc_plan, mcc_cover, mcc_stress, mcc_address_top), the final rehearsal of ``.ci/run`` on a fresh clone with an empty HOME on 8 cores passed in about 32 minutes from the package install: ``make lint`` 22 s, ``make test`` 516 s, ``make elab`` 2 s, ``make coverage`` 609 s for both blocks, ``make formal`` 375 s and ``make mutants`` 360 s for the 61 rows (56 killed, 3 proved equivalent, 2 waived). A rehearsal just before it had failed ``coverage`` on four controller exclusions whose lines had moved, and the final one was started afresh after the fix. No run on fewer cores has been timed. On the current RTL, with the 512-set suite and top_lock_partial, a rehearsal on a fresh clone with an empty HOME on 8 cores, with a unit layout and a netlist synthesis and simulation beside it for part of the run, passed ``make lint`` in 26 s, ``make test`` in 706 s and ``make elab`` in 2 s, and failed ``make coverage`` after 780 s on two exclusions whose compactor lines had moved. After the fix, ``coverage``, ``formal`` and ``mutants`` were run again on that clone and passed in 470 s (the slice at 98.3% of lines and 97.0% of branches), 405 s and 491 s. The whole ``.ci/run`` was not run again after that fix. With the two tests of written lines and the row m081, ``.ci/run`` on a fresh clone with an empty HOME on 8 cores passed in 37.4 min from the package install: ``make lint`` 28 s, ``make test`` 593 s (with the known issue), ``make elab`` 3 s, ``make coverage`` 764 s (the slice at 98.3% of lines and 97.0% of branches), ``make formal`` 408 s and ``make mutants`` 413 s for the 63 rows (58 killed, 3 proved equivalent, 2 waived). With the W buffer line taken at a write's first W beat, the suite top_own_set and the rows m083 to m088, ``.ci/run`` on a fresh clone with an empty HOME on 8 cores, with a netlist synthesis and simulation beside it, passed in 16.6 min from the package install: ``make lint`` 12 s, ``make test`` 243 s (with the known issue), ``make elab`` 1 s, ``make coverage`` 353 s (the slice at 98.3% of lines and 97.0% of branches, the controller at 100% and 99.6%), ``make formal`` 168 s and ``make mutants`` 203 s for the 69 rows (64 killed, 3 proved equivalent, 2 waived). The same run on a fresh clone limited to 2 cores (``taskset -c 0,1``, so that ``nproc`` gives 2) passed in 48.6 min: ``make lint`` 17 s, ``make test`` 795 s, ``make elab`` 1 s, ``make coverage`` 1,336 s, ``make formal`` 166 s and ``make mutants`` 579 s.
 
 Netlist simulation
 ------------------
