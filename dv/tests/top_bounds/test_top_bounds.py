@@ -1,6 +1,8 @@
 """Limits that need the slice driven to an edge: the write-back limit, the engine-busy wait and the compaction lock."""
 
+import itertools
 import random
+from types import SimpleNamespace
 
 import cocotb
 
@@ -478,15 +480,18 @@ def woken_stream(rng, keys, contents):
     return stream
 
 
-async def run_offered_stream(env, rng, lines, grow, stream, offsets):
+async def run_offered_stream(env, rng, lines, grow, stream, offsets, b_pause=None):
     """The growing write, then each request of the stream offered the given number of cycles after its AW
-    handshake, reads on AR and writes on AW.
+    handshake, reads on AR and writes on AW. A b_pause pattern drives BREADY from the offers to the last
+    response, and BREADY stays high after it.
 
     Returns the growing write, the requests and the compactions counted over the run.
     """
     compactions = await env.reg_read("CNT_COMPACTIONS")
     first = env.cycle + 4
     write = env.write_line(grow, sized_line(rng, RAW_SIZE), identifier=1, delay=first - env.cycle)
+    if b_pause is not None:
+        env.upstream.pause["b"] = b_pause
     requests = []
     for offset, (kind, key, identifier, payload) in zip(offsets, stream):
         delay = first + offset - env.cycle
@@ -500,6 +505,8 @@ async def run_offered_stream(env, rng, lines, grow, stream, offsets):
         else:
             requests.append(env.write(line, payload, identifier, delay=delay))
     await env.wait(requests + [write])
+    if b_pause is not None:
+        env.upstream.pause["b"] = itertools.repeat(False)
     await env.cycles(60)
     if write.handshake_cycle != first:
         env.error(f"the growing write to {grow:#x} was accepted in cycle {write.handshake_cycle}, offered in {first}")
@@ -853,6 +860,60 @@ def request_table(stream, offsets, zero, loaded, reference_zero, reference):
     return added, rows, late
 
 
+async def compare_listed_stream(env, rng, set_index, first_tag, make_stream):
+    """Build the holed set at set_index and a copy of it ALIAS_DISTANCE sets away, which maps its rows to the
+    same sub-arrays, and draw the stream from their contents with make_stream(rng, contents). Run it after a
+    growing write that compacts the first set and again after one that fits beside a hole in the second.
+    CNT_COMPACTIONS must advance by one and then by none. Logs the per-request table and returns the
+    stream's offsets, its entries, each request's added cycles, the worst request, the late handshakes of
+    each run and the lines of both sets."""
+    fitting_set = set_index + ALIAS_DISTANCE
+    contents_seed = rng.getrandbits(32)
+    compacting = await holed_set(env, contents_seed, set_index, first_tag, PORT_HOLES)
+    fitting = await holed_set(env, contents_seed, fitting_set, first_tag, PORT_HOLES)
+    if compacting.layout.store(compacting.lines[PORT_COMPACTING_RUN], RAW_SIZE) != "compact":
+        raise AssertionError(f"growing run {PORT_COMPACTING_RUN} of set {set_index} does not compact it")
+    if fitting.layout.store(fitting.lines[PORT_FITTING_RUN], RAW_SIZE, own_free=True) != "fit":
+        raise AssertionError(f"growing run {PORT_FITTING_RUN} of set {fitting_set} does not fit in place")
+    contents = {key: env.model.line(compacting.lines[key]) for key in range(HOLED_LINES)}
+    offsets, stream = make_stream(rng, contents)
+    beats = watch_r_beats(env)
+
+    # BOTH RUNS
+    runs = []
+    for lines, grow in ((compacting.lines, compacting.lines[PORT_COMPACTING_RUN]),
+                        (fitting.lines, fitting.lines[PORT_FITTING_RUN])):
+        opened = len(beats)
+        write, requests, counted = await run_offered_stream(env, rng, lines, grow, stream, offsets)
+        zero = write.handshake_cycle
+        busy = longest_busy([cycle - zero for cycle in beats[opened:]])
+        runs.append((zero, requests, counted, busy))
+    (zero, loaded, compacting_count, busy), (reference_zero, reference, fitting_count, reference_busy) = runs
+    if compacting_count != 1 or fitting_count != 0:
+        env.error(f"CNT_COMPACTIONS advanced by {compacting_count} with the growing write to set {set_index} and by"
+                  f" {fitting_count} with the one to set {fitting_set}, expected 1 and 0")
+
+    # PER-REQUEST TABLE
+    added, rows, late = request_table(stream, offsets, zero, loaded, reference_zero, reference)
+    env.log.info("requests of set %d against set %d, cycles from the growing write's AW handshake:\n%s", set_index,
+                 fitting_set, "\n".join(rows))
+    env.log.info("longest run of R beats in consecutive cycles: %d to %d with the compaction, %d to %d without",
+                 *busy, *reference_busy)
+    worst = max(range(len(stream)), key=lambda index: added[index])
+    return SimpleNamespace(offsets=offsets, stream=stream, added=added, worst=worst, late=late,
+                           lines=compacting.lines + fitting.lines)
+
+
+def judge_listed_stream(env, compared):
+    """A wait of the worst request of a compared stream beyond the limit, as an error."""
+    worst = compared.worst
+    kind, key, identifier, _ = compared.stream[worst]
+    if compared.added[worst] > OWN_SET_WAIT_LIMIT:
+        env.error(f"limit missed: own-set wait {compared.added[worst]} cycles beyond the stream without the"
+                  f" compaction ({kind} of run {key} with ID {identifier} offered in cycle {compared.offsets[worst]},"
+                  f" limit {OWN_SET_WAIT_LIMIT})")
+
+
 @cocotb.test()
 async def test_lock_woken_port_stream(dut):
     """Requests woken by one compaction, offered on AR and AW in the same cycles.
@@ -868,50 +929,15 @@ async def test_lock_woken_port_stream(dut):
     last R beat or its B may exceed those of its counterpart by at most 48.
     """
     env, rng = await start(dut, watchdog=4000)
-    fitting_set = PORT_SET + ALIAS_DISTANCE
-    contents_seed = rng.getrandbits(32)
-    compacting = await holed_set(env, contents_seed, PORT_SET, 0x200, PORT_HOLES)
-    fitting = await holed_set(env, contents_seed, fitting_set, 0x200, PORT_HOLES)
-    if compacting.layout.store(compacting.lines[PORT_COMPACTING_RUN], RAW_SIZE) != "compact":
-        raise AssertionError(f"growing run {PORT_COMPACTING_RUN} of set {PORT_SET} does not compact it")
-    if fitting.layout.store(fitting.lines[PORT_FITTING_RUN], RAW_SIZE, own_free=True) != "fit":
-        raise AssertionError(f"growing run {PORT_FITTING_RUN} of set {fitting_set} does not fit in place")
-    contents = {key: env.model.line(compacting.lines[key]) for key in range(HOLED_LINES)}
-    offsets, stream = port_stream(rng, contents)
-    beats = watch_r_beats(env)
-
-    runs = []
-    for lines, grow in ((compacting.lines, compacting.lines[PORT_COMPACTING_RUN]),
-                        (fitting.lines, fitting.lines[PORT_FITTING_RUN])):
-        opened = len(beats)
-        write, requests, counted = await run_offered_stream(env, rng, lines, grow, stream, offsets)
-        zero = write.handshake_cycle
-        busy = longest_busy([cycle - zero for cycle in beats[opened:]])
-        runs.append((zero, requests, counted, busy))
-    (zero, loaded, compacting_count, busy), (reference_zero, reference, fitting_count, reference_busy) = runs
-    if compacting_count != 1 or fitting_count != 0:
-        env.error(f"CNT_COMPACTIONS advanced by {compacting_count} with the growing write to set {PORT_SET} and by"
-                  f" {fitting_count} with the one to set {fitting_set}, expected 1 and 0")
-
-    # PER-REQUEST TABLE
-    added, rows, late = request_table(stream, offsets, zero, loaded, reference_zero, reference)
-    late_handshakes = sum(late)
-    env.log.info("requests of set %d against set %d, cycles from the growing write's AW handshake:\n%s", PORT_SET,
-                 fitting_set, "\n".join(rows))
-    env.log.info("longest run of R beats in consecutive cycles: %d to %d with the compaction, %d to %d without",
-                 *busy, *reference_busy)
+    compared = await compare_listed_stream(env, rng, PORT_SET, 0x200, port_stream)
+    late_handshakes = sum(compared.late)
     if late_handshakes:
         env.log.warning("%d address handshakes fell later than offered, so the stream differs from the one listed",
                         late_handshakes)
 
-    worst = max(range(len(stream)), key=lambda index: added[index])
-    kind, key, identifier, _ = stream[worst]
-    env.result("lock_woken_port_added", added[worst], "cycles")
-    if added[worst] > OWN_SET_WAIT_LIMIT:
-        env.error(f"limit missed: own-set wait {added[worst]} cycles beyond the stream without the compaction"
-                  f" ({kind} of run {key} with ID {identifier} offered in cycle {offsets[worst]}, limit"
-                  f" {OWN_SET_WAIT_LIMIT})")
-    await env.read_back(compacting.lines + fitting.lines)
+    env.result("lock_woken_port_added", compared.added[compared.worst], "cycles")
+    judge_listed_stream(env, compared)
+    await env.read_back(compared.lines)
     await finish(env)
 
 

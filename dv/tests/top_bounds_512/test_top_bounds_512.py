@@ -2,11 +2,9 @@
 
 import cocotb
 
-from coo_model.compression import RAW_SIZE, compress
+from coo_model.compression import compress
 from set_layout import sized_line
-from test_top_bounds import (ALIAS_DISTANCE, HOLED_LINES, OWN_SET_WAIT_LIMIT, PORT_COMPACTING_RUN, PORT_FITTING_RUN,
-                             PORT_HOLES, finish, holed_set, longest_busy, request_table, run_offered_stream, start,
-                             watch_r_beats)
+from test_top_bounds import compare_listed_stream, finish, judge_listed_stream, start
 from test_top_bounds import test_lock_woken_port_stream  # noqa: F401
 
 # AW HELD DURING THE LOCK
@@ -123,51 +121,14 @@ async def test_lock_woken_held_aw_stream(dut):
     counterpart by at most 48 (Latency and throughput, Compaction, own set).
     """
     env, rng = await start(dut, watchdog=4000)
-    fitting_set = HELD_AW_SET + ALIAS_DISTANCE
-    contents_seed = rng.getrandbits(32)
-    compacting = await holed_set(env, contents_seed, HELD_AW_SET, HELD_AW_TAG, PORT_HOLES)
-    fitting = await holed_set(env, contents_seed, fitting_set, HELD_AW_TAG, PORT_HOLES)
-    if compacting.layout.store(compacting.lines[PORT_COMPACTING_RUN], RAW_SIZE) != "compact":
-        raise AssertionError(f"growing run {PORT_COMPACTING_RUN} of set {HELD_AW_SET} does not compact it")
-    if fitting.layout.store(fitting.lines[PORT_FITTING_RUN], RAW_SIZE, own_free=True) != "fit":
-        raise AssertionError(f"growing run {PORT_FITTING_RUN} of set {fitting_set} does not fit in place")
-    contents = {key: env.model.line(compacting.lines[key]) for key in range(HOLED_LINES)}
-    offsets, stream = held_aw_stream(rng, contents)
-    beats = watch_r_beats(env)
-
-    # BOTH RUNS
-    runs = []
-    for lines, grow in ((compacting.lines, compacting.lines[PORT_COMPACTING_RUN]),
-                        (fitting.lines, fitting.lines[PORT_FITTING_RUN])):
-        opened = len(beats)
-        write, requests, counted = await run_offered_stream(env, rng, lines, grow, stream, offsets)
-        zero = write.handshake_cycle
-        busy = longest_busy([cycle - zero for cycle in beats[opened:]])
-        runs.append((zero, requests, counted, busy))
-    (zero, loaded, compacting_count, busy), (reference_zero, reference, fitting_count, reference_busy) = runs
-    if compacting_count != 1 or fitting_count != 0:
-        env.error(f"CNT_COMPACTIONS advanced by {compacting_count} with the growing write to set {HELD_AW_SET} and"
-                  f" by {fitting_count} with the one to set {fitting_set}, expected 1 and 0")
-
-    # PER-REQUEST TABLE
-    added, rows, late = request_table(stream, offsets, zero, loaded, reference_zero, reference)
-    env.log.info("requests of set %d against set %d, cycles from the growing write's AW handshake:\n%s",
-                 HELD_AW_SET, fitting_set, "\n".join(rows))
-    env.log.info("longest run of R beats in consecutive cycles: %d to %d with the compaction, %d to %d without",
-                 *busy, *reference_busy)
-    env.log.info("address handshakes later than offered: %d with the compaction, %d without", *late)
-    if late[1]:
+    compared = await compare_listed_stream(env, rng, HELD_AW_SET, HELD_AW_TAG, held_aw_stream)
+    env.log.info("address handshakes later than offered: %d with the compaction, %d without", *compared.late)
+    if compared.late[1]:
         env.log.warning("without the compaction %d address handshakes fell later than offered, so the stream"
-                        " differs from the one listed", late[1])
-
-    worst = max(range(len(stream)), key=lambda index: added[index])
-    kind, key, identifier, _ = stream[worst]
-    env.result("lock_woken_held_aw_added", added[worst], "cycles")
+                        " differs from the one listed", compared.late[1])
+    env.result("lock_woken_held_aw_added", compared.added[compared.worst], "cycles")
 
     # The limit is raised after the read-back, which would stop at the first error.
-    await env.read_back(compacting.lines + fitting.lines)
-    if added[worst] > OWN_SET_WAIT_LIMIT:
-        env.error(f"limit missed: own-set wait {added[worst]} cycles beyond the stream without the compaction"
-                  f" ({kind} of run {key} with ID {identifier} offered in cycle {offsets[worst]}, limit"
-                  f" {OWN_SET_WAIT_LIMIT})")
+    await env.read_back(compared.lines)
+    judge_listed_stream(env, compared)
     await finish(env)

@@ -1,6 +1,5 @@
 """Own-set wait of requests to a compacting set, searched over drawn stream shapes."""
 
-import itertools
 import os
 import random
 
@@ -12,7 +11,7 @@ from llc_env import LlcEnv, sample
 from set_layout import sized_line
 from test_top_bounds import (ALIAS_DISTANCE, HOLED_LINES, OWN_SET_WAIT_LIMIT, PORT_COMPACTING_RUN,
                              PORT_FITTING_RUN, PORT_HOLES, PORT_SBLOCK_KEYS, holed_set, longest_busy,
-                             two_segment_partial, watch_r_beats)
+                             run_offered_stream, two_segment_partial, watch_r_beats)
 from traffic import SETS
 
 TRIALS = int(os.environ.get("OWN_SET_TRIALS") or 160)
@@ -186,31 +185,10 @@ def own_wait(request, refused):
 
 async def run_shaped_stream(env, rng, lines, grow, stream, offsets, shape):
     """The growing write, then each request of the stream offered the given cycles after the growing write's
-    AW handshake. Returns the growing write, the requests, the compactions counted over the run and the
-    waits of the requests."""
-    compactions = await env.reg_read("CNT_COMPACTIONS")
-    first = env.cycle + 4
-    write = env.write_line(grow, sized_line(rng, RAW_SIZE), identifier=1, delay=first - env.cycle)
+    AW handshake, with BREADY held as the shape draws. Returns the growing write, the requests, the
+    compactions counted over the run and the waits of the requests."""
     held = HeldBready(env.upstream, *(shape["b_low"] or (0, 0)))
-    env.upstream.pause["b"] = held
-    requests = []
-    for offset, (kind, key, identifier, payload) in zip(offsets, stream):
-        delay = first + offset - env.cycle
-        line = lines[key]
-        if kind == "single-beat read":
-            requests.append(env.read(line + payload, identifier, length=0, delay=delay))
-        elif kind == "two-beat read":
-            requests.append(env.read(line, identifier, length=1, delay=delay))
-        elif kind == "full-line write":
-            requests.append(env.write_line(line, payload, identifier, delay=delay))
-        else:
-            requests.append(env.write(line, payload, identifier, delay=delay))
-    await env.wait(requests + [write])
-    env.upstream.pause["b"] = itertools.repeat(False)
-    await env.cycles(60)
-    if write.handshake_cycle != first:
-        env.error(f"the growing write to {grow:#x} was accepted in cycle {write.handshake_cycle}, offered in {first}")
-    counted = await env.reg_read("CNT_COMPACTIONS") - compactions
+    write, requests, counted = await run_offered_stream(env, rng, lines, grow, stream, offsets, b_pause=held)
     return write, requests, counted, [own_wait(request, held.refused) for request in requests]
 
 
