@@ -98,11 +98,11 @@ help:
 	@echo "Targets:"
 	@echo "  make lint             Verilator -Wall and slang on the shipped build of every block, and the register header checks"
 	@echo "  make elab             synthesis reads every block and refuses latches, loops, undriven and multiply driven nets and unlisted warnings"
-	@echo "  make synth            synthesis of the slice at the slow corner and 533 MHz, failing on negative setup slack"
-	@echo "  BLOCK=llc|mcc         lint, elab or synthesize one block: the slice (llc) or the compression controller (mcc)"
+	@echo "  make synth            synthesis of every block at the slow corner and 533 MHz, failing on negative setup slack"
+	@echo "  BLOCK=llc|mcc         lint, elab, synthesize or lay out one block: the slice (llc) or the compression controller (mcc)"
 	@echo "  make lint-units       with BLOCK=mcc, lint each controller unit found on its own, also before the top builds"
 	@echo "  make elab-units       with BLOCK=mcc, the elaboration check of each controller unit found, on its own"
-	@echo "  make pnr              layout of every unit, routed-netlist equivalence and the netlist suites (not in ci)"
+	@echo "  make pnr              layout of every unit of every block, routed-netlist equivalence and the netlist suites (not in ci)"
 	@echo "  make pnr-unit-NAME    layout and equivalence of one unit ($(PNR_UNITS))"
 	@echo "  make test             every suite of both blocks in parallel (JOBS=$(JOBS)), with a summary"
 	@echo "  make test-NAME        one suite; SIM=verilator for the coverage build, SEED=N, TEST_FILTER=REGEX"
@@ -220,12 +220,17 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS ?= $(shell nproc)
 
 synth:
+ifeq ($(BLOCK),)
+	@rc=0; for block in $(BLOCKS); do $(MAKE) --no-print-directory synth BLOCK=$$block || rc=1; done; \
+		if [ $$rc = 0 ]; then echo "synth: every block passed"; else echo "synth: failed"; fi; exit $$rc
+else
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
 	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "synth: missing $$lib"; exit 1; }; done
 	@mkdir -p $(SYNTH_DIR)
 	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(SYNTH_THREADS),rst_n)
 	@$(call synth_summary,$(TOP),$(SYNTH_DIR))
 	$(PYTHON) syn/check_timing.py $(SYNTH_DIR)/$(TOP).rpt $(addprefix --macro ,$(basename $(notdir $(SYNTH_MACRO_LIBS))))
+endif
 
 # LAYOUT UNIT BY UNIT
 # Every unit of a block is laid out on its own behind a flat-port wrapper in syn/units, from the one
@@ -240,12 +245,19 @@ mcc_PNR_UNITS := coo_mcc_meta coo_mcc_frontend coo_mcc_repack coo_mcc_datapath c
 	coo_compressor coo_decompressor coo_mcc_axi_master coo_mcc_regs
 mcc_PNR_UNIT_LIST := syn/units/coo_mcc_units.f
 mcc_NETLIST_SUITES := $(filter gl_mcc_%,$(SUITES))
-PNR_UNITS := $($(BUILD_BLOCK)_PNR_UNITS)
+# Without BLOCK, make pnr takes the units of both blocks in one pool, the longest first. A unit that
+# both blocks hold is laid out once.
+PNR_BLOCKS := $(or $(BLOCK),$(BLOCKS))
+PNR_LONG_UNITS := coo_data_ctrl coo_frontend coo_mcc_meta coo_tag_pipe coo_compactor coo_mcc_frontend
+PNR_BLOCK_UNITS := $(foreach block,$(PNR_BLOCKS),$($(block)_PNR_UNITS))
+PNR_UNITS := $(filter $(PNR_BLOCK_UNITS),$(PNR_LONG_UNITS)) \
+	$(filter-out $(PNR_LONG_UNITS),$(llc_PNR_UNITS) $(filter-out $(llc_PNR_UNITS),$(mcc_PNR_UNITS)))
+PNR_UNITS := $(filter $(PNR_BLOCK_UNITS),$(PNR_UNITS))
 PNR_REDUCED_UNITS := coo_tag_pipe
 PNR_SET_W := 9
 PNR_DEFINES := COO_SET_W=$(PNR_SET_W)
 PNR_DIR := $(BUILD)/pnr
-PNR_CORES ?= 4
+PNR_CORES ?= $(shell nproc)
 PNR_UNIT_CORES ?= 2
 PNR_EQ_SECONDS ?= 1800
 
@@ -272,19 +284,24 @@ pnr_unit_list = $($(call pnr_block,$(1))_PNR_UNIT_LIST)
 pnr_product_list = $($(call pnr_block,$(1))_PRODUCT_LIST)
 pnr_defines = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),$(PNR_DEFINES))
 
-.PHONY: pnr pnr-synth pnr-units pnr-unit-% pnr-synth-% pnr-layout-% pnr-report-% pnr-eq-%
+.PHONY: pnr pnr-netlist-suites pnr-synth pnr-units pnr-unit-% pnr-synth-% pnr-layout-% pnr-report-% pnr-eq-%
 
 pnr:
 	@rc=0; \
 		$(MAKE) --no-print-directory -k -j$$(( $(PNR_CORES) / $(PNR_UNIT_CORES) > 0 ? $(PNR_CORES) / $(PNR_UNIT_CORES) : 1 )) \
 		pnr-units || rc=1; \
-		$(MAKE) --no-print-directory pnr-synth || rc=1; \
-		for suite in $(NETLIST_SUITES); do $(MAKE) --no-print-directory test-$$suite || rc=1; done; \
-		test -n "$(NETLIST_SUITES)" || { echo "pnr: no netlist suite ($(if $(filter mcc,$(BUILD_BLOCK)),gl_mcc_*,gl_*)) found"; rc=1; }; \
+		for block in $(PNR_BLOCKS); do \
+		$(MAKE) --no-print-directory pnr-synth BLOCK=$$block || rc=1; \
+		suites="$$($(MAKE) --no-print-directory -s pnr-netlist-suites BLOCK=$$block)"; \
+		test -n "$$suites" || { echo "pnr: no netlist suite of $$block found"; rc=1; }; \
+		for suite in $$suites; do $(MAKE) --no-print-directory test-$$suite || rc=1; done; done; \
 		echo "== units"; for unit in $(PNR_UNITS); do \
 		echo "$$unit: $$(cat $(PNR_DIR)/$$unit/result 2>/dev/null || echo 'no result')"; \
 		grep -qx passed $(PNR_DIR)/$$unit/result 2>/dev/null || rc=1; done; \
-		if [ $$rc = 0 ]; then echo "pnr: passed"; else echo "pnr: failed"; fi; exit $$rc
+		if [ $$rc = 0 ]; then echo "pnr: passed ($(PNR_BLOCKS))"; else echo "pnr: failed"; fi; exit $$rc
+
+pnr-netlist-suites:
+	@echo $(NETLIST_SUITES)
 
 pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
 
