@@ -341,7 +341,7 @@ pnr-layout-%:
 		|| { tail -n 30 $(call pnr_unit_dir,$*)/flow.log; echo "pnr: the layout flow of $* failed, see $(call pnr_unit_dir,$*)/flow.log"; exit 1; }
 
 pnr-report-%:
-	$(PYTHON) syn/layout_report.py --reports $(call pnr_reports,$*) --corners WC BC
+	$(PYTHON) syn/layout_report.py --reports $(call pnr_reports,$*) --results $(call pnr_results,$*) --corners WC BC
 
 pnr-eq-%:
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "pnr: the routed netlist of $* is missing"; exit 1; }

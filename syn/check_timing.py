@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import re
 import sys
 
@@ -106,7 +107,8 @@ def main():
     for macro in args.macro:
         print(f"{macro}: {cells.get(macro, 0)} instances")
 
-    if slack < 0:
+    # A slack printed as -0.0 was negative before it was rounded.
+    if slack < 0 or math.copysign(1.0, slack) < 0:
         print("check_timing: setup slack is negative")
         return 1
     return 0

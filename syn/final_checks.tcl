@@ -40,11 +40,12 @@ puts $checks "core height [format %.1f $core_height]"
 puts $checks "utilization [format %.1f [expr {100.0 * $area / ($core_width * $core_height)}]]"
 
 # ROUTING
-# A signal net with two or more pins and no wire is left open by the router.
+# A net with two or more pins and no wire is left open by the router. Clock nets count too,
+# so only the supplies are skipped.
 set nets 0
 set unrouted 0
 foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL" || [$net isSpecial]} {
+  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
     continue
   }
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
@@ -92,6 +93,13 @@ foreach corner $::env(CORNERS) {
   }
 }
 close $checks
+
+# CONSTRAINTS
+# check_setup writes nothing when every port has a min and max delay and every endpoint is timed.
+# The constraints in force are written out for the report check, which compares them with those
+# read at the start of the flow.
+check_setup -verbose > [file join $::env(REPORTS_DIR) 6_check_setup.rpt]
+write_sdc [file join $::env(REPORTS_DIR) 6_layout_checks.sdc]
 
 # PATHS
 # The worst path to each of many endpoints, so that every unit with a failing path shows up.

@@ -1,11 +1,16 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import re
 import sys
+from collections import Counter
 from pathlib import Path
 
 CHECKS_FILE = "6_layout_checks.rpt"
 ROUTER_DRC_FILE = "5_route_drc.rpt"
+GAPS_FILE = "6_check_setup.rpt"
+FINAL_SDC_FILE = "6_layout_checks.sdc"
+READ_SDC_FILE = "1_synth.sdc"
 
 FIGURE_LINE = re.compile(r"(?P<name>[a-z ]+?) (?P<value>-?\d+(\.\d+)?)")
 DRC_REPORT_LINE = re.compile(r"drc report (?P<path>\S+)")
@@ -22,6 +27,13 @@ SECTION_FIGURES = {
 }
 TIMING_FIGURES = ("setup slack", "hold slack")
 UNTIMED_LINE = re.compile(r"(?P<side>setup|hold) slack untimed")
+
+# The clock tree propagates clk, which drops its ideal latency, and the reset is timed again from
+# the clock tree on. Every other constraint must be in force at the end as it was read.
+RESET_EXCEPTION = "set_false_path -from [get_ports {rst_n}]"
+PROPAGATED_CLOCK = re.compile(r"set_propagated_clock (?P<clock>\[get_clocks \{\S+\}\])")
+IDEAL_LATENCY = re.compile(r"set_clock_latency \d+(\.\d+)? (?P<clock>\[get_clocks \{\S+\}\])")
+PORT_CLOCK = re.compile(r"create_clock -name (?P<name>\S+) .*\[get_ports \{\S+\}\]")
 
 
 class ReportError(Exception):
@@ -85,6 +97,50 @@ def count_violations(path):
     return count
 
 
+def sdc_statements(path):
+    """Statements of an SDC file written by write_sdc, with continued lines joined."""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    statements = Counter()
+    pending = ""
+    for line in path.read_text(encoding="utf-8").splitlines():
+        text = line.strip()
+        if not pending and (not text or text.startswith("#")):
+            continue
+        if text.endswith("\\"):
+            pending += text[:-1].strip() + " "
+            continue
+        statements[pending + text] += 1
+        pending = ""
+    if pending or not statements:
+        raise ReportError(f"{path} is empty or ends inside a statement")
+    return statements
+
+
+def constraint_changes(read, final):
+    """Statements added to and dropped from the constraints read at the start of the flow."""
+    propagated = Counter({text: count for text, count in final.items() if PROPAGATED_CLOCK.fullmatch(text)})
+    clocks = {PROPAGATED_CLOCK.fullmatch(text)["clock"] for text in propagated}
+    expected = Counter()
+    for text, count in read.items():
+        latency = IDEAL_LATENCY.fullmatch(text)
+        if text != RESET_EXCEPTION and not (latency and latency["clock"] in clocks):
+            expected[text] = count
+    final = final - propagated
+    return sorted(final - expected), sorted(expected - final)
+
+
+def ideal_clocks(final):
+    """Clocks on a port that the final timing does not take through their tree."""
+    names = [PORT_CLOCK.fullmatch(text)["name"] for text in final if PORT_CLOCK.fullmatch(text)]
+    return [name for name in names if f"set_propagated_clock [get_clocks {{{name}}}]" not in final]
+
+
+def negative(slack):
+    """A slack printed as -0.0 was negative before it was rounded."""
+    return slack < 0 or math.copysign(1.0, slack) < 0
+
+
 def worst_path(path):
     """Start, end and slack of the path with the least slack in a timing report."""
     if not path.is_file():
@@ -111,6 +167,7 @@ def worst_path(path):
 def main():
     parser = argparse.ArgumentParser(description="Figures of the finished layout, failing on any check not met.")
     parser.add_argument("--reports", required=True, type=Path, help="reports folder of the flow")
+    parser.add_argument("--results", required=True, type=Path, help="results folder of the flow")
     parser.add_argument("--corners", nargs="+", required=True)
     parser.add_argument("--unit", default="ps")
     args = parser.parse_args()
@@ -126,6 +183,13 @@ def main():
             raise ReportError(f"{checks_path}: section 'routing' names no DRC report")
         final_drc = count_violations(Path(routing["drc report"]))
         router_drc = count_violations(args.reports / ROUTER_DRC_FILE)
+        gaps_path = args.reports / GAPS_FILE
+        if not gaps_path.is_file():
+            raise ReportError(f"{gaps_path} is missing")
+        gaps = [line.rstrip() for line in gaps_path.read_text(encoding="utf-8").splitlines() if line.strip()]
+        final_sdc = sdc_statements(args.reports / FINAL_SDC_FILE)
+        added, dropped = constraint_changes(sdc_statements(args.results / READ_SDC_FILE), final_sdc)
+        ideal = ideal_clocks(final_sdc)
         timing = {}
         reset = {}
         paths = {}
@@ -152,25 +216,39 @@ def main():
     print(f"signal nets: {int(routing['signal nets'])}, unrouted: {int(routing['unrouted nets'])}")
     print(f"wiring faults: {int(routing['wiring faults'])}")
     print(f"DRC violations: {router_drc} after routing, {final_drc} on the final layout")
+    print(f"constraint gaps: {len(gaps)} lines in {GAPS_FILE}")
+    for line in gaps[:20]:
+        print(f"  {line}")
+    print(f"constraints changed since {READ_SDC_FILE}: {len(added)} added, {len(dropped)} dropped")
+    for text in added[:10]:
+        print(f"  added: {text}")
+    for text in dropped[:10]:
+        print(f"  dropped: {text}")
     for corner in args.corners:
         for side in ("setup", "hold"):
             slack = timing[corner][f"{side} slack"]
             start, end, _ = paths[corner, side]
             print(f"{corner} worst {side} slack: {slack:.1f} {args.unit} ({start} to {end})")
-            if slack < 0:
+            if negative(slack):
                 problems.append(f"{side} slack at {corner} is negative")
     for corner in args.corners:
         for side in ("setup", "hold"):
             slack = reset[corner][f"{side} slack"]
             start, end, _ = paths[corner, f"reset {side}"]
             print(f"{corner} reset {side} slack: {slack:.1f} {args.unit} ({start} to {end})")
-            if slack < 0:
+            if negative(slack):
                 problems.append(f"reset {side} slack at {corner} is negative")
 
     if routing["unrouted nets"] or routing["wiring faults"]:
         problems.append("nets are left unrouted or open")
     if router_drc or final_drc:
         problems.append("the layout has DRC violations")
+    if gaps:
+        problems.append("ports lack a min or max delay, or endpoints are not timed")
+    if ideal:
+        problems.append(f"the clocks {', '.join(ideal)} are timed as ideal, not through their tree")
+    if added or dropped:
+        problems.append(f"the constraints in force differ from those the flow read ({READ_SDC_FILE})")
     for problem in problems:
         print(f"layout_report: {problem}")
     return 1 if problems else 0
