@@ -17,7 +17,7 @@ include tools/tools.mk
 
 # PRODUCT BUILD
 # Two blocks share the repository: the slice (llc) and the compression controller (mcc). BLOCK picks
-# one for lint, elab and synth. Without it, lint and elab check both and synth takes the slice.
+# one for lint, elab, synth and pnr. Without it, each of them takes both.
 BLOCKS := llc mcc
 BLOCK ?=
 ifneq ($(filter-out $(BLOCKS),$(BLOCK)),)
@@ -226,7 +226,7 @@ ifeq ($(BLOCK),)
 else
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
 	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "synth: missing $$lib"; exit 1; }; done
-	@mkdir -p $(SYNTH_DIR)
+	@mkdir -p $(SYNTH_DIR) && rm -f $(addprefix $(SYNTH_DIR)/$(TOP),.v .rpt .log)
 	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(SYNTH_THREADS),rst_n)
 	@$(call synth_summary,$(TOP),$(SYNTH_DIR))
 	$(PYTHON) syn/check_timing.py $(SYNTH_DIR)/$(TOP).rpt $(addprefix --macro ,$(basename $(notdir $(SYNTH_MACRO_LIBS))))
@@ -260,6 +260,9 @@ PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= $(shell nproc)
 PNR_UNIT_CORES ?= 2
 PNR_EQ_SECONDS ?= 1800
+# Prints the modules that the top of block $(1) instantiates, found by their u_ instance names.
+top_units = grep -oE '^[[:space:]]*[a-z][a-z0-9_]*[[:space:]]+u_[a-z0-9_]+[[:space:]]*\(' $($(1)_TOP_FILE) \
+	| awk '{ print $$1 }' | sort -u
 
 # Whole-block netlists for the netlist suites: the slice at 512 sets, the controller at full size.
 # Suites named gl_mcc_ run on the controller's netlist and every other gl_ suite on the slice's.
@@ -286,15 +289,21 @@ pnr_defines = $(if $(filter $(1),$(PNR_REDUCED_UNITS)),$(PNR_DEFINES))
 
 .PHONY: pnr pnr-netlist-suites pnr-synth pnr-units pnr-unit-% pnr-synth-% pnr-layout-% pnr-report-% pnr-eq-%
 
+# The netlist suites run under the simulator from X with every test, whatever SIM and TEST_FILTER say.
 pnr:
 	@rc=0; \
+		$(foreach block,$(PNR_BLOCKS),units="$$($(call top_units,$(block)))"; \
+		test -n "$$units" || { echo "pnr: no unit instance found in $($(block)_TOP_FILE)"; rc=1; }; \
+		for unit in $$units; do echo " $($(block)_PNR_UNITS) " | grep -qF " $$unit " \
+		|| { echo "pnr: $$unit of $($(block)_TOP) is missing from $(block)_PNR_UNITS"; rc=1; }; done;) \
 		$(MAKE) --no-print-directory -k -j$$(( $(PNR_CORES) / $(PNR_UNIT_CORES) > 0 ? $(PNR_CORES) / $(PNR_UNIT_CORES) : 1 )) \
 		pnr-units || rc=1; \
 		for block in $(PNR_BLOCKS); do \
 		$(MAKE) --no-print-directory pnr-synth BLOCK=$$block || rc=1; \
 		suites="$$($(MAKE) --no-print-directory -s pnr-netlist-suites BLOCK=$$block)"; \
 		test -n "$$suites" || { echo "pnr: no netlist suite of $$block found"; rc=1; }; \
-		for suite in $$suites; do $(MAKE) --no-print-directory test-$$suite || rc=1; done; done; \
+		for suite in $$suites; do env -u COCOTB_TEST_FILTER -u COCOTB_TESTCASE \
+		$(MAKE) --no-print-directory test-$$suite SIM=default TEST_FILTER= || rc=1; done; done; \
 		echo "== units"; for unit in $(PNR_UNITS); do \
 		echo "$$unit: $$(cat $(PNR_DIR)/$$unit/result 2>/dev/null || echo 'no result')"; \
 		grep -qx passed $(PNR_DIR)/$$unit/result 2>/dev/null || rc=1; done; \
@@ -331,8 +340,9 @@ pnr-synth-%:
 
 # The flow starts from the netlist of pnr-synth-UNIT, which stands in for its own synthesis step.
 pnr-layout-%:
+	@rm -rf $(call pnr_flow,$*)
 	@test -f $(call pnr_unit_dir,$*)/synth/$*_flat.v || { echo "pnr: the netlist of $* is missing, run make pnr-synth-$*"; exit 1; }
-	@rm -rf $(call pnr_flow,$*) && mkdir -p $(call pnr_results,$*) $(call pnr_reports,$*)
+	@mkdir -p $(call pnr_results,$*) $(call pnr_reports,$*)
 	cp $(call pnr_unit_dir,$*)/synth/$*_flat.v $(call pnr_results,$*)/1_2_yosys.v
 	cp $(SYNTH_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
 	nice $(call layout_run,$(abspath syn/config.mk),$(call pnr_flow,$*),$(PNR_UNIT_CORES),\

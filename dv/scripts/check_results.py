@@ -58,12 +58,15 @@ def read_known(path):
 
 
 def read_tests(results):
-    """Return [(name, failure message or None)]. A failure without a message gets ''."""
+    """Return [(name, failure message or None)]. A failure without a message gets '', and a skipped
+    test fails, because it checked nothing."""
     root = ET.parse(results).getroot()
     tests = []
     for case in root.iter("testcase"):
         name = case.get("name", "?")
         message = None
+        if case.find("skipped") is not None:
+            message = "the test was skipped"
         for tag in ("failure", "error"):
             node = case.find(tag)
             if node is not None:
