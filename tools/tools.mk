@@ -44,6 +44,7 @@ layout_run = env -u MAKEFLAGS -u MFLAGS $(MAKE) -j1 --no-print-directory -f $(FL
 	FLOW_VARIANT=base OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(3) $(4)
 
 # EQUIVALENCE (gatesyn writes the word-level reference, eqcheck proves a netlist against it)
+EQ_REPORT := eq_report.json
 # $(1) top, $(2) source lists, $(3) macro definitions, $(4) Liberty files, $(5) reference file
 eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(4)) $(addprefix -D ,$(3)) --ignore-assertions \
 	-o $(5) $(addprefix -f ,$(2))
@@ -66,10 +67,11 @@ eq_job = { echo "input_paths:"; \
 	echo "hints: ['$(6)']"; \
 	echo "budget_wall_s: $(8)"; \
 	echo "threads: $(9)"; \
-	echo "report_json: eq_report.json"; \
+	echo "report_json: $(EQ_REPORT)"; \
 	echo "log_file: eq.log"; } > $(1)
-# $(1) folder, $(2) job file in it. Only exit 0 is a proof; 2 is no answer.
-eq_run = cd $(1) && eqcheck --config $(2)
+# $(1) folder, $(2) job file in it. Only exit 0 is a proof; 2 is no answer. The JSON report must say
+# so too, with every comparable output compared, or the run fails.
+eq_run = cd $(1) && eqcheck --config $(2) && $(PYTHON) $(CURDIR)/tools/eq_verdict.py $(EQ_REPORT)
 
 # VERSIONS
 tool_versions = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
