@@ -11,6 +11,8 @@ ROUTER_DRC_FILE = "5_route_drc.rpt"
 GAPS_FILE = "6_check_setup.rpt"
 FINAL_SDC_FILE = "6_layout_checks.sdc"
 READ_SDC_FILE = "1_synth.sdc"
+# The flow writes the parasitics only when it extracts them, and times the layout by estimates otherwise.
+PARASITICS_FILE = "6_final.spef"
 
 FIGURE_LINE = re.compile(r"(?P<name>[a-z ]+?) (?P<value>-?\d+(\.\d+)?)")
 DRC_REPORT_LINE = re.compile(r"drc report (?P<path>\S+)")
@@ -187,6 +189,8 @@ def main():
         if not gaps_path.is_file():
             raise ReportError(f"{gaps_path} is missing")
         gaps = [line.rstrip() for line in gaps_path.read_text(encoding="utf-8").splitlines() if line.strip()]
+        if not (args.results / PARASITICS_FILE).is_file():
+            raise ReportError(f"{args.results / PARASITICS_FILE} is missing, so the layout was not timed after extraction")
         final_sdc = sdc_statements(args.reports / FINAL_SDC_FILE)
         added, dropped = constraint_changes(sdc_statements(args.results / READ_SDC_FILE), final_sdc)
         ideal = ideal_clocks(final_sdc)
