@@ -3,7 +3,7 @@ Cooma-LLC synthesis
 
 The slice is synthesized flat, at full size (1,024 sets), for ASAP7 at the slow corner. Standard cells are the RVT SS libraries that the platform uses, without the cells that the platform marks as not to be used. The RAM wrappers map every array over 4,096 bits to the platform's macros, and smaller arrays become flip-flops. The clock is the specification's 533 MHz and is never relaxed to make a result pass.
 
-``make synth`` writes the netlist, the log and the report of ``coo_llc`` into ``build/synth/``. It then runs ``syn/check_timing.py`` on the report, which prints the worst setup slack, the cell count and the instance count of each macro. The check fails on negative setup slack, on a missing report section and on a line it cannot read. The tool that runs this step and its script are described in ``tools/README.rst``.
+``make synth`` synthesizes both blocks, the slice and then the controller (``BLOCK=llc`` or ``BLOCK=mcc`` takes one), and fails if either fails. For each top it removes the netlist, the log and the report of an earlier run, writes new ones into ``build/synth/`` (``coo_llc``, ``coo_mcc``) and runs ``syn/check_timing.py`` on the report, which prints the worst setup slack, the cell count and the instance count of each macro. The check fails on negative setup slack (a slack printed as −0.0 included), on a missing report section and on a line it cannot read. The tool that runs this step and its script are described in ``tools/README.rst``.
 
 Synthesis builds buffer trees on wide nets before it reports. A net that reaches four or more data pins of registers or macros is buffered, and so is every net over the fan-out limit of the constraints. The report therefore times the sub-array write data and the wide selects through buffers, as layout will build them, and not as single nets.
 
@@ -380,7 +380,7 @@ The report slack of the front end moved by up to 80 ps between our runs of nearl
 Layout
 ------
 
-``make pnr`` lays the slice out unit by unit. The whole slice has about 490,000 cells and 420 macros at full size, far past the 40,000 cells above which a block is laid out at a reduced size or unit by unit, and its set count moves few cells (see Whole-slice layout below). Every unit that ``coo_llc`` instantiates is therefore synthesized, placed and routed on its own, and its routed netlist is checked against its RTL.
+``make pnr`` lays out both blocks unit by unit, and this section covers the slice (the controller's layout is under Controller layout). The whole slice has about 490,000 cells and 420 macros at full size, far past the 40,000 cells above which a block is laid out at a reduced size or unit by unit, and its set count moves few cells (see Whole-slice layout below). Every unit that ``coo_llc`` instantiates is therefore synthesized, placed and routed on its own, and its routed netlist is checked against its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -449,16 +449,32 @@ The floorplan depends on the unit:
 * ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge. Before global routing, ``syn/place/macro_pin_edges.tcl`` blocks the V3 and V4 cut layers along the pin edge of every macro, from the macro's M4 obstruction to 0.2 um outside it, so that every macro pin is reached by an M4 wire from outside the macro (see the unit's note).
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file and the compaction engine are repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps and 24 ps from their outputs. The front end and the tag pipeline are repaired to 50 ps, because their register-driven outputs lost 30 ps to 45 ps between global routing and the extracted layout at BC (see Unit results). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file and the compaction engine are repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps and 24 ps from their outputs. The front end and the tag pipeline are repaired to 50 ps, because their register-driven outputs lost 30 ps to 45 ps between global routing and the extracted layout at BC (see Unit results). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the nets without wires (every net but the supplies, clock nets included), checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner, runs ``check_setup`` on the constraints and writes the constraints in force with ``write_sdc``.
 
 Checks
 ~~~~~~
 
-``syn/layout_report.py`` reads these reports and the router's own DRC report, prints the figures of the unit, and fails on a missing report or section, on a line it cannot read, on an unrouted net, on a DRC violation and on negative setup or hold slack at either corner. The reset paths are checked the same way, and a corner with no timed path from ``rst_n`` fails too. The routed netlist of the unit is then proved equal to the unit's RTL (the wrapper and the unit at the same size) by the equivalence checker, from the end of one reset cycle, with the inner stages of the unit's synthesis as hints. A difference, an undecided proof and a time-out (``PNR_EQ_SECONDS``, 30 minutes by default) all fail.
+``syn/layout_report.py`` reads these reports and the router's own DRC report, prints the figures of the unit, and fails on any of the following:
 
-``make pnr`` runs ``make pnr-unit-<unit>`` for every unit, several at once: each flow takes ``PNR_UNIT_CORES`` threads (2 by default) and as many run together as fit into ``PNR_CORES`` (4 by default). A unit's run writes its result to ``build/pnr/<unit>/result``, and a step that fails does not stop the later steps that do not need its output. ``make pnr`` then synthesizes the whole slice at 512 sets (``make pnr-synth``) and runs the netlist suites (``gl_*``, described in ``doc/verification.rst``) on that netlist. It prints the result of every unit and fails if any unit or suite failed. The steps of one unit also run alone as ``make pnr-synth-<unit>``, ``pnr-layout-<unit>``, ``pnr-report-<unit>`` and ``pnr-eq-<unit>``.
+* a missing report or section, or a line it cannot read
+* an unrouted net or a wiring fault
+* a DRC violation after routing or on the final layout
+* negative setup or hold slack at either corner, on any path or on the paths from ``rst_n``, where a slack printed as −0.0 counts as negative
+* a corner with no timed path from ``rst_n``
+* any line in the ``check_setup`` report, such as a port without a minimum or maximum delay, an endpoint that is not timed or a register without a clock
+* a constraint in force at the end that differs from those the flow read at its start (``1_synth.sdc``)
+* a clock on a port that is still timed as ideal
+* a layout timed without extracted parasitics, which the flow falls back to when it has no extraction rules and which leaves no ``6_final.spef``
 
-Synthesis and the equivalence check take the macros of ``SYNTH_MACRO_LIBS`` in the Makefile, and the router those of ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` in ``syn/config.mk``, so new macros are added in those two places only. A unit is added to the layout with a wrapper in ``syn/units``, its line in ``syn/units/units.f`` and its name in ``PNR_UNITS`` of the Makefile.
+The clock tree propagates ``clk``, which drops its ideal latency, and the reset is timed again from the clock tree on. These are the only changes to the constraints that the check expects, so a changed clock, port delay or latency and an added exception all fail.
+
+The routed netlist of the unit is then proved equal to the unit's RTL (the wrapper and the unit at the same size) by the equivalence checker, from the end of one reset cycle, with the inner stages of the unit's synthesis as hints. A difference, an undecided proof, a time-out (``PNR_EQ_SECONDS``, 30 minutes by default) and a report that does not give a full proof of every compared output all fail.
+
+We ran ``make pnr-unit-coo_regs`` and ``make pnr-unit-coo_axi_master`` with these checks, and both passed. Every other unit's figures below come from runs before ``check_setup``, the comparison of the constraints and the count of clock nets were added, and those units have not been laid out again since.
+
+Without ``BLOCK``, ``make pnr`` takes both blocks. It first checks that every unit that a top instantiates is named in its block's list (``llc_PNR_UNITS``, ``mcc_PNR_UNITS``), and then runs ``make pnr-unit-<unit>`` for the units of both blocks in one pool, the longest first. A unit that both blocks hold (the decompressor) is laid out once, from the slice's sources. Each flow takes ``PNR_UNIT_CORES`` threads (2 by default), and as many run together as fit into ``PNR_CORES``, which defaults to the machine's cores. A unit's run writes its result to ``build/pnr/<unit>/result``, and a step that fails does not stop the later steps that do not need its output. ``make pnr`` then synthesizes each whole block (``make pnr-synth``), the slice at 512 sets and the controller at full size, and runs the block's netlist suites (``gl_smoke`` and ``gl_mcc_smoke``, described in ``doc/verification.rst`` and Cooma-MCC verification) on that netlist. They always run under the simulator from unknown values with every test, whatever ``SIM`` and ``TEST_FILTER`` say, and a skipped test fails. ``make pnr`` prints the result of every unit and fails if any unit or suite failed. ``BLOCK=llc`` or ``BLOCK=mcc`` takes one block. The steps of one unit also run alone as ``make pnr-synth-<unit>``, ``pnr-layout-<unit>``, ``pnr-report-<unit>`` and ``pnr-eq-<unit>``.
+
+Synthesis and the equivalence check take the macros of ``SYNTH_MACRO_LIBS`` in the Makefile, and the router those of ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` in ``syn/config.mk``, so new macros are added in those two places only. A unit is added to the layout with a wrapper in ``syn/units``, its line in ``syn/units/units.f`` and its name in ``llc_PNR_UNITS`` of the Makefile.
 
 Unit results
 ~~~~~~~~~~~~
@@ -864,7 +880,7 @@ The controller's read latencies were not changed. ``make test-mcc_perf`` measure
 Controller layout
 ~~~~~~~~~~~~~~~~~
 
-``make pnr BLOCK=mcc`` lays the controller out unit by unit, as ``make pnr`` does for the slice. The controller has about 375,000 cells at full size, far past the 40,000 cells above which a block is laid out unit by unit, so every unit that ``coo_mcc`` instantiates is synthesized, placed and routed on its own and its routed netlist is checked against its RTL. The controller has no size define, so every unit is laid out at full size.
+``make pnr`` lays the controller out unit by unit together with the slice, and ``make pnr BLOCK=mcc`` takes the controller alone. The controller has about 375,000 cells at full size, far past the 40,000 cells above which a block is laid out unit by unit, so every unit that ``coo_mcc`` instantiates is synthesized, placed and routed on its own and its routed netlist is checked against its RTL. The controller has no size define, so every unit is laid out at full size.
 
 .. list-table::
    :header-rows: 1
@@ -950,7 +966,7 @@ The three units with macros place them with ``syn/place/columns.tcl``. It puts t
      - none
      - none
 
-``make pnr BLOCK=mcc`` runs ``make pnr-unit-<unit>`` for every controller unit, several at once within ``PNR_CORES``, then ``make pnr-synth`` and the controller's netlist suites (``gl_mcc_*``), and fails if any of them failed. The slice's ``make pnr`` runs every suite named ``gl_*`` except ``gl_mcc_*``. ``make pnr-synth BLOCK=mcc`` synthesizes the whole controller at full size for its netlist suite ``gl_mcc_smoke`` (Cooma-MCC verification, Netlist simulation). ``make pnr-unit-<unit>`` finds the block of its unit, so it needs ``BLOCK`` only for the decompressor, which takes the slice's sources without it. A controller unit is added with a wrapper, its line in ``syn/units/coo_mcc_units.f`` and its name in ``mcc_PNR_UNITS`` of the Makefile.
+``make pnr`` runs ``make pnr-unit-<unit>`` for the controller's units in the same pool as the slice's, then ``make pnr-synth BLOCK=mcc`` and the controller's netlist suites (``gl_mcc_*``), and fails if any of them failed. ``make pnr BLOCK=mcc`` does the same for the controller alone, and ``make pnr BLOCK=llc`` runs every suite named ``gl_*`` except ``gl_mcc_*``. ``make pnr-synth BLOCK=mcc`` synthesizes the whole controller at full size for its netlist suite ``gl_mcc_smoke`` (Cooma-MCC verification, Netlist simulation). ``make pnr-unit-<unit>`` finds the block of its unit, so it needs ``BLOCK`` only for the decompressor, which takes the slice's sources without it. A controller unit is added with a wrapper, its line in ``syn/units/coo_mcc_units.f`` and its name in ``mcc_PNR_UNITS`` of the Makefile.
 
 Results
 ^^^^^^^

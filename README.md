@@ -237,9 +237,9 @@ make formal
 
 `make venv` installs the packages of `dv/scripts/requirements.txt` from the Python package index, and every simulation target needs them. Each of these steps took under two minutes on a fresh clone on the 8-core build machine.
 
-`make lint`, `make elab` and `make test` cover both blocks, and `BLOCK=llc` or `BLOCK=mcc` takes one of them for lint, elab and synth. `make test` runs every suite but the netlist suites. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
+`make lint`, `make elab`, `make synth`, `make pnr` and `make test` cover both blocks, and `BLOCK=llc` or `BLOCK=mcc` takes one of them for lint, elab, synth and pnr. `make test` runs every suite but the netlist suites. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
 
-`make pnr` lays the slice out unit by unit, because the whole slice has about 490,000 cells and 420 macros, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. `make pnr` then runs the netlist test on the whole slice synthesized at 512 sets. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout) gives the floorplans, the figures of every unit and those of the whole-slice rounds. `make pnr BLOCK=mcc` lays the controller out the same way, from the same config and constraints, and then runs its netlist test on the whole controller synthesized at full size (`doc/synthesis.rst`, Controller layout).
+`make pnr` lays out both blocks unit by unit, because the whole slice has about 490,000 cells and 420 macros and the whole controller about 375,000 cells, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` and the nine of `coo_mcc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. The units of both blocks share one pool, in which each layout takes `PNR_UNIT_CORES` threads (2 by default) and as many run at once as fit into `PNR_CORES` (the machine's cores by default). `make pnr` then runs the netlist test of each block, on the whole slice synthesized at 512 sets and on the whole controller synthesized at full size, and fails if any unit or test failed. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout and Controller layout) gives the checks, the floorplans, the figures of every unit and those of the whole-slice rounds. The report check now also fails on gaps in the constraints, on constraints changed during the flow and on unrouted clock nets. Only the slice's register block and AXI master were laid out again since, so the figures of the other units predate these checks.
 
 ## Verification
 
@@ -247,7 +247,7 @@ The testbenches are written in cocotb from the interface specification, and expe
 
 - 19 top-level suites (`dv/tests/top_*`) run the whole slice under the simulator with the checker modules bound, from a random initial state with a fixed seed. Outside CI, seeds 4 to 7 of the random suite's small and wide tests, with 12,000 requests each, passed on the current RTL (`make test-top_random RANDOM_SEEDS="4 5 6 7" RANDOM_REQUESTS=12000 SUITE_TIMEOUT=3600`, doc/verification.rst).
 - 7 unit suites (`dv/unit`) test the tag pipeline, the data controller, the compaction engine, the segment allocator, the compressor, the decompressor and the register block on their own.
-- The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`. `gl_mcc_smoke` runs the controller's netlist at full size from unknown values, with `make test-gl_mcc_smoke` after `make pnr-synth BLOCK=mcc` (Cooma-MCC verification, Netlist simulation).
+- The netlist suite `gl_smoke` runs one top-level test on the synthesized netlist at 512 sets. It runs in `make pnr`, not in `make test`. `gl_mcc_smoke` runs the controller's netlist at full size from unknown values, in `make pnr` too, or alone with `make test-gl_mcc_smoke` after `make pnr-synth BLOCK=mcc` (Cooma-MCC verification, Netlist simulation).
 - `make formal` proves the segment allocator at 8 and 64 segments, the set invariant, the compaction layout over all 4 line entries of an 8-segment set and on four of the shipped 32 at a time, and one whole compaction pass (layout, set buffer and pointer update) at 8 segments in a bounded proof of depth 16. For the controller it proves the locate and placement logic at 8 lines per page and one free list at a small size.
 - `make model` checks two Murphi models of the request, miss and write-back protocol and of the tag pipeline (`doc/models.rst`), and two of the controller's page, repack and free-list protocol (`doc/mcc/models.rst`).
 - `make coverage` runs the suites of both blocks under Verilator for line, branch and cover-point coverage, and judges each block on its own (`BLOCK=llc` or `BLOCK=mcc` for one). Each block must reach 90% of its lines and branches after exclusions and hit every bin of its test plan's cover points.
