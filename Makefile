@@ -330,11 +330,12 @@ pnr-unit-%:
 		echo "pnr $*: $$(cat $(call pnr_unit_dir,$*)/result)"; test -z "$$failed"
 
 pnr-synth-%:
+	@rm -rf $(call pnr_unit_dir,$*)/synth
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
 	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "pnr: missing $$lib"; exit 1; }; done
 	@test -n "$(call pnr_block,$*)" || { echo "pnr: $* is no unit of $(BLOCKS)"; exit 1; }
 	@grep -q "/$*_flat.sv$$" $(call pnr_unit_list,$*) || { echo "pnr: $* has no wrapper in $(call pnr_unit_list,$*)"; exit 1; }
-	@rm -rf $(call pnr_unit_dir,$*)/synth && mkdir -p $(call pnr_unit_dir,$*)/synth
+	@mkdir -p $(call pnr_unit_dir,$*)/synth
 	$(call synth_run,$*_flat,$(call pnr_product_list,$*) $(call pnr_unit_list,$*),$(SYNTH_SDC),$(call pnr_unit_dir,$*)/synth,$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(PNR_UNIT_CORES),rst_n,$(call pnr_defines,$*),$(abspath $(call pnr_unit_dir,$*)/synth/stages))
 	@$(call synth_summary,$*_flat,$(call pnr_unit_dir,$*)/synth)
 
@@ -370,9 +371,10 @@ pnr-eq-%:
 # The netlist suites of a block run on the whole block, synthesized as make synth does it, with the
 # slice at 512 sets.
 pnr-synth:
+	@rm -rf $(PNR_SYNTH_DIR)
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set, so the cell libraries cannot be read"; exit 1; }
 	@for lib in $(CELL_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib || { echo "pnr: missing $$lib"; exit 1; }; done
-	@rm -rf $(PNR_SYNTH_DIR) && mkdir -p $(PNR_SYNTH_DIR)
+	@mkdir -p $(PNR_SYNTH_DIR)
 	$(call synth_run,$(TOP),$(PRODUCT_LIST),$(SYNTH_SDC),$(PNR_SYNTH_DIR),$(CELL_LIBS) $(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(PNR_CORES),rst_n,$($(BUILD_BLOCK)_PNR_SYNTH_DEFINES))
 	@$(call synth_summary,$(TOP),$(PNR_SYNTH_DIR))
 
