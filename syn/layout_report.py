@@ -248,7 +248,7 @@ def main():
     if router_drc or final_drc:
         problems.append("the layout has DRC violations")
     if gaps:
-        problems.append("ports lack a min or max delay, or endpoints are not timed")
+        problems.append(f"check_setup found gaps in the constraints ({GAPS_FILE})")
     if ideal:
         problems.append(f"the clocks {', '.join(ideal)} are timed as ideal, not through their tree")
     if added or dropped:
