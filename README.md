@@ -239,7 +239,7 @@ make formal
 
 `make lint`, `make elab`, `make synth`, `make pnr` and `make test` cover both blocks, and `BLOCK=llc` or `BLOCK=mcc` takes one of them for lint, elab, synth and pnr. `make test` runs every suite but the netlist suites. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
 
-`make pnr` lays out both blocks unit by unit, because the whole slice has about 490,000 cells and 420 macros and the whole controller about 375,000 cells, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` and the nine of `coo_mcc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. The units of both blocks share one pool, in which each layout takes `PNR_UNIT_CORES` threads (2 by default) and as many run at once as fit into `PNR_CORES` (the machine's cores by default). `make pnr` then runs the netlist test of each block, on the whole slice synthesized at 512 sets and on the whole controller synthesized at full size, and fails if any unit or test failed. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout and Controller layout) gives the checks, the floorplans, the figures of every unit and those of the whole-slice rounds. The report check now also fails on gaps in the constraints, on constraints changed during the flow and on unrouted clock nets. Only the slice's register block and AXI master were laid out again since, so the figures of the other units predate these checks.
+`make pnr` lays out both blocks unit by unit, because the whole slice has about 490,000 cells and 420 macros and the whole controller about 375,000 cells, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` and the nine of `coo_mcc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. The units of both blocks share one pool, in which each layout takes `PNR_UNIT_CORES` threads (2 by default) and as many run at once as fit into `PNR_CORES` (the machine's cores by default). `make pnr` then runs the netlist test of each block, on the whole slice synthesized at 512 sets and on the whole controller synthesized at full size, and fails if any unit or test failed. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout and Controller layout) gives the checks, the floorplans, the figures of every unit and those of the whole-slice rounds. Of the layouts whose figures are given, only those of the slice's register block and AXI master were made with the report check in its current form, which also fails on gaps in the constraints, on constraints changed during the flow and on unrouted clock nets. The figures of the other units predate those checks.
 
 ## Verification
 
