@@ -36,11 +36,12 @@ synth_summary = grep -E '^Note: \[FLOW-04[0-6]\]' $(2)/$(1).log \
 SIM_NETLIST_OPTIONS := -nospecify --threads 2
 
 # LAYOUT (laypnr under OpenROAD-flow-scripts, which takes OpenROAD's command line)
-# $(1) flow config, $(2) work folder, $(3) cores, $(4) goals and further make arguments
+# $(1) flow config, $(2) work folder, $(3) cores, $(4) goals and further make arguments. The final checks
+# read the router's own checks from LAYOUT_CHECKS_TCL.
 # The flow's Makefile writes some files of a step as side effects of another step's rule, so it runs
 # one job at a time and without the calling make's options: make pnr passes -j and -k, under which it
 # looked for those files before their step had run.
-layout_run = env -u MAKEFLAGS -u MFLAGS $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) WORK_HOME=$(2) \
+layout_run = env -u MAKEFLAGS -u MFLAGS LAYOUT_CHECKS_TCL=$(abspath tools/layout_checks.tcl) $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) WORK_HOME=$(2) \
 	FLOW_VARIANT=base OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(3) $(4)
 
 # EQUIVALENCE (gatesyn writes the word-level reference, eqcheck proves a netlist against it)
