@@ -59,7 +59,9 @@ foreach net [$block getNets] {
 puts $checks "== routing"
 puts $checks "signal nets $nets"
 puts $checks "unrouted nets $unrouted"
-puts $checks "wiring faults [check_wiring]"
+# The open-net check is the router's own, so the tool include supplies it (LAYOUT_CHECKS_TCL).
+source $::env(LAYOUT_CHECKS_TCL)
+puts $checks "wiring faults [wiring_faults]"
 drt::check_drc -output_file $drc_file
 puts $checks "drc report $drc_file"
 
