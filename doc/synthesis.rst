@@ -449,7 +449,7 @@ The floorplan depends on the unit:
 * ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge. Before global routing, ``syn/place/macro_pin_edges.tcl`` blocks the V3 and V4 cut layers along the pin edge of every macro, from the macro's M4 obstruction to 0.2 um outside it, so that every macro pin is reached by an M4 wire from outside the macro (see the unit's note).
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file and the compaction engine are repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps and 24 ps from their outputs. The front end and the tag pipeline are repaired to 50 ps, because their register-driven outputs lost 30 ps to 45 ps between global routing and the extracted layout at BC (see Unit results). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file and the compaction engine are repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps and 24 ps from their outputs. The front end is repaired to 50 ps and the tag pipeline to 60 ps, because their register-driven outputs lost 30 ps to 45 ps between global routing and the extracted layout at BC (see Unit results). The controller's metadata pipeline is repaired to 60 ps as well (see Controller layout). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
@@ -690,7 +690,7 @@ Notes on the units:
 
   A first run with the blockages and the 20 ps margin also routed clean, and its routed netlist was proved equal, but it missed hold at BC by 8.2 ps on 63 register-driven outputs (``engine_handoff_op[10]`` the worst, the others bits of ``engine_handoff_op``, ``fg_next_req``, ``mshr_alloc_data``, ``fg_req``, ``engine_handoff_tags``, ``res_res`` and ``res_set_tags``). Those outputs had kept the 20 ps margin after global routing, so the extracted layout took 28 ps or more from them. The 50 ps margin added about 5,200 cells (61,341 against 56,111) and cost 0.3 ps of setup at WC. In the final run the worst setup slack at WC was +4.0 ps after the clock tree and +103.9 ps after global routing, and hold at BC was +50.0 ps after global routing.
 
-  The script takes its bands from the placed macros and their masters, wherever a supply shape of a macro reaches past its obstruction on the pin layer, so it applies unchanged to the controller's metadata pipeline, which has the same macro and the same faults. It was not run there. Of the earlier runs, the first, at full size with 80 macros placed by the flow's macro placer, had stopped in detailed routing with 11,904 violations at the same edges, and the second failed in global routing, because 4,099 nets, most of them port nets, had to cross the columns on M6.
+  The script takes its bands from the placed macros and their masters, wherever a supply shape of a macro reaches past its obstruction on the pin layer, so it applies unchanged to the controller's metadata pipeline, which has the same macro and the same faults and routes clean with it (see Controller layout). Of the earlier runs, the first, at full size with 80 macros placed by the flow's macro placer, had stopped in detailed routing with 11,904 violations at the same edges, and the second failed in global routing, because 4,099 nets, most of them port nets, had to cross the columns on M6.
 * ``coo_compactor`` meets every check on the current RTL with a hold margin of 40 ps (``make pnr-unit-coo_compactor PNR_UNIT_CORES=3``, about 30 minutes with synthesis and the equivalence check on a loaded machine), with +12.5 ps setup at WC and +6.8 ps hold at BC on the register-driven output ``engine_op_op[296]``. The latest path is still the steering of the background port around the next foreground access, from the access that the tag pipeline announces to the write data (``engine_next_sub_base[0]`` to ``bg_next_wdata[395]``). The port takes the announced access itself and forms its two sub-array sums, for the start row and the row after it, and compares them with the picked row's sub-array, which comes from registers. The set buffer reads the write data of both candidate rows of every bank, so the compare only chooses between two ready words at the end. The requests of the port are the same in every cycle as before. The final layout has 123,957 cells. The run before the engine's packing kept pace with its read pass met every check with +5.9 ps setup at WC and +5.6 ps hold at BC (122,736 cells), and a first run of the two-candidate steering, before the engine locked the set without a LOCK operation, with +18.5 ps and +2.8 ps (120,343 cells, against 117,666 before that change).
 
   On the current RTL the unit's synthesis (``make pnr-synth-coo_compactor``) puts the layout estimate at 1,722 ps with −2.5 ps in the report (102,993 cells), and the layout meets setup with the 12.5 ps above. On the RTL before the early packing it gave 1,682 ps and +96.6 ps (103,333 cells). Before the change it missed the clock by 67 ps by the estimate and by 27.2 ps in the report (101,970 cells), and its layout missed setup at WC by 88.9 ps on the same path, the reset's setup by 16.4 ps through the same steering and, with the 20 ps margin, hold at BC by 3.2 ps on three outputs of the engine's operation that lost about 24 ps after global routing. Two runs on older RTL had missed on that path as well, by 81.0 ps and, with a late select of the background request, by 43.2 ps. That late select was left out of the product, because ``make synth SYNTH_THREADS=2`` of the whole slice failed by 12.8 ps with it (see Timing at the unit boundaries). The 12.5 ps left on the current RTL are small against the spread of synthesis from build to build, so a change on this path needs the unit laid out again.
@@ -922,6 +922,8 @@ Floorplan
 
 The three units with macros place them with ``syn/place/columns.tcl``. It puts the macros in a band along the bottom of the core, 10 um from its lower left corner, in columns of ``PNR_MACRO_ROWS`` in the order of their instance names, so that the macros of one array stay together. The columns are paired pins to pins around a channel of 18 um for their buses and stand back to back between channels, as in the slice's tag pipeline. The script refuses a macro count other than ``PNR_MACRO_COUNT`` and a band of mixed masters. No port is placed on the bottom edge under the band or on the side edges beside it (``PLACE_PINS_ARGS``), so no port net has to cross a column, which is what made the tag pipeline's second run fail in global routing.
 
+The metadata pipeline's macros are the tag pipeline's ``fakeregfile_128x64``. Before global routing, ``syn/place/macro_pin_edges.tcl`` blocks the V3 and V4 cut layers along the pin edge of each of its 34 macros, as in the slice (see Flow), and its hold is repaired to a margin of 60 ps instead of the controller's 40 ps.
+
 .. list-table::
    :header-rows: 1
 
@@ -955,7 +957,7 @@ The three units with macros place them with ``syn/place/columns.tcl``. It puts t
 Results
 ^^^^^^^
 
-Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the final RTL and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Every unit but the metadata pipeline was laid out again with the reset timed from the clock tree on, and the tables give those runs, whose slacks include the paths from ``rst_n``. Those layouts were made before the slice's R slot count grew to 16, which changed the shared package, and ``make pnr-eq-<unit> BLOCK=mcc`` proved each of their routed netlists equal to the current RTL, so their figures stand. The metadata pipeline's figures come from earlier runs, in which a false path on ``rst_n`` stayed in force, so they exclude the reset paths. A unit that did not finish is marked as such, with the step it reached in the notes.
+Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the final RTL and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Every unit was laid out with the reset timed from the clock tree on, and the tables give those runs, whose slacks include the paths from ``rst_n``. Every unit but the metadata pipeline was laid out before the slice's R slot count grew to 16, which changed the shared package, and ``make pnr-eq-<unit> BLOCK=mcc`` proved each of their routed netlists equal to the current RTL, so their figures stand. The metadata pipeline was laid out last, on the current RTL, with ``make pnr-unit-coo_mcc_meta PNR_UNIT_CORES=2``. Its via blockages and hold margin apply to no other unit, so the other units were not laid out again after that change.
 
 .. list-table::
    :header-rows: 1
@@ -967,11 +969,11 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the fin
      - Core (um)
      - Utilization
    * - ``coo_mcc_meta``
-     - not finished
+     - 103,193
      - 34
-     - not finished
-     - 246 x 246
-     - not finished
+     - 22,470.2
+     - 245.9 x 245.7
+     - 37.2%
    * - ``coo_mcc_frontend``
      - 177,336
      - 12
@@ -1032,12 +1034,12 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the fin
      - DRC violations
      - Equivalence
    * - ``coo_mcc_meta``
-     - +374.0 after global routing (first run)
-     - not reached
-     - not reached
-     - +17.4 after global routing (first run)
-     - 348 after detailed routing (first run), 7,929 after the second iteration (second run)
-     - equal (first run, routed with the violations)
+     - +414.4
+     - +107.0
+     - +579.5
+     - +7.3
+     - 0
+     - equal
    * - ``coo_mcc_frontend``
      - +164.5
      - +86.0
@@ -1106,10 +1108,10 @@ Reset paths, measured in the same runs:
      - BC setup (ps)
      - BC hold (ps)
    * - ``coo_mcc_meta``
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - +440.7
+     - +223.5
+     - +699.0
+     - +327.2
    * - ``coo_mcc_frontend``
      - +338.5
      - +264.9
@@ -1153,11 +1155,13 @@ Reset paths, measured in the same runs:
 
 Notes on the units:
 
-* ``coo_mcc_meta`` did not finish. Both runs stopped in detailed routing with violations at the pin edges of the macro columns, so neither has final figures. The first run met timing after global routing (+374.0 ps setup at WC and +17.4 ps hold at BC) with 426 tracks of overflow left, most of them on M6 over the band and the worst at the top of a channel. Detailed routing gave up after its seventh optimization iteration with 348 violations, nearly all on M4 along the pin edges of three columns, which the router reported as pins hemmed in by obstructions or supply wires (169 metal spacing, 133 end-of-line, 20 corner spacing, 11 cut spacing and 15 shorts). The final report then refused to extract the layout because of its shorts. Its routed netlist was proved equal to the RTL. The second run started the pin strip of every column on the 144 nm grid where the M3 and M5 tracks meet, and met timing after global routing again (+369.7 ps, no hold violation), but had 7,929 violations after its second optimization iteration against 2,701 in the first run, again along the pin edges. It was stopped during the next iteration to free its layout slot for units that had not run, and the grid was taken out of the script again. The likely cause lies in the macro itself. The M4 supply stripes of ``fakeregfile_128x64`` start 48 nm inside its edge, while its M4 obstruction starts at 100 nm, so every pin at that edge has supply metal next to its access path. In ``fakeregfile_32x46``, which routes clean in the front end, the stripes start at 96 nm. The slice's tag pipeline showed the same pattern with the same macro (see Unit results). A third run would need routing blockages along the pin edges or a macro whose supply pins stay inside the obstruction, and neither was tried.
+* ``coo_mcc_meta`` meets every check with the via blockages and the 60 ps hold margin, and its routed netlist is proved equal. Hold at BC is +7.3 ps on the register-driven output ``trigger_trigger[844]``, and setup at WC is +414.4 ps on a path from input to output (``pool_empty[2]`` to ``result_result[5]``), with 103,193 cells. Global routing left 521 tracks of overflow on 519 gcell edges, none short of tracks, and detailed routing went from 7,350 violations to none in nine iterations (7,350, 1,557, 839, 966, 472, 6, 6, 4 and 0). As in the tag pipeline, the router leaves out 128 places where a supply via lies in a band, and the DRC check of the final layout finds no violation. The run took about 9 minutes with synthesis and the equivalence check, with a peak of 2.1 GB in detailed routing.
+
+  A run with the blockages and the controller's 40 ps margin also routed clean and was proved equal, but missed hold at BC by 1.4 ps on ``dp_cmd_cmd[589]``, which has no hold buffer (a register, an inverter and the output buffer) and lost more than 41 ps between global routing and the extracted layout. The higher margin added about 16,000 hold buffers and cells (103,193 against 86,999). The two runs before the blockages had stopped in detailed routing with violations on M4 along the pin edges of the columns (348 after seven iterations, and 7,929 after two in a run that started the pin strips on the 144 nm grid), for the cause given in the tag pipeline's note (see Unit results).
 * ``coo_mcc_frontend`` meets every check on the final RTL with the reset timed (+4.1 ps hold at BC on the register-driven output ``lookup_op[514]``, +164.5 ps setup at WC from the decompressor's raw line ``byp_line_line`` into the R data register), and its routed netlist is proved equal. Its reset paths are the controller's tightest, with +338.5 ps setup at WC into the request table's age matrix (``u_table.u_age.older``). Before its output registers were reset it had two runs. The first routed clean and was proved equal (174,212 cells, +119.8 ps setup at WC) but missed hold at BC by 24.7 ps on the register-driven output ``lookup_op[530]``. Hold had been met after global routing and was lost with the parasitics of detailed routing. Before the second run, every controller unit but the shared decompressor was given a hold margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, which ``syn/hold_repair.tcl`` also takes), and the second run met every check, with 176,166 cells, +190.4 ps setup at WC and +0.8 ps hold at BC on ``s_axi_wready``. The runs on the final RTL, the last of them with the reset timed, were made because its RTL changed, with the config of the second.
 * ``coo_mcc_repack`` meets every check, with +19.3 ps hold at BC on the register-driven output ``rp_dp_cmd[555]``. Its first run, made before the hold margin, missed hold at BC by 3.0 ps on ``event_out_count[7]``.
 * ``coo_mcc_datapath``, ``coo_mcc_alloc``, ``coo_compressor``, ``coo_mcc_axi_master`` and ``coo_mcc_regs`` meet every check. Their tightest hold slacks (+16.6 ps to +33.4 ps at BC) are on register-driven outputs, as in the slice. The register block's utilization rose to 57.0% with the hold buffers, against 40% when its core was set.
 * Four units have paths from an input to an output, which keep 750 ps for their logic (see Timing at the unit boundaries). The data path's drain check (``rp_dp_drain_page`` to ``rp_dp_drain_busy``) meets with +207.2 ps at WC, the allocator's push ready (``fl_regs_cfg`` to ``pool_push_ready``) with +307.6 ps, the register block's count write (``s_apb_pstrb`` to ``fl_regs_count_wr_value``) with +545.5 ps and the AXI master's W ready (``m_axi_wready`` to ``data_dn_w_ready``) with +511.3 ps.
 * ``coo_decompressor`` meets every check with the slice's hold margin of 20 ps, with the same figures as in the slice's layout (+10.0 ps hold at BC on ``full_out_line[104]``).
 
-No RTL was changed for the controller's layout. The metadata pipeline's miss stands after its two runs.
+No RTL was changed for the controller's layout.

@@ -65,6 +65,11 @@ endif
 ifeq ($(PNR_UNIT),coo_tag_pipe)
 export HOLD_SLACK_MARGIN = 60
 endif
+# With 40 ps the controller's metadata pipeline missed hold at BC by 1.4 ps on dp_cmd_cmd[589], a
+# register-driven output without a hold buffer that lost more than 41 ps after global routing.
+ifeq ($(PNR_UNIT),coo_mcc_meta)
+export HOLD_SLACK_MARGIN = 60
+endif
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl
@@ -108,6 +113,8 @@ export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/columns.tcl
 export PNR_MACRO_ROWS = 3
 export PNR_MACRO_COUNT = 34
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-120 -exclude right:0-120
+# The macro's M4 supply stripes end beside its pins, so vias are kept off its pin edges.
+export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/place/macro_pin_edges.tcl
 else ifeq ($(PNR_UNIT),coo_mcc_frontend)
 # The macros stand in a band of 100 um x 46 um at the bottom left of the core, with no port
 # beside it.

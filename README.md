@@ -111,7 +111,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 
 | Item | Reason |
 |---|---|
-| Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay. Hold is repaired to a margin of 60 ps in the tag pipeline, 50 ps in the front end, 40 ps in the MSHR file, the compaction engine and the controller's units and 20 ps elsewhere. Every unit that routes meets hold, the tightest with +6.0 ps at BC (front end) |
+| Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay. Hold is repaired to a margin of 60 ps in the tag pipeline and the controller's metadata pipeline, 50 ps in the front end, 40 ps in the MSHR file, the compaction engine and the other controller units and 20 ps elsewhere. Every unit that routes meets hold, the tightest with +6.0 ps at BC (front end) |
 | Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. Both runs came before the reset was timed in the layouts. doc/synthesis.rst (Unit results) gives the figures reached |
 | Compaction limits under a full-rate hit stream | Hits offered at one per cycle lose every pipeline slot that the compaction takes. The lock takes none, and reads of the set keep theirs until shortly before the CCOMMIT, so the stream loses the CCOMMIT's slot and the write pass's forced row (2 cycles). By the sum of parts in doc/microarchitecture.rst (Hits in other sets), a stall that moves the CCOMMIT's T4 off the read pass's last rows forces one of them as well (3 cycles), a request to the set behind a handed-off operation that evicts waits 2 cycles in T1, and a request of the set held or replayed while the stream has none waiting costs a slot when it re-enters. Every lock test meets the limit (`make test-top_bounds`) |
 | Own-set wait of woken requests | A compaction holds the requests of its set for about 33 cycles, which leaves about 15 cycles of the limit for what the lock sets in motion after the release, and three effects can take more. First, the requests that one compaction wakes re-enter the tag pipeline at one per cycle while the stream goes on, so each operation among them without a request of its own (the COMMIT of a partial write, an INSTALL) delays every younger request of the set by a cycle. By the sum of parts in doc/microarchitecture.rst (Own set), a write or a commit behind sixteen such operations waits 49 cycles, and four fewer suffice when foreground traffic makes packing wait for the end of the read pass. Second, a chain of partial writes to one line completes one link of about 20 cycles at a time from the release. Third, reads of one ID issue in order, so a read that waits for nothing but the lock still waits for an older read of its ID behind such a chain, and then for the other reads freed in the same cycles, which issue at one per cycle and share the R channel at one beat per cycle. `top_bounds::test_lock_woken_port_drawn` measures 50 cycles (`make test-top_bounds`, seed 1010, either simulator), listed in `dv/known_issues.txt`, and `make search-own-set` (500 trials, seed 1010, not part of CI) finds 49 and 51 cycles for a two-beat read and a partial write behind such chains |
@@ -208,8 +208,8 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
 | Line and branch coverage of the controller | at least 90% | 100% lines (1,093), 99.6% branches (811 of 814), every cover point hit | `make coverage` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
-| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 8 of the 9 units meet every check on the current RTL with the reset timed: the front end, data path, repack engine, allocator, compressor, decompressor, AXI master and register block, the tightest being the front end's +4.1 ps hold at BC. Their layouts were proved equal to the RTL with 16 R slots in the shared package. The metadata pipeline did not route in two runs | `make pnr BLOCK=mcc` (`make pnr-unit-<unit>`) |
-| Routed netlist of each unit against its RTL | proved equal | proved equal for every unit that routed, and for the metadata pipeline's first run, routed with its violations | `make pnr BLOCK=mcc` |
+| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | all 9 units meet every check on the current RTL with the reset timed: the metadata pipeline (with via blockages at its macro pin edges, +7.3 ps hold at BC), front end, data path, repack engine, allocator, compressor, decompressor, AXI master and register block, the tightest being the front end's +4.1 ps hold at BC. The eight layouts made before the shared package grew to 16 R slots were proved equal to the current RTL | `make pnr BLOCK=mcc` (`make pnr-unit-<unit>`) |
+| Routed netlist of each unit against its RTL | proved equal | proved equal for every unit | `make pnr BLOCK=mcc` |
 | Synthesized netlist at full size from X, one top-level test | passes, every control output known after reset | passes, every VALID, READY, ID, RESP, LAST, APB output and `irq` known from the first edge after reset | `make pnr BLOCK=mcc` (`make test-gl_mcc_smoke`) |
 
 ### Known issues
@@ -217,8 +217,7 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Item | Reason |
 |---|---|
 | Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
-| Metadata pipeline layout not routed | Both runs of `make pnr-unit-coo_mcc_meta` stopped in detailed routing with violations on M4 along the pin edges of the `fakeregfile_128x64` columns (348 in the first run, 7,929 after two iterations of the second), after meeting timing in global routing (+374.0 ps setup at WC, +17.4 ps hold at BC). The macro's M4 supply stripes reach closer to its edge than its obstruction, as in the slice's tag pipeline. The first run's routed netlist, with the violations, was proved equal. Both runs came before the reset was timed in the layouts. doc/synthesis.rst (Controller layout) gives the figures |
-| Thin hold slack at BC | The port clock has one latency at both corners, so register-driven outputs need added delay at BC. The controller's units are repaired to a 40 ps margin and meet hold, the front end by +4.1 ps |
+| Thin hold slack at BC | The port clock has one latency at both corners, so register-driven outputs need added delay at BC. The controller's units are repaired to a 40 ps margin, the metadata pipeline to 60 ps, and meet hold, the front end by +4.1 ps |
 | Error log and a clear in the same cycle | Where an error of a kind that is already waiting is dropped (the metadata pipeline and the data path hold one event of each kind), a software clear of the log in exactly that cycle can miss OVERFLOW. Found by reading, not simulated |
 
 ## Getting started
