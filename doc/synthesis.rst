@@ -1157,7 +1157,7 @@ Notes on the units:
 
 * ``coo_mcc_meta`` meets every check with the via blockages and the 60 ps hold margin, and its routed netlist is proved equal. Hold at BC is +7.3 ps on the register-driven output ``trigger_trigger[844]``, and setup at WC is +414.4 ps on a path from input to output (``pool_empty[2]`` to ``result_result[5]``), with 103,193 cells. Global routing left 521 tracks of overflow on 519 gcell edges, none short of tracks, and detailed routing went from 7,350 violations to none in nine iterations (7,350, 1,557, 839, 966, 472, 6, 6, 4 and 0). As in the tag pipeline, the router leaves out 128 places where a supply via lies in a band, and the DRC check of the final layout finds no violation. The run took about 9 minutes with synthesis and the equivalence check, with a peak of 2.1 GB in detailed routing.
 
-  A run with the blockages and the controller's 40 ps margin also routed clean and was proved equal, but missed hold at BC by 1.4 ps on ``dp_cmd_cmd[589]``, which has no hold buffer (a register, an inverter and the output buffer) and lost more than 41 ps between global routing and the extracted layout. The higher margin added about 16,000 hold buffers and cells (103,193 against 86,999). The two runs before the blockages had stopped in detailed routing with violations on M4 along the pin edges of the columns (348 after seven iterations, and 7,929 after two in a run that started the pin strips on the 144 nm grid), for the cause given in the tag pipeline's note (see Unit results).
+  A run with the blockages and the controller's 40 ps margin also routed clean and was proved equal, but missed hold at BC by 1.4 ps on ``dp_cmd_cmd[589]``, which has no hold buffer (a register, an inverter and the output buffer) and lost more than 41 ps between global routing and the extracted layout. The higher margin added 16,194 cells (103,193 against 86,999) and that run had +392.5 ps setup at WC. The two runs before the blockages had stopped in detailed routing with violations on M4 along the pin edges of the columns (348 after seven iterations, and 7,929 after two in a run that started the pin strips on the 144 nm grid), for the cause given in the tag pipeline's note (see Unit results).
 * ``coo_mcc_frontend`` meets every check on the final RTL with the reset timed (+4.1 ps hold at BC on the register-driven output ``lookup_op[514]``, +164.5 ps setup at WC from the decompressor's raw line ``byp_line_line`` into the R data register), and its routed netlist is proved equal. Its reset paths are the controller's tightest, with +338.5 ps setup at WC into the request table's age matrix (``u_table.u_age.older``). Before its output registers were reset it had two runs. The first routed clean and was proved equal (174,212 cells, +119.8 ps setup at WC) but missed hold at BC by 24.7 ps on the register-driven output ``lookup_op[530]``. Hold had been met after global routing and was lost with the parasitics of detailed routing. Before the second run, every controller unit but the shared decompressor was given a hold margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, which ``syn/hold_repair.tcl`` also takes), and the second run met every check, with 176,166 cells, +190.4 ps setup at WC and +0.8 ps hold at BC on ``s_axi_wready``. The runs on the final RTL, the last of them with the reset timed, were made because its RTL changed, with the config of the second.
 * ``coo_mcc_repack`` meets every check, with +19.3 ps hold at BC on the register-driven output ``rp_dp_cmd[555]``. Its first run, made before the hold margin, missed hold at BC by 3.0 ps on ``event_out_count[7]``.
 * ``coo_mcc_datapath``, ``coo_mcc_alloc``, ``coo_compressor``, ``coo_mcc_axi_master`` and ``coo_mcc_regs`` meet every check. Their tightest hold slacks (+16.6 ps to +33.4 ps at BC) are on register-driven outputs, as in the slice. The register block's utilization rose to 57.0% with the hold buffers, against 40% when its core was set.
