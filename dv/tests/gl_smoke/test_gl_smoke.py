@@ -16,11 +16,31 @@ from traffic import address, compressible_line, random_line
 SETS = 1 << int(os.environ["COO_SET_W"])
 RAW_HIT_LIMIT = 10
 COMPRESSED_HIT_LIMIT = 12
-CONTROL_OUTPUTS = (
-    "s_axi_awready", "s_axi_wready", "s_axi_bvalid", "s_axi_arready", "s_axi_rvalid",
-    "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
-    "s_apb_pready", "s_apb_pslverr", "irq",
-)
+# Control outputs, each with the inputs or outputs that must all be 1 for it to be checked
+CONTROL_OUTPUTS = {
+    "s_axi_awready": (),
+    "s_axi_wready": (),
+    "s_axi_bvalid": (),
+    "s_axi_bid": ("s_axi_bvalid",),
+    "s_axi_bresp": ("s_axi_bvalid",),
+    "s_axi_arready": (),
+    "s_axi_rvalid": (),
+    "s_axi_rid": ("s_axi_rvalid",),
+    "s_axi_rresp": ("s_axi_rvalid",),
+    "s_axi_rlast": ("s_axi_rvalid",),
+    "m_axi_awvalid": (),
+    **{f"m_axi_aw{field}": ("m_axi_awvalid",) for field in ("id", "len", "size", "burst", "lock", "cache", "prot")},
+    "m_axi_wvalid": (),
+    "m_axi_wlast": ("m_axi_wvalid",),
+    "m_axi_bready": (),
+    "m_axi_arvalid": (),
+    **{f"m_axi_ar{field}": ("m_axi_arvalid",) for field in ("id", "len", "size", "burst", "lock", "cache", "prot")},
+    "m_axi_rready": (),
+    "s_apb_pready": (),
+    "s_apb_pslverr": (),
+    "s_apb_prdata": ("s_apb_psel", "s_apb_pready"),
+    "irq": (),
+}
 
 
 # The initialization walk takes one cycle per set, so the environment waits for this many.
@@ -31,6 +51,9 @@ class NetlistEnv(LlcEnv):
     @classmethod
     async def create(cls, dut, **options):
         env = cls(dut, **options)
+        env.known_checks = {name: 0 for name in CONTROL_OUTPUTS}
+        env.checked_cycles = 0
+
         # The clock starts low, so that its first edge samples the reset the constructor drove.
         # Starting high would put that edge in the same step, and the netlist could miss it.
         Clock(dut.clk, llc_env.CLOCK_PS, unit="ps").start(start_high=False)
@@ -41,8 +64,10 @@ class NetlistEnv(LlcEnv):
 
 
 async def watch_controls(env):
-    """Every control output must be known from the second edge of reset on."""
+    """Every control output must be 0 or 1 from the second edge of reset on, or while its qualifiers are 1."""
     dut = env.dut
+    signals = [(name, getattr(dut, name), [getattr(dut, qualifier) for qualifier in qualifiers])
+               for name, qualifiers in CONTROL_OUTPUTS.items()]
     reported = set()
     reset_edges = 0
     while True:
@@ -51,10 +76,26 @@ async def watch_controls(env):
             reset_edges += 1
             if reset_edges < 2:
                 continue
-        for name in CONTROL_OUTPUTS:
-            if sample(getattr(dut, name)) is None and name not in reported:
+        env.checked_cycles += 1
+        for name, signal, qualifiers in signals:
+            if any(sample(qualifier) != 1 for qualifier in qualifiers):
+                continue
+            env.known_checks[name] += 1
+            if sample(signal) is None and name not in reported:
                 reported.add(name)
-                env.error(f"cycle {env.cycle}: {name} is unknown")
+                condition = f" with {' and '.join(CONTROL_OUTPUTS[name])} high" if qualifiers else ""
+                env.error(f"cycle {env.cycle}: {name} is unknown ({signal.value}){condition}")
+
+
+def report_controls(env):
+    """An output whose qualifiers never rose was not checked, which fails the test."""
+    for name, count in env.known_checks.items():
+        if not count:
+            env.error(f"{name} was never checked, because {' and '.join(CONTROL_OUTPUTS[name])} never rose")
+    env.result("control_outputs_checked", len(CONTROL_OUTPUTS), "ports")
+    env.result("cycles_checked_from_reset", env.checked_cycles, "cycles")
+    qualified = [count for name, count in env.known_checks.items() if CONTROL_OUTPUTS[name]]
+    env.result("fewest_qualified_checks", min(qualified), "cycles")
 
 
 def fills(env, line):
@@ -140,4 +181,5 @@ async def test_netlist_smoke(dut):
     # READ-BACK
     await env.read_back(touched, identifier=9)
     await env.drain()
+    report_controls(env)
     env.check()
