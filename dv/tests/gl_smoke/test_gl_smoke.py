@@ -53,6 +53,7 @@ class NetlistEnv(LlcEnv):
         env = cls(dut, **options)
         env.known_checks = {name: 0 for name in CONTROL_OUTPUTS}
         env.checked_cycles = 0
+        env.unknown = []
 
         # The clock starts low, so that its first edge samples the reset the constructor drove.
         # Starting high would put that edge in the same step, and the netlist could miss it.
@@ -62,9 +63,17 @@ class NetlistEnv(LlcEnv):
         await env.reset()
         return env
 
+    def check(self, final=False):
+        # Unknown outputs are held back until the end or another error, so that the traffic goes on and
+        # every unknown output is named.
+        if self.errors or final:
+            self.errors += self.unknown
+            self.unknown = []
+        super().check()
+
 
 async def watch_controls(env):
-    """Every control output must be 0 or 1 from the second edge of reset on, or while its qualifiers are 1."""
+    """From the second edge of reset on, a control output must be 0 or 1 at every edge where its qualifiers are 1."""
     dut = env.dut
     signals = [(name, getattr(dut, name), [getattr(dut, qualifier) for qualifier in qualifiers])
                for name, qualifiers in CONTROL_OUTPUTS.items()]
@@ -81,10 +90,16 @@ async def watch_controls(env):
             if any(sample(qualifier) != 1 for qualifier in qualifiers):
                 continue
             env.known_checks[name] += 1
-            if sample(signal) is None and name not in reported:
-                reported.add(name)
-                condition = f" with {' and '.join(CONTROL_OUTPUTS[name])} high" if qualifiers else ""
-                env.error(f"cycle {env.cycle}: {name} is unknown ({signal.value}){condition}")
+            if sample(signal) is not None:
+                continue
+            condition = f" with {' and '.join(CONTROL_OUTPUTS[name])} high" if qualifiers else ""
+            if name == "s_apb_prdata":
+                condition += " in the access phase" if sample(dut.s_apb_penable) else " in the setup phase"
+            if (name, condition) not in reported:
+                reported.add((name, condition))
+                message = f"cycle {env.cycle}: {name} is unknown ({signal.value}){condition}"
+                env.log.error(message)
+                env.unknown.append(message)
 
 
 def report_controls(env):
@@ -92,6 +107,8 @@ def report_controls(env):
     for name, count in env.known_checks.items():
         if not count:
             env.error(f"{name} was never checked, because {' and '.join(CONTROL_OUTPUTS[name])} never rose")
+    counts = ", ".join(f"{name} {count}" for name, count in env.known_checks.items())
+    env.log.info("edges checked per output: %s", counts)
     env.result("control_outputs_checked", len(CONTROL_OUTPUTS), "ports")
     env.result("cycles_checked_from_reset", env.checked_cycles, "cycles")
     qualified = [count for name, count in env.known_checks.items() if CONTROL_OUTPUTS[name]]
@@ -182,4 +199,4 @@ async def test_netlist_smoke(dut):
     await env.read_back(touched, identifier=9)
     await env.drain()
     report_controls(env)
-    env.check()
+    env.check(final=True)
