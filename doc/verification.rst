@@ -828,10 +828,51 @@ Netlist simulation
 The suite ``gl_smoke`` runs one top-level test on the netlist that ``make pnr`` synthesizes at 512 sets, with the platform's ASAP7 cell models and our own models of the RAM macros. Suites named ``gl_`` stay out of ``make test`` and ``make coverage``, and ``make pnr`` runs them after the layout. Once ``make pnr-synth`` has written the netlist, ``make test-gl_smoke`` runs the suite alone. Suites named ``gl_mcc_`` run on the controller's netlist of ``make pnr-synth BLOCK=mcc`` instead, as Cooma-MCC verification describes under Netlist simulation.
 
 - The netlist starts from unknown values in four-state simulation, with the specify blocks of the cell models off, so it runs at zero delay. The clock starts low, so that its first edge already samples the reset.
-- From the second edge of reset on, every control output must be known at every edge: VALID and READY of the ten AXI channels, PREADY, PSLVERR and irq. The environment's own checks of the READY outputs during reset and initialization also hold.
+- The test checks the control outputs of both AXI ports and the APB port, listed by name from the port list of ``coo_llc`` in the table below. Each must be 0 or 1 at every edge from the second edge of reset to the end of the test, or at every such edge where its qualifiers are all 1. An unknown output fails the test with its name and cycle, and so does a qualified output that was never checked because its qualifiers never rose. The environment's own checks of the READY outputs during reset and initialization also hold.
 - The test reads lines that miss and then hit, writes full and partial lines, and reads back a compressible line as a compressed hit, with both hit latencies checked against the specification's limits. It then fills one set with 16 dirty raw lines and misses in it, so that a dirty line must be written back, and grows a line in a fragmented set, so that the set must compact. Data and responses are checked against the reference model, the compaction count against the first-fit layout of the compaction suite, and every touched line is read back at the end.
 - The environment waits one cycle per set for the initialization walk, so the test takes its set count from ``COO_SET_W``, which the suite sets from the Makefile.
 
-The checker modules are not bound, because the netlist is flat.
+.. list-table:: Control outputs of ``gl_smoke``
+   :header-rows: 1
+
+   * - Port
+     - Outputs
+     - Checked
+   * - Upstream AXI
+     - ``s_axi_awready``, ``s_axi_wready``, ``s_axi_bvalid``, ``s_axi_arready``, ``s_axi_rvalid``
+     - at every edge
+   * - Upstream AXI
+     - ``s_axi_bid``, ``s_axi_bresp``
+     - with ``s_axi_bvalid``
+   * - Upstream AXI
+     - ``s_axi_rid``, ``s_axi_rresp``, ``s_axi_rlast``
+     - with ``s_axi_rvalid``
+   * - Downstream AXI
+     - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``
+     - at every edge
+   * - Downstream AXI
+     - ``m_axi_awid``, ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``, ``m_axi_awlock``, ``m_axi_awcache``, ``m_axi_awprot``
+     - with ``m_axi_awvalid``
+   * - Downstream AXI
+     - ``m_axi_wlast``
+     - with ``m_axi_wvalid``
+   * - Downstream AXI
+     - ``m_axi_arid``, ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``, ``m_axi_arlock``, ``m_axi_arcache``, ``m_axi_arprot``
+     - with ``m_axi_arvalid``
+   * - APB
+     - ``s_apb_pready``, ``s_apb_pslverr``
+     - at every edge
+   * - APB
+     - ``s_apb_prdata``
+     - with ``s_apb_psel`` and ``s_apb_pready``
+   * - Interrupt
+     - ``irq``
+     - at every edge
+
+Addresses, data and strobes are not in the table. The environment checks the downstream addresses, WSTRB and burst forms at their handshakes and the upstream data against the reference model. The checker modules are not bound, because the netlist is flat.
 
 We ran ``make test-gl_smoke`` (seed 7) on the netlist of ``make pnr-synth``, 615,475 cells. The test passed after 1,977 cycles in 753 s of run time, of which about six minutes went to settling the unknown values at time zero. Every control output was known from the second edge of reset on, and the raw and compressed hits took 9 and 11 cycles, the same as in RTL simulation. The test also passed on the netlists of two later versions of the RTL, with the line buffers in RAMs (476,080 and 486,136 cells), and in ``make pnr`` on the netlist of the second layout round (489,835 cells, with every output port driven by a register and the sub-array decode a cycle ahead), where it took 380 s of run time with the same 9 and 11 cycle hits. With 16 R slots it passed on the netlist of ``make pnr-synth`` (518,178 cells) in 692 s of run time, on the RTL with the compaction lock taken without a pipeline operation on a netlist of 520,842 cells in 668 s, on the RTL with partial writes that pass a lock and the engine's early packing on a netlist of 520,028 cells in 759 s, on the RTL whose placement derives the op's dirty victims from those of every way on a netlist of 519,309 cells in 741 s, and on the current RTL, whose front end takes the W buffer line at a write's first W beat, on a netlist of 527,196 cells in 318 s of simulation, each with the same 9 and 11 cycle hits.
+
+Those runs checked only the VALID and READY outputs, PREADY, PSLVERR and irq. With the checks of the table above we ran ``make pnr-synth PNR_CORES=2`` (527,196 cells, 72,365 registers) and then ``make test-gl_smoke`` (seed 7) on the current RTL. The suite took 6 s to build and 532 s to run. The test ran its traffic to the end with the same 9 and 11 cycle hits and checked 2,014 edges from the second edge of reset. It found one unknown output, ``s_apb_prdata`` in the setup phase of the first APB read after reset (cycle 1,765), with PSEL and PREADY high and PENABLE low. PRDATA was known in both access phases, and every other output was known wherever it was checked. The test fails on that one error, which ``dv/known_issues.txt`` lists, so the suite passes with a known issue. We also ran the same test with the RTL in place of the netlist, from unknown values and without the checker modules, by overriding the suite's sources on the command line, and it found the same error and no other.
+
+The traffic checks the qualified outputs at few edges. The write-back's address-channel outputs were checked at 1 edge, WLAST at 2, PRDATA at 4, the fill's address-channel outputs at 7, the upstream B outputs at 58 and the upstream R outputs at 134.
