@@ -141,8 +141,11 @@ module coo_regs
     end
   end
 
+  // PRDATA is cleared by reset so that it is known in the setup phase of the first read too.
   always_ff @(posedge clk) begin
-    if (access_next) begin
+    if (!rst_n) begin
+      prdata_q <= '0;
+    end else if (access_next) begin
       prdata_q <= read_data;
     end
   end
