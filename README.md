@@ -102,7 +102,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Cells, full size | none | 521,083 with 256 + 80 + 84 macros, 72,337 registers | `make synth` |
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 9 of the 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, front end (+6.0 ps hold at BC), compaction engine (+12.5 ps setup at WC, +6.8 ps hold at BC) and tag pipeline (at 512 sets, with via blockages at its macro pin edges). Neither run of the data controller finished | `make pnr` (`make pnr-unit-<unit>`) |
 | Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for every unit but the data controller, which has no routed netlist. The decompressor, compressor and AXI master keep layouts made before the R slot change, proved equal to the current RTL | `make pnr` (`make pnr-eq-<unit>`) |
-| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | the transactions pass with 9 and 11 cycle hits on the netlist of 527,196 cells synthesized with the port clock. Every control output is known wherever it is checked after reset, except PRDATA in the setup phase of the first APB read (a known issue) | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
+| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | the transactions pass with 9 and 11 cycle hits on the netlist of 527,196 cells synthesized with the port clock. That run found PRDATA unknown in the setup phase of the first APB read, and the APB read data register is now cleared by reset. The netlist of the current RTL has not been simulated yet; the RTL passes the same test from unknown values | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.3% lines, 97.0% branches, every cover point hit | `make coverage` |
 | Planted faults in the slice (39 rows) | every one killed, proved equivalent or waived, at most two waived | 34 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
@@ -115,7 +115,6 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. Both runs came before the reset was timed in the layouts. doc/synthesis.rst (Unit results) gives the figures reached |
 | Compaction limits under a full-rate hit stream | Hits offered at one per cycle lose every pipeline slot that the compaction takes. The lock takes none, and reads of the set keep theirs until shortly before the CCOMMIT, so the stream loses the CCOMMIT's slot and the write pass's forced row (2 cycles). By the sum of parts in doc/microarchitecture.rst (Hits in other sets), a stall that moves the CCOMMIT's T4 off the read pass's last rows forces one of them as well (3 cycles), a request to the set behind a handed-off operation that evicts waits 2 cycles in T1, and a request of the set held or replayed while the stream has none waiting costs a slot when it re-enters. Every lock test meets the limit (`make test-top_bounds`) |
 | Own-set wait of woken requests | A compaction holds the requests of its set for about 33 cycles, which leaves about 15 cycles of the limit for what the lock sets in motion after the release, and three effects can take more. First, the requests that one compaction wakes re-enter the tag pipeline at one per cycle while the stream goes on, so each operation among them without a request of its own (the COMMIT of a partial write, an INSTALL) delays every younger request of the set by a cycle. By the sum of parts in doc/microarchitecture.rst (Own set), a write or a commit behind sixteen such operations waits 49 cycles, and four fewer suffice when foreground traffic makes packing wait for the end of the read pass. Second, a chain of partial writes to one line completes one link of about 20 cycles at a time from the release. Third, reads of one ID issue in order, so a read that waits for nothing but the lock still waits for an older read of its ID behind such a chain, and then for the other reads freed in the same cycles, which issue at one per cycle and share the R channel at one beat per cycle. `top_bounds::test_lock_woken_port_drawn` measures 50 cycles (`make test-top_bounds`, seed 1010, either simulator), listed in `dv/known_issues.txt`, and `make search-own-set` (500 trials, seed 1010, not part of CI) finds 49 and 51 cycles for a two-beat read and a partial write behind such chains |
-| PRDATA before the first APB read | From unknown values, `s_apb_prdata` is unknown in the setup phase of the first APB read after reset, while PSEL and PREADY are high, in the netlist and in RTL simulation alike. PRDATA is decided in each setup phase and is known in every access phase, where APB samples it, so no read returns a wrong value. The netlist requirement counts PRDATA among the control outputs whenever PSEL and PREADY are high, so `gl_smoke::test_netlist_smoke` fails on this one error, listed in `dv/known_issues.txt` (`make test-gl_smoke`, seed 7) |
 | Order of B responses within one ID | The scoreboard gives each B response to the oldest open write of its ID and checks its BRESP and that the write's last W beat came first. B carries no data, so two OKAY responses of one ID sent in the wrong order look alike at the port. The tests see such a swap only where they check the timing of B themselves, as `top_order::test_hit_behind_written_line_under_miss` does |
 
 ## Cooma-MCC
