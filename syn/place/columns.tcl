@@ -4,7 +4,10 @@
 # between channels, as in the tag pipeline. The config keeps the ports off the bottom edge and
 # off the side edges beside the band, so no port net has to cross a column. A channel of
 # 18 um keeps rows of 14 um between the 2 um row halos, so they still get taps.
+# Macros are kept apart by two M4 tracks, over the 72 nm that wide M4 needs between the supply
+# stripe on one macro's edge and the obstruction of the next.
 set channel 18.0
+set gap 0.096
 set margin 10.0
 set rows $::env(PNR_MACRO_ROWS)
 set expected $::env(PNR_MACRO_COUNT)
@@ -31,7 +34,8 @@ if {[llength $names] != $expected} {
 set master [[$block findInst [lindex $names 0]] getMaster]
 set macro_width [expr {double([$master getWidth]) / $microns}]
 set macro_height [expr {double([$master getHeight]) / $microns}]
-set pair_pitch [expr {2 * $macro_width + $channel}]
+set pair_pitch [expr {2 * $macro_width + $channel + $gap}]
+set row_pitch [expr {$macro_height + $gap}]
 
 set slot 0
 foreach name $names {
@@ -49,7 +53,7 @@ foreach name $names {
     set x [expr {$core_x + $pair * $pair_pitch + $macro_width + $channel}]
     set orientation R0
   }
-  set y [expr {$core_y + ($slot % $rows) * $macro_height}]
+  set y [expr {$core_y + ($slot % $rows) * $row_pitch}]
   place_macro -macro_name $name -location [list $x $y] -orientation $orientation
   $inst setPlacementStatus FIRM
   incr slot

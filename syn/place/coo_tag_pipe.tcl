@@ -3,10 +3,12 @@
 # and a third column back to back with the pair, its pins facing the logic. The config keeps
 # every port off the side edges and off the top and bottom edges above the columns, so no
 # port net has to cross a column. A channel of 18 um keeps rows of 14 um between the 2 um row
-# halos, so they still get taps.
+# halos, so they still get taps. Macros are kept apart by two M4 tracks, over the 72 nm that wide
+# M4 needs between the supply stripe on one macro's edge and the obstruction of the next.
 set macro_width 8.36
 set macro_height 33.6
 set channel 18.0
+set gap 0.096
 set margin 10.0
 set per_column 7
 set per_side 20
@@ -23,10 +25,10 @@ set pitch [expr {$macro_width + $channel}]
 set columns [list \
   [list $core_left MY] \
   [list [expr {$core_left + $pitch}] R0] \
-  [list [expr {$core_left + $pitch + $macro_width}] MY] \
+  [list [expr {$core_left + $pitch + $macro_width + $gap}] MY] \
   [list [expr {$core_right - $macro_width}] R0] \
   [list [expr {$core_right - $macro_width - $pitch}] MY] \
-  [list [expr {$core_right - 2 * $macro_width - $pitch}] R0]]
+  [list [expr {$core_right - 2 * $macro_width - $pitch - $gap}] R0]]
 
 # Free map first, then the tag array by row group and column, so each row group stays together.
 set macros {}
@@ -56,7 +58,7 @@ foreach entry $macros {
   set side [expr {$slot / $per_side}]
   set index [expr {$slot % $per_side}]
   lassign [lindex $columns [expr {3 * $side + $index / $per_column}]] x orientation
-  set y [expr {$core_y + ($index % $per_column) * $macro_height}]
+  set y [expr {$core_y + ($index % $per_column) * ($macro_height + $gap)}]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
   $inst setPlacementStatus FIRM
   incr slot
