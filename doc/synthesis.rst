@@ -445,8 +445,9 @@ One config, ``syn/config.mk``, takes the unit from the make variable ``PNR_UNIT`
 The floorplan depends on the unit:
 
 * ``coo_regs`` and ``coo_axi_master`` have more port bits than their cells have edge, so their core is fixed at 46 um x 46 um, set by the pins (about 0.1 um of edge per pin on M4 and M5).
+* The placement scripts of the tag pipeline and the controller keep every macro 0.096 um (two M4 tracks) from its neighbours, above and below in its column and back to back between columns. The gap covers the 72 nm that wide M4 needs between the supply stripe at the edge of ``fakeregfile_128x64`` and the obstruction of the next macro. The router's DRC check does not mark every fault between abutting macros and only warns about them, so no two macros may abut. The data controller's script still abuts its macros.
 * ``coo_data_ctrl`` has a fixed core of 844 um x 718 um and its macros are placed by ``syn/place/coo_data_ctrl.tcl``. The macros stand in 32 columns of eight, eight columns to a bank. Macro pins sit on one long edge, so the columns are paired pins to pins around a channel of 18 um and stand back to back between channels. A channel carries the bank buses and the 2:1 port selects in front of the macro pins, and a row of 14 um is left between the 2 um row halos so that the channel still gets tap cells. A middle channel of 24 um splits every column in two for the bank registers and the read return.
-* ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge. Before global routing, ``syn/place/macro_pin_edges.tcl`` blocks the V3 and V4 cut layers along the pin edge of every macro, from the macro's M4 obstruction to 0.2 um outside it, so that every macro pin is reached by an M4 wire from outside the macro (see the unit's note).
+* ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns of seven at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge. Before global routing, ``syn/place/macro_pin_edges.tcl`` blocks the V3 and V4 cut layers along the pin edge of every macro, from the macro's M4 obstruction to 0.2 um outside it, so that every macro pin is reached by an M4 wire from outside the macro (see the unit's note).
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
 Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file and the compaction engine are repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps and 24 ps from their outputs. The front end is repaired to 50 ps and the tag pipeline to 60 ps, because their register-driven outputs lost 30 ps to 45 ps between global routing and the extracted layout at BC (see Unit results). The controller's metadata pipeline is repaired to 60 ps as well (see Controller layout). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the nets without wires (every net but the supplies, clock nets included), checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner, runs ``check_setup`` on the constraints and writes the constraints in force with ``write_sdc``.
@@ -470,7 +471,7 @@ The clock tree propagates ``clk``, which drops its ideal latency, and the reset 
 
 The routed netlist of the unit is then proved equal to the unit's RTL (the wrapper and the unit at the same size) by the equivalence checker, from the end of one reset cycle, with the inner stages of the unit's synthesis as hints. A difference, an undecided proof, a time-out (``PNR_EQ_SECONDS``, 30 minutes by default) and a report that does not give a full proof of every compared output all fail.
 
-We ran ``make pnr-unit-coo_regs`` and ``make pnr-unit-coo_axi_master`` with these checks, and both passed. Every other unit's figures below come from runs before ``check_setup``, the comparison of the constraints and the count of clock nets were added, and those units have not been laid out again since.
+We ran ``make pnr-unit-coo_regs``, ``make pnr-unit-coo_axi_master`` and ``make pnr-unit-coo_tag_pipe`` with these checks, and all three passed. Every other unit's figures below come from runs before ``check_setup``, the comparison of the constraints and the count of clock nets were added, and those units have not been laid out again since.
 
 Without ``BLOCK``, ``make pnr`` takes both blocks. It first checks that every unit that a top instantiates is named in its block's list (``llc_PNR_UNITS``, ``mcc_PNR_UNITS``), and then runs ``make pnr-unit-<unit>`` for the units of both blocks in one pool, the longest first. A unit that both blocks hold (the decompressor) is laid out once, from the slice's sources. Each flow takes ``PNR_UNIT_CORES`` threads (2 by default), and as many run together as fit into ``PNR_CORES``, which defaults to the machine's cores. A unit's run writes its result to ``build/pnr/<unit>/result``, and a step that fails does not stop the later steps that do not need its output. ``make pnr`` then synthesizes each whole block (``make pnr-synth``), the slice at 512 sets and the controller at full size, and runs the block's netlist suites (``gl_smoke`` and ``gl_mcc_smoke``, described in ``doc/verification.rst`` and Cooma-MCC verification) on that netlist. They always run under the simulator from unknown values with every test, whatever ``SIM`` and ``TEST_FILTER`` say, and a skipped test fails. ``make pnr`` prints the result of every unit and fails if any unit or suite failed. ``BLOCK=llc`` or ``BLOCK=mcc`` takes one block. The steps of one unit also run alone as ``make pnr-synth-<unit>``, ``pnr-layout-<unit>``, ``pnr-report-<unit>`` and ``pnr-eq-<unit>``.
 
@@ -481,7 +482,7 @@ Unit results
 
 Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
 
-The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit and AXI master keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those five units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The write-back buffer, the front end, the compaction engine and the tag pipeline, whose RTL changed, were laid out again on the current RTL with the reset timed, the tag pipeline with the via blockages at its macro pin edges and a hold margin of 60 ps, and each meets every check. The data controller's figures come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
+The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit and AXI master keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those five units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The write-back buffer, the front end, the compaction engine and the tag pipeline, whose RTL changed, were laid out again on the current RTL with the reset timed, the tag pipeline with the via blockages at its macro pin edges and a hold margin of 60 ps, and each meets every check. The tag pipeline was laid out once more after its macros were set 0.096 um apart. The data controller's figures come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -499,11 +500,11 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - 75,284
+     - 76,597
      - 40
-     - 19,472
+     - 19,591
      - 356 x 256
-     - 21%
+     - 22%
    * - ``coo_frontend``
      - 266,602
      - 36
@@ -571,10 +572,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - not finished
      - not finished
    * - ``coo_tag_pipe``
-     - +165.2
-     - +111.4
-     - +441.5
-     - +14.5
+     - +141.2
+     - +103.3
+     - +432.7
+     - +10.6
      - 0
      - equal
    * - ``coo_frontend``
@@ -650,10 +651,10 @@ Reset paths, measured in the same runs:
      - not timed
      - not timed
    * - ``coo_tag_pipe``
-     - +511.4
-     - +228.8
-     - +759.7
-     - +312.5
+     - +324.6
+     - +197.8
+     - +677.2
+     - +302.3
    * - ``coo_frontend``
      - +269.8
      - +192.5
@@ -699,10 +700,10 @@ Notes on the units:
 
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
 * ``coo_mshr`` meets every check on the current RTL with a hold margin of 40 ps, with +17.2 ps hold at BC on the register-driven output ``status_mshr_busy[15]`` and +213.8 ps setup at WC on its T1 lookup (``pipe_lookup_addr[10]`` to ``pipe_lookup_full``). The routed netlist was made before the status interface gained the compaction's ``lock_reads`` bit, which the MSHR file does not read, and was proved equal to the current RTL. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
-* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the compaction engine (+196.8 ps to ``bg_next_row[12]``, through the next request of its background port), followed by the front end (+269.8 ps into the error block of the dependency registers, ``u_table.u_deps.err_block``) and the MSHR file (+621.0 ps into the answer arbiter, ``u_ans_arb.start_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
-* ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. On the current RTL setup at WC is +165.2 ps on a path from input to output (``fg_stall`` to ``fg_next_req[226]``), and hold at BC is +14.5 ps on the register-driven output ``res_set_tags[251]``, with 75,284 cells and a hold margin of 60 ps. Global routing left 70 tracks of overflow on 70 gcell edges, none short of tracks, and detailed routing went from 5,683 violations to none in six iterations (5,683, 891, 364, 170, 118 and 0). ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=4`` took 11 minutes with synthesis and the equivalence check, with a peak of 2.5 GB in detailed routing. A run on the RTL before the placement derived the op's dirty victims from those of every way, the same logic written twice, met every check with +174.3 ps setup at WC and +11.1 ps hold at BC on ``mshr_alloc_data[262]`` (78,937 cells), and the run before it, with the 50 ps margin, missed hold at BC by 0.5 ps on that output and met every other check. The run before, on the RTL before partial writes passed a lock and the announced access was shortened, met every check with +164.5 ps setup at WC and +10.6 ps hold at BC (72,321 cells). A run on the RTL before operations passed placements of their set met every check with +119.4 ps setup at WC and +6.9 ps hold at BC (61,341 cells), and global routing had left 42 tracks of overflow.
+* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the compaction engine (+196.8 ps to ``bg_next_row[12]``, through the next request of its background port), followed by the front end (+269.8 ps into the error block of the dependency registers, ``u_table.u_deps.err_block``) and the tag pipeline (+324.6 ps into the turn of the eviction pool, ``u_pool.turn_oh_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
+* ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. With its macros 0.096 um apart, setup at WC is +141.2 ps on a path from input to output (``status_pool_avail[0]`` to ``fg_next_req[526]``), and hold at BC is +10.6 ps on the register-driven output ``fg_req[302]``, with 76,597 cells and a hold margin of 60 ps. Global routing left 60 tracks of overflow on 59 gcell edges, none short of tracks, and detailed routing went from 5,852 violations to none in six iterations (5,852, 1,011, 440, 233, 171 and 0). ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=2`` took 8 minutes with synthesis and the equivalence check, with a peak of 2.5 GB in detailed routing. The previous run, with abutting macros, met every check with +165.2 ps setup at WC and +14.5 ps hold at BC on ``res_set_tags[251]`` (75,284 cells), and the router warned that 46 pairs of macros abut. The power grid places no via between M4 and M5 at 308 places, where an M5 strap covers only the end of the macro's M4 supply stripes in the rightmost column. That column did not move with the gap, and the other straps over it connect the stripes. A run on the RTL before the placement derived the op's dirty victims from those of every way, the same logic written twice, met every check with +174.3 ps setup at WC and +11.1 ps hold at BC on ``mshr_alloc_data[262]`` (78,937 cells), and the run before it, with the 50 ps margin, missed hold at BC by 0.5 ps on that output and met every other check. The run before, on the RTL before partial writes passed a lock and the announced access was shortened, met every check with +164.5 ps setup at WC and +10.6 ps hold at BC (72,321 cells). A run on the RTL before operations passed placements of their set met every check with +119.4 ps setup at WC and +6.9 ps hold at BC (61,341 cells), and global routing had left 42 tracks of overflow.
 
-  The three runs before had not routed, and the cause lay in ``fakeregfile_128x64``. Its signal pins sit on M4 at one long edge, and its M4 supply stripes end 0.052 um outside its M4 obstruction, next to the pins. The shorts and spacing faults lay where the router had entered a pin by a via and extended the pin wire by the 0.083 um that the minimum area of M4 needs, towards the inside of the macro and across the stripe ends. The third run, with the same floorplan, stopped after four iterations with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The blockages keep V3 and V4 out of a band from the obstruction to 0.2 um outside each pin edge, so every pin is reached by an M4 wire that comes in from outside and has the minimum area by itself. A test block of four such macros in two facing columns showed the same faults (818 violations at the pin edges, 164 of them shorts to the stripes). M4 blockages over the strip between the pins and the obstruction made it worse (3,355 violations), because the wire was still extended inwards, and the via blockages routed it clean. The first run with the blockages ended global routing with the figures of the third run (35 tracks of overflow, +102.1 ps setup at WC and +25.6 ps hold at BC). The router leaves out 257 places where a supply via of the grid between M4 and M5 lies in a band, because a blockage is no metal, and the DRC check of the final layout finds no violation.
+  The three runs before had not routed, and the cause lay in ``fakeregfile_128x64``. Its signal pins sit on M4 at one long edge, and its M4 supply stripes end 0.052 um outside its M4 obstruction, next to the pins. The shorts and spacing faults lay where the router had entered a pin by a via and extended the pin wire by the 0.083 um that the minimum area of M4 needs, towards the inside of the macro and across the stripe ends. The third run, with the same floorplan, stopped after four iterations with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The blockages keep V3 and V4 out of a band from the obstruction to 0.2 um outside each pin edge, so every pin is reached by an M4 wire that comes in from outside and has the minimum area by itself. A test block of four such macros in two facing columns showed the same faults (818 violations at the pin edges, 164 of them shorts to the stripes). M4 blockages over the strip between the pins and the obstruction made it worse (3,355 violations), because the wire was still extended inwards, and the via blockages routed it clean. The first run with the blockages ended global routing with the figures of the third run (35 tracks of overflow, +102.1 ps setup at WC and +25.6 ps hold at BC). The router leaves out 252 places where a supply via of the grid between M4 and M5 lies in a band, because a blockage is no metal, and the DRC check of the final layout finds no violation.
 
   A first run with the blockages and the 20 ps margin also routed clean, and its routed netlist was proved equal, but it missed hold at BC by 8.2 ps on 63 register-driven outputs (``engine_handoff_op[10]`` the worst, the others bits of ``engine_handoff_op``, ``fg_next_req``, ``mshr_alloc_data``, ``fg_req``, ``engine_handoff_tags``, ``res_res`` and ``res_set_tags``). Those outputs had kept the 20 ps margin after global routing, so the extracted layout took 28 ps or more from them. The 50 ps margin added about 5,200 cells (61,341 against 56,111) and cost 0.3 ps of setup at WC. In the final run the worst setup slack at WC was +4.0 ps after the clock tree and +103.9 ps after global routing, and hold at BC was +50.0 ps after global routing.
 
@@ -936,7 +937,7 @@ The wrappers follow the slice's (see Flat-port wrappers) and are listed in ``syn
 Floorplan
 ^^^^^^^^^
 
-The three units with macros place them with ``syn/place/columns.tcl``. It puts the macros in a band along the bottom of the core, 10 um from its lower left corner, in columns of ``PNR_MACRO_ROWS`` in the order of their instance names, so that the macros of one array stay together. The columns are paired pins to pins around a channel of 18 um for their buses and stand back to back between channels, as in the slice's tag pipeline. The script refuses a macro count other than ``PNR_MACRO_COUNT`` and a band of mixed masters. No port is placed on the bottom edge under the band or on the side edges beside it (``PLACE_PINS_ARGS``), so no port net has to cross a column, which is what made the tag pipeline's second run fail in global routing.
+The three units with macros place them with ``syn/place/columns.tcl``. It puts the macros in a band along the bottom of the core, 10 um from its lower left corner, in columns of ``PNR_MACRO_ROWS`` in the order of their instance names, so that the macros of one array stay together. The columns are paired pins to pins around a channel of 18 um for their buses and stand back to back between channels, as in the slice's tag pipeline. Macros are kept 0.096 um apart in a column and between back-to-back columns, so that none abut (see Flow). The script refuses a macro count other than ``PNR_MACRO_COUNT`` and a band of mixed masters. No port is placed on the bottom edge under the band or on the side edges beside it (``PLACE_PINS_ARGS``), so no port net has to cross a column, which is what made the tag pipeline's second run fail in global routing.
 
 The metadata pipeline's macros are the tag pipeline's ``fakeregfile_128x64``. Before global routing, ``syn/place/macro_pin_edges.tcl`` blocks the V3 and V4 cut layers along the pin edge of each of its 34 macros, as in the slice (see Flow), and its hold is repaired to a margin of 60 ps instead of the controller's 40 ps.
 
@@ -949,11 +950,11 @@ The metadata pipeline's macros are the tag pipeline's ``fakeregfile_128x64``. Be
      - Ports kept off
    * - ``coo_mcc_meta``
      - 246 um x 246 um
-     - 12 columns of 3, 208 um x 101 um
+     - 12 columns of 3, 209 um x 101 um
      - bottom edge, left and right edges up to 120 um
    * - ``coo_mcc_frontend``
      - 286 um x 286 um
-     - 6 columns of 2, 90 um x 34 um
+     - 6 columns of 2, 91 um x 34 um
      - bottom edge up to 115 um, left edge up to 55 um
    * - ``coo_mcc_repack``
      - 156 um x 156 um
@@ -973,7 +974,7 @@ The metadata pipeline's macros are the tag pipeline's ``fakeregfile_128x64``. Be
 Results
 ^^^^^^^
 
-Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the final RTL and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Every unit was laid out with the reset timed from the clock tree on, and the tables give those runs, whose slacks include the paths from ``rst_n``. Every unit but the metadata pipeline was laid out before the slice's R slot count grew to 16, which changed the shared package, and ``make pnr-eq-<unit> BLOCK=mcc`` proved each of their routed netlists equal to the current RTL, so their figures stand. The metadata pipeline was laid out last, on the current RTL, with ``make pnr-unit-coo_mcc_meta PNR_UNIT_CORES=2``. Its via blockages and hold margin apply to no other unit, so the other units were not laid out again after that change.
+Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the final RTL and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Every unit was laid out with the reset timed from the clock tree on, and the tables give those runs, whose slacks include the paths from ``rst_n``. The six units without macros were laid out before the slice's R slot count grew to 16, which changed the shared package, and ``make pnr-eq-<unit> BLOCK=mcc`` proved each of their routed netlists equal to the current RTL, so their figures stand. The metadata pipeline, the front end and the repack engine were laid out last, on the current RTL with their macros 0.096 um apart, with ``make pnr-unit-<unit> PNR_UNIT_CORES=2`` one after the other. Those three runs had every check of the slice's Checks, ``check_setup`` and the comparison of the constraints included. The other units have no macros, so they were not laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -985,21 +986,21 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the fin
      - Core (um)
      - Utilization
    * - ``coo_mcc_meta``
-     - 103,193
+     - 102,727
      - 34
-     - 22,470.2
+     - 22,411.4
      - 245.9 x 245.7
-     - 37.2%
+     - 37.1%
    * - ``coo_mcc_frontend``
-     - 177,336
+     - 173,661
      - 12
-     - 24,614.5
+     - 24,450.3
      - 285.9 x 285.7
-     - 30.1%
+     - 29.9%
    * - ``coo_mcc_repack``
-     - 12,867
+     - 12,787
      - 4
-     - 7,009.7
+     - 7,016.6
      - 155.9 x 155.8
      - 28.9%
    * - ``coo_mcc_datapath``
@@ -1050,24 +1051,24 @@ Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the fin
      - DRC violations
      - Equivalence
    * - ``coo_mcc_meta``
-     - +414.4
-     - +107.0
-     - +579.5
-     - +7.3
+     - +385.5
+     - +115.7
+     - +585.3
+     - +12.8
      - 0
      - equal
    * - ``coo_mcc_frontend``
-     - +164.5
-     - +86.0
-     - +570.9
-     - +4.1
+     - +183.6
+     - +85.1
+     - +587.2
+     - +5.9
      - 0
      - equal
    * - ``coo_mcc_repack``
-     - +721.2
-     - +85.4
-     - +838.2
-     - +19.3
+     - +749.9
+     - +87.5
+     - +855.7
+     - +13.6
      - 0
      - equal
    * - ``coo_mcc_datapath``
@@ -1124,20 +1125,20 @@ Reset paths, measured in the same runs:
      - BC setup (ps)
      - BC hold (ps)
    * - ``coo_mcc_meta``
-     - +440.7
-     - +223.5
-     - +699.0
-     - +327.2
+     - +418.2
+     - +250.7
+     - +693.8
+     - +342.8
    * - ``coo_mcc_frontend``
-     - +338.5
-     - +264.9
-     - +678.9
-     - +344.8
+     - +437.9
+     - +231.2
+     - +705.5
+     - +325.4
    * - ``coo_mcc_repack``
-     - +857.2
-     - +237.2
-     - +913.2
-     - +344.7
+     - +872.2
+     - +256.7
+     - +909.9
+     - +362.3
    * - ``coo_mcc_datapath``
      - +660.3
      - +222.1
@@ -1171,11 +1172,11 @@ Reset paths, measured in the same runs:
 
 Notes on the units:
 
-* ``coo_mcc_meta`` meets every check with the via blockages and the 60 ps hold margin, and its routed netlist is proved equal. Hold at BC is +7.3 ps on the register-driven output ``trigger_trigger[844]``, and setup at WC is +414.4 ps on a path from input to output (``pool_empty[2]`` to ``result_result[5]``), with 103,193 cells. Global routing left 521 tracks of overflow on 519 gcell edges, none short of tracks, and detailed routing went from 7,350 violations to none in nine iterations (7,350, 1,557, 839, 966, 472, 6, 6, 4 and 0). As in the tag pipeline, the router leaves out 128 places where a supply via lies in a band, and the DRC check of the final layout finds no violation. The run took about 9 minutes with synthesis and the equivalence check, with a peak of 2.1 GB in detailed routing.
+* ``coo_mcc_meta`` meets every check with its macros 0.096 um apart, the via blockages and the 60 ps hold margin, and its routed netlist is proved equal. Hold at BC is +12.8 ps on the register-driven output ``trigger_trigger[419]``, and setup at WC is +385.5 ps from the input ``dn_r_id[2]`` into the fill error register (``u_fill.err_addr``), with 102,727 cells. Its reset paths are the controller's tightest, with +418.2 ps setup at WC into ``m2``. Global routing left 1,109 tracks of overflow on 1,034 gcell edges, none short of tracks, and detailed routing went from 7,653 violations to none in eight iterations (7,653, 1,961, 1,123, 979, 696, 9, 8 and 0). As in the tag pipeline, the router leaves out 126 places where a supply via lies in a band, and the DRC check of the final layout finds no violation. The power grid places no via between M4 and M5 at 132 places in the column at x = 186 um, where an M5 strap covers only the ends of the macros' M4 supply stripes, and the other straps over those macros connect the stripes. ``make pnr-unit-coo_mcc_meta PNR_UNIT_CORES=2`` took 9 minutes with synthesis and the equivalence check, with a peak of 2.1 GB in detailed routing.
 
-  A run with the blockages and the controller's 40 ps margin also routed clean and was proved equal, but missed hold at BC by 1.4 ps on ``dp_cmd_cmd[589]``, which has no hold buffer (a register, an inverter and the output buffer) and lost more than 41 ps between global routing and the extracted layout. The higher margin added 16,194 cells (103,193 against 86,999) and that run had +392.5 ps setup at WC. The two runs before the blockages had stopped in detailed routing with violations on M4 along the pin edges of the columns (348 after seven iterations, and 7,929 after two in a run that started the pin strips on the 144 nm grid), for the cause given in the tag pipeline's note (see Unit results).
-* ``coo_mcc_frontend`` meets every check on the final RTL with the reset timed (+4.1 ps hold at BC on the register-driven output ``lookup_op[514]``, +164.5 ps setup at WC from the decompressor's raw line ``byp_line_line`` into the R data register), and its routed netlist is proved equal. Its reset paths are the controller's tightest, with +338.5 ps setup at WC into the request table's age matrix (``u_table.u_age.older``). Before its output registers were reset it had two runs. The first routed clean and was proved equal (174,212 cells, +119.8 ps setup at WC) but missed hold at BC by 24.7 ps on the register-driven output ``lookup_op[530]``. Hold had been met after global routing and was lost with the parasitics of detailed routing. Before the second run, every controller unit but the shared decompressor was given a hold margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, which ``syn/hold_repair.tcl`` also takes), and the second run met every check, with 176,166 cells, +190.4 ps setup at WC and +0.8 ps hold at BC on ``s_axi_wready``. The runs on the final RTL, the last of them with the reset timed, were made because its RTL changed, with the config of the second.
-* ``coo_mcc_repack`` meets every check, with +19.3 ps hold at BC on the register-driven output ``rp_dp_cmd[555]``. Its first run, made before the hold margin, missed hold at BC by 3.0 ps on ``event_out_count[7]``.
+  The previous run, with abutting macros, met every check with +7.3 ps hold at BC on ``trigger_trigger[844]`` and +414.4 ps setup at WC (103,193 cells, 521 tracks of overflow after global routing), and the router warned that 37 pairs of macros abut. A run before it with the blockages and the controller's 40 ps margin also routed clean and was proved equal, but missed hold at BC by 1.4 ps on ``dp_cmd_cmd[589]``, which has no hold buffer (a register, an inverter and the output buffer) and lost more than 41 ps between global routing and the extracted layout. The 60 ps margin added 16,194 cells (103,193 against 86,999), and the 40 ps run had +392.5 ps setup at WC. The two runs before the blockages had stopped in detailed routing with violations on M4 along the pin edges of the columns (348 after seven iterations, and 7,929 after two in a run that started the pin strips on the 144 nm grid), for the cause given in the tag pipeline's note (see Unit results).
+* ``coo_mcc_frontend`` meets every check on the final RTL with the reset timed and its macros 0.096 um apart (+5.9 ps hold at BC on the register-driven output ``lookup_op[514]``, +183.6 ps setup at WC from the decompressor's line ``full_line_line`` into the R data register), with 173,661 cells, and its routed netlist is proved equal. Global routing left 18 tracks of overflow on 18 gcell edges, and detailed routing went from 20,273 violations to none in six iterations. ``make pnr-unit-coo_mcc_frontend PNR_UNIT_CORES=2`` took 15 minutes with synthesis and the equivalence check, with a peak of 3.2 GB in detailed routing. The previous run, with abutting macros, met every check with +4.1 ps hold at BC on the same output, +164.5 ps setup at WC and +338.5 ps reset setup at WC (177,336 cells), and the router warned that 10 pairs of macros abut. Before its output registers were reset it had two runs. The first routed clean and was proved equal (174,212 cells, +119.8 ps setup at WC) but missed hold at BC by 24.7 ps on the register-driven output ``lookup_op[530]``. Hold had been met after global routing and was lost with the parasitics of detailed routing. Before the second run, every controller unit but the shared decompressor was given a hold margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``, which ``syn/hold_repair.tcl`` also takes), and the second run met every check, with 176,166 cells, +190.4 ps setup at WC and +0.8 ps hold at BC on ``s_axi_wready``. The runs on the final RTL, the last of them with the reset timed, were made because its RTL changed, with the config of the second.
+* ``coo_mcc_repack`` meets every check with its macros 0.096 um apart, with +13.6 ps hold at BC on the register-driven output ``event_out_err[7]`` and 12,787 cells. ``make pnr-unit-coo_mcc_repack PNR_UNIT_CORES=2`` took 2 minutes. The previous run, with abutting macros, had +19.3 ps hold at BC on ``rp_dp_cmd[555]``, and the router warned that one pair of macros abut. Its first run, made before the hold margin, missed hold at BC by 3.0 ps on ``event_out_count[7]``.
 * ``coo_mcc_datapath``, ``coo_mcc_alloc``, ``coo_compressor``, ``coo_mcc_axi_master`` and ``coo_mcc_regs`` meet every check. Their tightest hold slacks (+16.6 ps to +33.4 ps at BC) are on register-driven outputs, as in the slice. The register block's utilization rose to 57.0% with the hold buffers, against 40% when its core was set.
 * Four units have paths from an input to an output, which keep 750 ps for their logic (see Timing at the unit boundaries). The data path's drain check (``rp_dp_drain_page`` to ``rp_dp_drain_busy``) meets with +207.2 ps at WC, the allocator's push ready (``fl_regs_cfg`` to ``pool_push_ready``) with +307.6 ps, the register block's count write (``s_apb_pstrb`` to ``fl_regs_count_wr_value``) with +545.5 ps and the AXI master's W ready (``m_axi_wready`` to ``data_dn_w_ready``) with +511.3 ps.
 * ``coo_decompressor`` meets every check with the slice's hold margin of 20 ps, with the same figures as in the slice's layout (+10.0 ps hold at BC on ``full_out_line[104]``).

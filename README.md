@@ -100,7 +100,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
 | Setup slack at 533 MHz, slow corner, full size | at least 0 | +78.3 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
 | Cells, full size | none | 521,083 with 256 + 80 + 84 macros, 72,337 registers | `make synth` |
-| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 9 of the 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, front end (+6.0 ps hold at BC), compaction engine (+12.5 ps setup at WC, +6.8 ps hold at BC) and tag pipeline (at 512 sets, with via blockages at its macro pin edges). Neither run of the data controller finished | `make pnr` (`make pnr-unit-<unit>`) |
+| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 9 of the 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, front end (+6.0 ps hold at BC), compaction engine (+12.5 ps setup at WC, +6.8 ps hold at BC) and tag pipeline (at 512 sets, with via blockages at its macro pin edges and its macros 0.096 um apart). Neither run of the data controller finished | `make pnr` (`make pnr-unit-<unit>`) |
 | Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for every unit but the data controller, which has no routed netlist. The decompressor, compressor and AXI master keep layouts made before the R slot change, proved equal to the current RTL | `make pnr` (`make pnr-eq-<unit>`) |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | the transactions pass with 9 and 11 cycle hits on the netlist of 527,196 cells synthesized with the port clock. That run found PRDATA unknown in the setup phase of the first APB read, and the APB read data register is now cleared by reset. The netlist of the current RTL has not been simulated yet; the RTL passes the same test from unknown values | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.3% lines, 97.0% branches, every cover point hit | `make coverage` |
@@ -208,7 +208,7 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Formal proofs of placement and one free list | proved | placement at 8 lines per page (depth 1, complete for logic without state), the free-list cache by induction at depth 4, and a bounded free-list check at depth 13 | `make formal` |
 | Line and branch coverage of the controller | at least 90% | 100% lines (1,093), 99.6% branches (811 of 814), every cover point hit | `make coverage` |
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
-| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | all 9 units meet every check on the current RTL with the reset timed: the metadata pipeline (with via blockages at its macro pin edges, +7.3 ps hold at BC), front end, data path, repack engine, allocator, compressor, decompressor, AXI master and register block, the tightest being the front end's +4.1 ps hold at BC. The eight layouts made before the shared package grew to 16 R slots were proved equal to the current RTL | `make pnr BLOCK=mcc` (`make pnr-unit-<unit>`) |
+| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | all 9 units meet every check on the current RTL with the reset timed: the metadata pipeline (with via blockages at its macro pin edges, +12.8 ps hold at BC), front end, data path, repack engine, allocator, compressor, decompressor, AXI master and register block, the tightest being the front end's +5.9 ps hold at BC. The three units with macros were laid out again with their macros 0.096 um apart, and the six layouts made before the shared package grew to 16 R slots were proved equal to the current RTL | `make pnr BLOCK=mcc` (`make pnr-unit-<unit>`) |
 | Routed netlist of each unit against its RTL | proved equal | proved equal for every unit | `make pnr BLOCK=mcc` |
 | Synthesized netlist at full size from X, one top-level test | passes, every control output known after reset | passes, every VALID, READY, ID, RESP, LAST, APB output and `irq` known from the first edge after reset | `make pnr BLOCK=mcc` (`make test-gl_mcc_smoke`) |
 
@@ -217,7 +217,7 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Item | Reason |
 |---|---|
 | Failed metadata write-back | A downstream error on a metadata write-back leaves memory with the older entry, which can name a block that a repack has freed since. The specification tells software to treat the page as lost. A retried write-back would remove the hazard and is not built |
-| Thin hold slack at BC | The port clock has one latency at both corners, so register-driven outputs need added delay at BC. The controller's units are repaired to a 40 ps margin, the metadata pipeline to 60 ps, and meet hold, the front end by +4.1 ps |
+| Thin hold slack at BC | The port clock has one latency at both corners, so register-driven outputs need added delay at BC. The controller's units are repaired to a 40 ps margin, the metadata pipeline to 60 ps, and meet hold, the front end by +5.9 ps |
 | Error log and a clear in the same cycle | Where an error of a kind that is already waiting is dropped (the metadata pipeline and the data path hold one event of each kind), a software clear of the log in exactly that cycle can miss OVERFLOW. Found by reading, not simulated |
 
 ## Getting started
@@ -238,7 +238,7 @@ make formal
 
 `make lint`, `make elab`, `make synth`, `make pnr` and `make test` cover both blocks, and `BLOCK=llc` or `BLOCK=mcc` takes one of them for lint, elab, synth and pnr. `make test` runs every suite but the netlist suites. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
 
-`make pnr` lays out both blocks unit by unit, because the whole slice has about 490,000 cells and 420 macros and the whole controller about 375,000 cells, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` and the nine of `coo_mcc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. The units of both blocks share one pool, in which each layout takes `PNR_UNIT_CORES` threads (2 by default) and as many run at once as fit into `PNR_CORES` (the machine's cores by default). `make pnr` then runs the netlist test of each block, on the whole slice synthesized at 512 sets and on the whole controller synthesized at full size, and fails if any unit or test failed. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout and Controller layout) gives the checks, the floorplans, the figures of every unit and those of the whole-slice rounds. Of the layouts whose figures are given, only those of the slice's register block and AXI master were made with the report check in its current form, which also fails on gaps in the constraints, on constraints changed during the flow and on unrouted clock nets. The figures of the other units predate those checks.
+`make pnr` lays out both blocks unit by unit, because the whole slice has about 490,000 cells and 420 macros and the whole controller about 375,000 cells, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` and the nine of `coo_mcc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. The units of both blocks share one pool, in which each layout takes `PNR_UNIT_CORES` threads (2 by default) and as many run at once as fit into `PNR_CORES` (the machine's cores by default). `make pnr` then runs the netlist test of each block, on the whole slice synthesized at 512 sets and on the whole controller synthesized at full size, and fails if any unit or test failed. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout and Controller layout) gives the checks, the floorplans, the figures of every unit and those of the whole-slice rounds. Of the layouts whose figures are given, only those of the slice's register block, AXI master and tag pipeline and of the controller's metadata pipeline, front end and repack engine were made with the report check in its current form, which also fails on gaps in the constraints, on constraints changed during the flow and on unrouted clock nets. The figures of the other units predate those checks.
 
 ## Verification
 
