@@ -3,7 +3,10 @@ module coo_data_bank
   import coo_pkg::*;
 #(
     localparam int unsigned SUB_W = $clog2(SUBARRAYS),
-    localparam int unsigned ROW_ADDR_W = $clog2(SUB_ROWS)
+    localparam int unsigned ROW_ADDR_W = $clog2(SUB_ROWS),
+    localparam int unsigned GROUP_SUBS = 16,
+    localparam int unsigned GROUPS = SUBARRAYS / GROUP_SUBS,
+    localparam int unsigned GROUP_W = $clog2(GROUP_SUBS)
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -31,6 +34,9 @@ module coo_data_bank
   logic [ROW_ADDR_W-1:0] bg_addr_q;
   logic [SEG_BITS-1:0] bg_wdata_q;
   logic [SUBARRAYS-1:0][SEG_BITS-1:0] sub_rdata;
+  logic [GROUPS-1:0][GROUP_SUBS-1:0][SEG_BITS-1:0] group_rdata;
+  (* keep *) logic [GROUPS-1:0][SEG_BITS-1:0] fg_group_rdata;  // select of each group
+  (* keep *) logic [GROUPS-1:0][SEG_BITS-1:0] bg_group_rdata;
   logic fg_access_q;
   logic bg_access_q;
   logic [SUB_W-1:0] fg_access_sub_q;
@@ -82,6 +88,8 @@ module coo_data_bank
   end
 
   // READ SELECT
+  assign group_rdata = sub_rdata;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fg_access_q <= 1'b0;
@@ -109,13 +117,24 @@ module coo_data_bank
     end
   end
 
+  // GROUP SELECT
+  // Each port selects within every group of 16 sub-arrays first and then among the groups.
+  // A group is the two macro columns that face one routing channel, so its partial select
+  // stays in that channel. A select over all 64 sub-arrays at once mixed the columns, and its
+  // partial sums could not be routed. The group selects are kept as nets, because synthesis
+  // otherwise merges both steps into one select over all sub-arrays again.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    assign fg_group_rdata[group] = group_rdata[group][fg_sub_q[GROUP_W-1:0]];
+    assign bg_group_rdata[group] = group_rdata[group][bg_sub_q[GROUP_W-1:0]];
+  end
+
   // OUTPUT REGISTERS
   always_ff @(posedge clk) begin
     if (fg_read_q) begin
-      fg_rdata <= sub_rdata[fg_sub_q];
+      fg_rdata <= fg_group_rdata[fg_sub_q[SUB_W-1:GROUP_W]];
     end
     if (bg_read_q) begin
-      bg_rdata <= sub_rdata[bg_sub_q];
+      bg_rdata <= bg_group_rdata[bg_sub_q[SUB_W-1:GROUP_W]];
     end
   end
 
