@@ -15,7 +15,7 @@ module coo_data_bank
     input  logic [     SUB_W-1:0] next_fg_sub,
     input  logic [ROW_ADDR_W-1:0] next_fg_addr,
     input  logic [  SEG_BITS-1:0] next_fg_wdata,
-    output logic [  SEG_BITS-1:0] fg_rdata,       // loaded two edges after a foreground read
+    output logic [  SEG_BITS-1:0] next_fg_rdata,  // foreground read data after the next edge
     input  logic                  next_bg_en,
     input  logic                  next_bg_write,
     input  logic [     SUB_W-1:0] next_bg_sub,
@@ -33,6 +33,7 @@ module coo_data_bank
   logic bg_write_q;
   logic [ROW_ADDR_W-1:0] bg_addr_q;
   logic [SEG_BITS-1:0] bg_wdata_q;
+  logic [SEG_BITS-1:0] fg_rdata;  // loaded two edges after a foreground read
   logic [SUBARRAYS-1:0][SEG_BITS-1:0] sub_rdata;
   logic [GROUPS-1:0][GROUP_SUBS-1:0][SEG_BITS-1:0] group_rdata;
   (* keep *) logic [GROUPS-1:0][SEG_BITS-1:0] fg_group_rdata;  // select of each group
@@ -129,10 +130,10 @@ module coo_data_bank
   end
 
   // OUTPUT REGISTERS
+  assign next_fg_rdata = fg_read_q ? fg_group_rdata[fg_sub_q[SUB_W-1:GROUP_W]] : fg_rdata;
+
   always_ff @(posedge clk) begin
-    if (fg_read_q) begin
-      fg_rdata <= fg_group_rdata[fg_sub_q[SUB_W-1:GROUP_W]];
-    end
+    fg_rdata <= next_fg_rdata;
     if (bg_read_q) begin
       bg_rdata <= bg_group_rdata[bg_sub_q[SUB_W-1:GROUP_W]];
     end

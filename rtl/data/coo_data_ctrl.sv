@@ -39,7 +39,7 @@ module coo_data_ctrl
   logic stall_q;
   logic fg_pass;
   logic fg_read;
-  logic [BANKS-1:0][SEG_BITS-1:0] bank_rdata;
+  logic [BANKS-1:0][SEG_BITS-1:0] bank_next_rdata;
   logic read_q;
   logic ret_valid_q;
   logic pass_q;
@@ -49,6 +49,12 @@ module coo_data_ctrl
   read_info_t read_info;
   read_info_t read_info_q;
   read_info_t ret_info_q;
+  logic [SIZE_W-1:0] next_ret_size;
+  logic [BANK_W-1:0] next_ret_rotation;
+  logic next_ret_pass;
+  line_t next_ret_data;
+  line_t next_ret_line;
+  line_t ret_line_q;
 
   // FOREGROUND DECODE
   // Both ports are decoded and arbitrated a cycle ahead, from the requests of the next cycle.
@@ -104,7 +110,7 @@ module coo_data_ctrl
         .next_fg_sub  (fg_sub[bank]),
         .next_fg_addr (fg_addr[bank]),
         .next_fg_wdata(fg_wdata[bank]),
-        .fg_rdata     (bank_rdata[bank]),
+        .next_fg_rdata(bank_next_rdata[bank]),
         .next_bg_en   (grant[bank]),
         .next_bg_write(bg.next_write[bank]),
         .next_bg_sub  (bg_sub[bank]),
@@ -149,27 +155,39 @@ module coo_data_ctrl
     end
   end
 
-  // Pass-through data follow the read return pipeline in registers of their own.
+  // Pass-through data follow the read return pipeline in registers of their own. The first
+  // loads every cycle, because the second takes it only in the cycle after a pass.
   always_ff @(posedge clk) begin
-    if (fg_pass) begin
-      pass_data_q <= fg.req.data;
-    end
+    pass_data_q <= fg.req.data;
     if (read_q && pass_q) begin
       ret_data_q <= pass_data_q;
     end
   end
 
   // ROTATION TO SEGMENT ORDER
+  // The rotation is formed from the values that the return registers and the bank outputs take
+  // at the next edge, and registered, so the returned data leave from a register. Rotating after
+  // the banks' own registers put the read return outputs behind wires across the whole array.
+  assign next_ret_size = read_q ? read_info_q.size : ret_info_q.size;
+  assign next_ret_rotation = read_q ? read_info_q.rotation : ret_info_q.rotation;
+  assign next_ret_pass = read_q ? pass_q : ret_pass_q;
+  assign next_ret_data = read_q && pass_q ? pass_data_q : ret_data_q;
+
   always_comb begin
-    rd_ret.ret.data = '0;
+    next_ret_line = '0;
     for (int k = 0; k < BANKS; k++) begin
-      if (SIZE_W'(k) < ret_info_q.size) begin
-        rd_ret.ret.data[k*SEG_BITS+:SEG_BITS] = ret_pass_q ? ret_data_q[k*SEG_BITS+:SEG_BITS]
-            : bank_rdata[BANK_W'(k)+ret_info_q.rotation];
+      if (SIZE_W'(k) < next_ret_size) begin
+        next_ret_line[k*SEG_BITS+:SEG_BITS] = next_ret_pass ? next_ret_data[k*SEG_BITS+:SEG_BITS]
+            : bank_next_rdata[BANK_W'(k)+next_ret_rotation];
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    ret_line_q <= next_ret_line;
+  end
+
+  assign rd_ret.ret.data = ret_line_q;
   assign rd_ret.valid = ret_valid_q;
   assign rd_ret.ret.size = ret_info_q.size;
   assign rd_ret.ret.dst = ret_info_q.dst;
