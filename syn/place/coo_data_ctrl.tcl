@@ -1,12 +1,15 @@
 # Sub-array macros of the data controller in columns of eight. Each bank takes eight columns.
 # Macro pins sit on one long edge, so columns are paired pins to pins around a channel that
-# carries the bank buses and the 2:1 port selects, and back to back between channels.
+# carries the bank buses, the 2:1 port selects and the read select of the pair's 16 sub-arrays,
+# and back to back between channels. Consecutive sub-arrays face each other across the channel,
+# because the first gates of the read select join neighbouring sub-arrays.
 # A channel of 18 um keeps rows of 14 um between the 2 um row halos, so they still get taps.
-# A middle channel of 24 um splits each column in two for the bank registers.
+# A middle channel of 48 um splits each column in two for the bank registers, the group selects
+# and the read return. With 24 um the global route still overflowed around the bank registers.
 set macro_width 16.72
 set macro_height 84.0
 set channel 18.0
-set middle 24.0
+set middle 48.0
 set margin 10.0
 set rows 8
 set columns_per_bank 8
@@ -30,8 +33,9 @@ foreach inst [$block getInsts] {
   }
 
   # POSITION
-  set column [expr {$bank * $columns_per_bank + $sub / $rows}]
-  set row [expr {$sub % $rows}]
+  set pair_index [expr {$sub % (2 * $rows)}]
+  set column [expr {$bank * $columns_per_bank + 2 * ($sub / (2 * $rows)) + $pair_index % 2}]
+  set row [expr {$pair_index / 2}]
   set pair [expr {$column / 2}]
   if {$column % 2 == 0} {
     set x [expr {$core_x + $pair * $pair_pitch}]
