@@ -81,8 +81,8 @@ else ifeq ($(PNR_UNIT),coo_axi_master)
 export DIE_AREA = 0 0 50 50
 export CORE_AREA = 2 2 48 48
 else ifeq ($(PNR_UNIT),coo_data_ctrl)
-export DIE_AREA = 0 0 848 746
-export CORE_AREA = 2 2 846 744
+export DIE_AREA = 0 0 848 752
+export CORE_AREA = 2 2 846 750
 export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/coo_data_ctrl.tcl
 else ifeq ($(PNR_UNIT),coo_tag_pipe)
 # The macros stand in full-height columns 55 um wide at both sides of the core, so the ports

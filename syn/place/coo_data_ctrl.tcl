@@ -6,8 +6,12 @@
 # A channel of 18 um keeps rows of 14 um between the 2 um row halos, so they still get taps.
 # A middle channel of 48 um splits each column in two for the bank registers, the group selects
 # and the read return. With 24 um the global route still overflowed around the bank registers.
+# The macros of a column stand 0.96 um apart, because the lowest signal pin lies 0.048 um above
+# the macro's edge, and a macro right below it left its wire too little room on M4. The gap and
+# the middle channel are multiples of the M4 pitch, so the pins stay on the tracks.
 set macro_width 16.72
 set macro_height 84.0
+set stack_gap 0.96
 set channel 18.0
 set middle 48.0
 set margin 10.0
@@ -44,7 +48,7 @@ foreach inst [$block getInsts] {
     set x [expr {$core_x + $pair * $pair_pitch + $macro_width + $channel}]
     set orientation R0
   }
-  set y [expr {$core_y + $row * $macro_height}]
+  set y [expr {$core_y + $row * ($macro_height + $stack_gap)}]
   if {$row >= $rows / 2} {
     set y [expr {$y + $middle}]
   }
