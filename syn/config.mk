@@ -84,6 +84,11 @@ else ifeq ($(PNR_UNIT),coo_data_ctrl)
 export DIE_AREA = 0 0 848 752
 export CORE_AREA = 2 2 846 750
 export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/place/coo_data_ctrl.tcl
+# Setup is repaired to a margin of 100 ps, which the hold repairs keep too. The tree reaches the
+# registers about 280 ps after the port clock at WC, so hold pads every input, and the pads behind the
+# write data rotation sit on the path of its select. The extracted layout took 78 ps from that path
+# against global routing and missed setup by 7.5 ps.
+export SETUP_SLACK_MARGIN = 100
 else ifeq ($(PNR_UNIT),coo_tag_pipe)
 # The macros stand in full-height columns 55 um wide at both sides of the core, so the ports
 # take only the top and bottom edges between them. Their 7,198 port bits need M7 as well as M5
