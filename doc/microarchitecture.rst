@@ -53,9 +53,9 @@ Read hit timing
    * - 3 to 6
      - T1 to T4. The data array decodes the T4 access in T3 and drives the macros from its own registers in T4
    * - 7
-     - macro read and 64:1 sub-array output mux, registered
+     - macro read, sub-array select and rotation into segment order, registered
    * - 8
-     - rotation into segment order. A raw line is loaded into the R output register and its R slot at the end of the cycle
+     - a raw line is loaded into the R output register and its R slot at the end of the cycle
    * - 9
      - first R beat of a raw hit
    * - 8 to 10
@@ -286,6 +286,8 @@ In the access cycle every macro input is one of these registers, behind a 2:1 se
 The foreground request of the next cycle is the current T4 access while T4 holds (stall, write-back wait or further victims, with the victim read in this cycle taken off), and the T3 access when T4 advances. A victim read is announced before the tag pipeline knows that a write-back entry will be free. If none is free, the sub-arrays are read and nothing returns. Every other access reaches the macros as announced, which the checker asserts.
 
 A stalled access is presented again in the next cycle with every field unchanged, except the write-back index of a victim read or a pass-through write. That index is always the write-back buffer's lowest free entry in the current cycle, and a B response can free a lower entry while the access is stalled, so the index may move to it. The data array takes the index only in the cycle the access completes, and the tag pipeline allocates the write-back entry in that same cycle, so the read return carries the index of the allocated entry. Nothing else allocates write-back entries while T4 holds, so the entry the access first named stays free and the access stays valid. ``coo_tag_pipe_chk`` asserts the hold of the other fields (``a_fg_held``) and the index at completion (``a_fg_wb_entry``), and ``coo_wb_buf_chk`` asserts that victim data reach the entries in the order of their allocation (``a_victim_order``).
+
+Each bank selects the read data of each port within every group of 16 sub-arrays first and then among the four groups. A group holds the two macro columns that face one routing channel in layout, so the wide partial selects stay beside their macros. The foreground line is rotated into segment order in the same cycle and registered in ``coo_data_ctrl``, so the read return leaves the controller from registers. The rotation takes the values that the banks' output registers, the return information and the pass-through data take at that edge, so the returned line is the same in every cycle as a rotation behind those registers would give.
 
 The background set does not change during a pass, so the controller uses ``bg.set`` for the next request as well. The set buffer gives the write data of the next row as the row will hold it after the current cycle, including a segment packed or read in this cycle.
 
