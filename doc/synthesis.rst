@@ -71,7 +71,9 @@ With the compaction lock taken without a pipeline operation and operations passi
 
 On the RTL that added the partial writes that pass a lock and the compaction engine's early packing, ``make synth SYNTH_THREADS=3`` gave +72.7 ps in the report with no negative slack, 519,065 cells, 71,605 registers and a period of 1,501 ps by the layout estimate. The worst report path runs from the T3 plan of the tag pipeline (``u_tag_pipe.t3_plan``) through the announced access and the compaction engine's steering into the background write data of a bank (``u_data_ctrl.g_bank[0].u_bank.bg_wdata_q``). The layout estimate puts its latest path from the T3 operation (``u_tag_pipe.t3_op``) into a sub-array enable register of a bank (``sub_en_q``). The run before the placement derived the op's dirty victims from those of every way, the same logic written twice, gave +44.1 ps (522,200 cells), with its worst path in the front end from an error flag of the request table into the read address of the W buffer's payload macros.
 
-On the current RTL, whose front end takes the W buffer line at a write's first W beat, accepts AR and AW in the order offered and sends the woken operations of a compacting set in age order, ``make synth SYNTH_THREADS=2`` gives +78.3 ps in the report with no negative slack, 521,083 cells, 72,337 registers and a period of 1,534 ps by the layout estimate. The worst report path runs from the T3 operation of the tag pipeline (``u_tag_pipe.t3_op``) into the background write data of a bank (``u_data_ctrl.g_bank[0].u_bank.bg_wdata_q``). The layout estimate puts its latest path from the T3 plan (``u_tag_pipe.t3_plan``) into a sub-array enable register of a bank (``sub_en_q``).
+On the RTL whose front end takes the W buffer line at a write's first W beat, accepts AR and AW in the order offered and sends the woken operations of a compacting set in age order, ``make synth SYNTH_THREADS=2`` gave +78.3 ps in the report with no negative slack, 521,083 cells, 72,337 registers and a period of 1,534 ps by the layout estimate. The worst report path runs from the T3 operation of the tag pipeline (``u_tag_pipe.t3_op``) into the background write data of a bank (``u_data_ctrl.g_bank[0].u_bank.bg_wdata_q``). The layout estimate puts its latest path from the T3 plan (``u_tag_pipe.t3_plan``) into a sub-array enable register of a bank (``sub_en_q``).
+
+On the current RTL, whose data controller selects its read data by groups of 16 sub-arrays and registers the rotated read return line, ``make synth SYNTH_THREADS=4`` gives +71.3 ps in the report with no negative slack, 528,945 cells, 72,849 registers and a period of 1,526 ps by the layout estimate. The worst report path runs inside the front end, from a request table flag (``u_frontend.u_table.is_write``) into the issue register's ``issue_wbuf``. The layout estimate puts its latest path from the T3 plan (``u_tag_pipe.t3_plan``) into a sub-array enable register of a bank (``sub_en_q``).
 
 The announced foreground access crosses the tag pipeline, the compaction engine and the data controller, so only the whole-slice synthesis times it whole. We keep it short in four places:
 
@@ -445,11 +447,11 @@ One config, ``syn/config.mk``, takes the unit from the make variable ``PNR_UNIT`
 The floorplan depends on the unit:
 
 * ``coo_regs`` and ``coo_axi_master`` have more port bits than their cells have edge, so their core is fixed at 46 um x 46 um, set by the pins (about 0.1 um of edge per pin on M4 and M5).
-* ``coo_data_ctrl`` has a fixed core of 844 um x 718 um and its macros are placed by ``syn/place/coo_data_ctrl.tcl``. The macros stand in 32 columns of eight, eight columns to a bank. Macro pins sit on one long edge, so the columns are paired pins to pins around a channel of 18 um and stand back to back between channels. A channel carries the bank buses and the 2:1 port selects in front of the macro pins, and a row of 14 um is left between the 2 um row halos so that the channel still gets tap cells. A middle channel of 24 um splits every column in two for the bank registers and the read return.
+* ``coo_data_ctrl`` has a fixed core of 844 um x 748 um and its macros are placed by ``syn/place/coo_data_ctrl.tcl``. The macros stand in 32 columns of eight, eight columns to a bank. Macro pins sit on one long edge, so the columns are paired pins to pins around a channel of 18 um and stand back to back between channels. The 16 macros around one channel form one group of the bank's read select (see the unit's note under Unit results), and consecutive sub-arrays face each other across the channel, because the first gates of the select join neighbouring sub-arrays. A channel carries the bank buses, the 2:1 port selects in front of the macro pins and its group's read select, and a row of 14 um is left between the 2 um row halos so that the channel still gets tap cells. The macros of a column stand 0.96 um apart, because the lowest signal pin of ``fakeram_256x128`` lies 0.048 um above its edge and a macro right below it leaves that pin's wire too little room on M4. A middle channel of 48 um splits every column in two for the bank registers, the select among the groups and the read return.
 * ``coo_tag_pipe`` has a fixed core of 356 um x 256 um. Its macros are placed by ``syn/place/coo_tag_pipe.tcl`` in three full-height columns at each side of the core, a pair pins to pins around a channel and a third column back to back with the pair and facing the logic. Ports are placed only on the top and bottom edges between the columns (240 um of each), on M5 and M7, because their 7,198 bits do not fit on M5 alone. The core is wider than the cells need to give the ports that edge. Before global routing, ``syn/place/macro_pin_edges.tcl`` blocks the V3 and V4 cut layers along the pin edge of every macro, from the macro's M4 obstruction to 0.2 um outside it, so that every macro pin is reached by an M4 wire from outside the macro (see the unit's note).
 * The other units take ``CORE_UTILIZATION`` 40 (35 for the front end) with the macros placed by the flow's macro placer, and every unit uses ``PLACE_DENSITY`` 0.60 but the tag pipeline (0.45).
 
-Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file and the compaction engine are repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps and 24 ps from their outputs. The front end and the tag pipeline are repaired to 50 ps, because their register-driven outputs lost 30 ps to 45 ps between global routing and the extracted layout at BC (see Unit results). The data controller's figures come from runs without a margin. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
+Hooks around the flow's steps are written in OpenROAD's commands and kept in ``syn``. The reset is one unbuffered net to every register until placement buffers it, so a hook after synthesis sets a false path from ``rst_n`` to keep it out of timing-driven placement, and a hook before the clock tree takes it back. The clock tree step writes the constraints that every later step reads, so from the clock tree on the reset is timed at both corners like any other input, through hold repair, routing and the final reports. No step between the floorplan and the clock tree writes constraints of its own, so a hook there would lose the change. After the clock tree, ``syn/hold_repair.tcl`` repairs hold once more with a cap of 60% on the added buffers. A unit whose tree is shorter than the 370 ps of ``clk_port`` needs long delays behind its register-driven outputs, and the flow's own repair stops at 20% and leaves them open. Every hold repair works to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's own after the clock tree and after global routing as well as the hook's, because routing took up to 11.5 ps from outputs that the repairs had left at 0 ps. The margin is in every run with the reset timed. The MSHR file and the compaction engine are repaired to 40 ps instead, as the controller's units are, because routing took about 22 ps and 24 ps from their outputs. The front end and the tag pipeline are repaired to 50 ps, because their register-driven outputs lost 30 ps to 45 ps between global routing and the extracted layout at BC (see Unit results). The data controller keeps the 20 ps margin and is also repaired to a setup margin of 100 ps (``SETUP_SLACK_MARGIN``), which its hold repairs keep as well, the hook's included. Its tree reaches the registers about 280 ps after ``clk_port`` at WC, so hold pads every input, and the pads behind its write data rotation lie on the path of the rotation's select, which lost 78 ps between global routing and the extracted layout. At the end of the flow, ``syn/final_checks.tcl`` writes the cell, floorplan, routing and timing figures after extraction, counts the signal nets without wires, checks the wiring, runs a DRC check of the final layout and reports the worst path to 300 endpoints of each path group and corner. It also reports the worst setup and hold path from ``rst_n`` at each corner.
 
 Checks
 ~~~~~~
@@ -465,7 +467,7 @@ Unit results
 
 Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
 
-The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit and AXI master keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those five units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The write-back buffer, the front end, the compaction engine and the tag pipeline, whose RTL changed, were laid out again on the current RTL with the reset timed, the tag pipeline with the via blockages at its macro pin edges and a hold margin of 60 ps, and each meets every check. The data controller's figures come from earlier runs on older RTL, in which a false path on ``rst_n`` stayed in force through the final reports, so they exclude the reset paths. The data controller's RTL has not changed since, because none of its sources and none of the types at its ports carry the R slot field. The third table gives the worst path from ``rst_n`` at each corner.
+The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit and AXI master keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those five units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The write-back buffer, the front end, the compaction engine and the tag pipeline, whose RTL changed, were laid out again on the current RTL with the reset timed, the tag pipeline with the via blockages at its macro pin edges and a hold margin of 60 ps, and each meets every check. The data controller was laid out at full size as one layout on the current RTL with the reset timed, and meets every check. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -477,11 +479,11 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - Core (um)
      - Utilization
    * - ``coo_data_ctrl``
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - 192,936
+     - 256
+     - 380,813
+     - 844 x 748
+     - 60%
    * - ``coo_tag_pipe``
      - 75,284
      - 40
@@ -548,12 +550,12 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - DRC violations
      - Equivalence
    * - ``coo_data_ctrl``
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - +59.3
+     - +54.1
+     - +584.8
+     - +20.9
+     - 0
+     - equal
    * - ``coo_tag_pipe``
      - +165.2
      - +111.4
@@ -629,10 +631,10 @@ Reset paths, measured in the same runs:
      - BC setup (ps)
      - BC hold (ps)
    * - ``coo_data_ctrl``
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - +85.9
+     - +536.3
+     - +584.8
+     - +409.8
    * - ``coo_tag_pipe``
      - +511.4
      - +228.8
@@ -683,7 +685,7 @@ Notes on the units:
 
 * ``coo_regs``, ``coo_decompressor``, ``coo_compress_unit``, ``coo_axi_master`` and ``coo_wb_buf`` meet every check with the reset timed and the 20 ps hold margin. The tightest hold slacks (+10.0 ps to +20.9 ps at BC) are on register-driven outputs, which the hold repair after the clock tree pads to the 370 ps of ``clk_port``, and routing takes part of the 20 ps margin from them. The AXI master had missed hold at BC by 40.4 ps on ``m_axi_wdata`` in a run before the hold repair hook, and meets it now with +12.6 ps on ``m_axi_araddr[31]``.
 * ``coo_mshr`` meets every check on the current RTL with a hold margin of 40 ps, with +17.2 ps hold at BC on the register-driven output ``status_mshr_busy[15]`` and +213.8 ps setup at WC on its T1 lookup (``pipe_lookup_addr[10]`` to ``pipe_lookup_full``). The routed netlist was made before the status interface gained the compaction's ``lock_reads`` bit, which the MSHR file does not read, and was proved equal to the current RTL. With the 20 ps margin of the other slice units, routing took about 22 ps from such an output (``fill_err_addr[3]``), and a run on the RTL before the 16 R slots missed hold at BC by 1.8 ps while every other check, the reset paths included, was met.
-* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the compaction engine (+196.8 ps to ``bg_next_row[12]``, through the next request of its background port), followed by the front end (+269.8 ps into the error block of the dependency registers, ``u_table.u_deps.err_block``) and the MSHR file (+621.0 ps into the answer arbiter, ``u_ans_arb.start_q``). Reset hold slack is at least +125.9 ps, because the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner.
+* The reset is synchronous and enters the data logic of the registers, so its paths are ordinary logic paths from an input. The reset's setup at WC is tightest in the data controller (+85.9 ps to a sub-array enable register of a bank, ``sub_en_q[41]``), then in the compaction engine (+196.8 ps to ``bg_next_row[12]``, through the next request of its background port), followed by the front end (+269.8 ps into the error block of the dependency registers, ``u_table.u_deps.err_block``) and the MSHR file (+621.0 ps into the answer arbiter, ``u_ans_arb.start_q``). Reset hold slack is at least +125.9 ps. In every unit but the data controller the reset arrives 94 ps after the 370 ps of ``clk_port``, later than the tree reaches the registers at either corner. The data controller's tree comes later at WC, and its reset meets hold through its buffer tree and the hold buffers in front of it.
 * ``coo_tag_pipe`` meets every check at 512 sets with the floorplan described under Flow, routes clean, and its routed netlist is proved equal. On the current RTL setup at WC is +165.2 ps on a path from input to output (``fg_stall`` to ``fg_next_req[226]``), and hold at BC is +14.5 ps on the register-driven output ``res_set_tags[251]``, with 75,284 cells and a hold margin of 60 ps. Global routing left 70 tracks of overflow on 70 gcell edges, none short of tracks, and detailed routing went from 5,683 violations to none in six iterations (5,683, 891, 364, 170, 118 and 0). ``make pnr-unit-coo_tag_pipe PNR_UNIT_CORES=4`` took 11 minutes with synthesis and the equivalence check, with a peak of 2.5 GB in detailed routing. A run on the RTL before the placement derived the op's dirty victims from those of every way, the same logic written twice, met every check with +174.3 ps setup at WC and +11.1 ps hold at BC on ``mshr_alloc_data[262]`` (78,937 cells), and the run before it, with the 50 ps margin, missed hold at BC by 0.5 ps on that output and met every other check. The run before, on the RTL before partial writes passed a lock and the announced access was shortened, met every check with +164.5 ps setup at WC and +10.6 ps hold at BC (72,321 cells). A run on the RTL before operations passed placements of their set met every check with +119.4 ps setup at WC and +6.9 ps hold at BC (61,341 cells), and global routing had left 42 tracks of overflow.
 
   The three runs before had not routed, and the cause lay in ``fakeregfile_128x64``. Its signal pins sit on M4 at one long edge, and its M4 supply stripes end 0.052 um outside its M4 obstruction, next to the pins. The shorts and spacing faults lay where the router had entered a pin by a via and extended the pin wire by the 0.083 um that the minimum area of M4 needs, towards the inside of the macro and across the stripe ends. The third run, with the same floorplan, stopped after four iterations with 6,206 violations, 5,906 of them within 0.5 um of a macro pin edge and 4,303 on M4 (2,177 metal spacing, 1,424 end-of-line keep-out and 826 shorts among them). The blockages keep V3 and V4 out of a band from the obstruction to 0.2 um outside each pin edge, so every pin is reached by an M4 wire that comes in from outside and has the minimum area by itself. A test block of four such macros in two facing columns showed the same faults (818 violations at the pin edges, 164 of them shorts to the stripes). M4 blockages over the strip between the pins and the obstruction made it worse (3,355 violations), because the wire was still extended inwards, and the via blockages routed it clean. The first run with the blockages ended global routing with the figures of the third run (35 tracks of overflow, +102.1 ps setup at WC and +25.6 ps hold at BC). The router leaves out 257 places where a supply via of the grid between M4 and M5 lies in a band, because a blockage is no metal, and the DRC check of the final layout finds no violation.
@@ -697,14 +699,18 @@ Notes on the units:
 
 * ``coo_frontend`` meets every check on the current RTL with a hold margin of 50 ps (``make pnr-unit-coo_frontend PNR_UNIT_CORES=4``, 11 minutes with synthesis and the equivalence check), with +6.0 ps hold at BC on the register-driven output ``s_axi_rid[6]`` and +179.4 ps setup at WC from the input ``ans_tag_id[4]`` into the used flags of the R slots (``u_rret.used``), with 266,602 cells. This RTL takes the W buffer line at a write's first W beat, accepts AR and AW in the order offered and sends the held commits of a compacting set first, in age order. A run on the same RTL with a retry at the release for operations refused for their own busy engine, which was then dropped, had +12.0 ps hold at BC and +202.5 ps setup at WC (260,239 cells). The run before it had +23.8 ps hold at BC on ``write_req_req[501]`` and +185.8 ps setup at WC from the input ``s_axi_araddr[37]`` into the line block of the dependency registers (259,378 cells). The run before partial writes passed a lock had +11.6 ps hold at BC and +157.1 ps setup at WC, and a run on the RTL before the read hold of ``lock_reads`` +12.3 ps and +211.2 ps. With the 20 ps margin of the other slice units the same netlist missed hold at BC by 4.8 ps on 26 register-driven outputs (``commit_op_op[314]`` the worst, the others bits of ``commit_op_op``, ``s_axi_rdata`` and ``write_req_req``). Those outputs had +27.3 ps after global routing and carry no hold buffer (a register, an inverter and the output buffer), so the extracted layout took about 32 ps from them at BC. Two runs on older RTL with 8 R slots had missed the same way, by 11.5 ps without a margin and by 10.9 ps with 20 ps. The hold buffers of the higher margin add about 12,800 cells (256,617 against 243,858) and cost 8.5 ps of setup at WC.
 
-* ``coo_data_ctrl`` has no final figures, and both of its runs are used. Its first run, before ``clk_port``, was stopped after the clock tree: the tree reached 855 ps to 882 ps, the read return outputs (``rd_ret_ret``) missed setup by 343.4 ps after repair, and every input that is registered without logic would have needed about 800 ps of hold delay. Those misses were the reason for ``clk_port``. In the second run the global placement took 70 minutes on one thread, the tree reached 727 ps to 754 ps, and after the clock tree and its repair the worst setup slack was −35.9 ps (4 ends on ``rd_ret_ret``) and hold was met with 11,533 added buffers. Global routing then started from an overflow of 3,017,346 tracks and was down to 44,752 tracks on 35,224 gcell edges after 32 rounds, with setup at −13.7 ps on one end after the repairs. The run was stopped in global routing when its session of work ended, so no routed netlist exists and no equivalence check ran. The overflow fell by about two orders of magnitude over the 32 rounds but had not reached zero, and a third run would need a wider channel between the macro columns or fewer bank buses in each channel. The unit is listed as a miss with these figures.
+* ``coo_data_ctrl`` meets every check at full size (1,024 sets, all 256 macros) as one layout, with the floorplan under Flow, the 20 ps hold margin and the 100 ps setup margin (``make pnr-unit-coo_data_ctrl PNR_UNIT_CORES=4``, 19 minutes with synthesis and the equivalence check, with a peak of 7.3 GB in detailed routing). Setup at WC is +59.3 ps from the rotation select of the next request (``fg_next_req[523]``) into a bank's write data register (``fg_wdata_q``), and hold at BC is +20.9 ps from a sub-array enable register into its macro. Synthesis gives 104,415 cells with 4,319 registers, and the layout has 192,936 standard cells, 35,394 of them hold buffers, because in the extracted layout the tree reaches the registers about 650 ps after the clock source at WC and about 410 ps at BC, while the ports run on the 370 ps of ``clk_port`` at both corners. Global routing ended with 315 tracks over the adjusted capacity, each on an edge with free tracks, and detailed routing went from 39,163 violations to none in nine iterations.
+
+  Each bank selects its read data within every group of 16 sub-arrays, the two columns around one channel, and then among the four groups. The group selects are kept as nets (``fg_group_rdata``, ``bg_group_rdata``), because synthesis otherwise builds one AND-OR tree over all 64 sub-arrays, whose first gates join neighbouring columns and whose partial sums cross the channels. We routed the placed unit globally without timing, outside the make flow. With that tree the route began with 3.6 million tracks of overflow and kept 81,000 after 19 rounds, in one channel of each bank. With the grouped select, the facing sub-arrays and the middle channel of 48 um it kept 435 after 10 rounds, each on an edge with free tracks. The read return line is rotated in the cycle of the macro read and registered (``ret_line_q``), from the values that the banks' output registers and the return registers take at that edge, so the ``rd_ret_ret`` outputs leave from registers (+378.1 ps at WC). Rotated behind the banks' registers, they missed setup by 135.5 ps after the clock tree. Neither change moves a cycle at the unit's ports.
+
+  The run before the setup margin met every other check, but missed setup at WC by 7.5 ps on the same path from ``fg_next_req[523]``, behind 30 hold buffers. The run before the macros of a column stood apart left 192 metal spacing violations on M4, one at the lowest pin of every macro with a macro right below it.
 
 The same pattern sets the tightest hold slack of every unit. ``clk_port`` has one latency at both corners, while a tree at BC reaches its registers in about half the time it takes at WC (177 ps against 370 ps in ``coo_axi_master``). A register-driven output therefore needs about 40 ps of added delay at BC to meet the 5% minimum budget (276 ps after the edge), which is pessimistic, because the neighbouring unit's tree would be faster at BC too. A latency per corner would remove that pessimism, and the one SDC gives none.
 
 Timing at the unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +213.8 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +299.6 ps, and the compaction engine's steering (``engine_next_sub_base`` to ``bg_next_wdata``) with +12.5 ps. No register was added at a unit boundary. The engine's write data select was rebuilt for its layout without a change of cycle (see the unit's note above), and no other RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
+A path from an input to an output of one unit keeps 40% of the period (750 ps) for its logic, because each side has given 30% to its neighbour. Three units have such paths. The MSHR file's T1 lookup (``pipe_lookup_addr`` to ``pipe_lookup_full``) meets with +213.8 ps, the write-back buffer's address check (``resv_check_addr`` to ``resv_check_hit``) with +299.6 ps, and the compaction engine's steering (``engine_next_sub_base`` to ``bg_next_wdata``) with +12.5 ps. No register was added at a unit boundary. The engine's write data select and the data controller's read select and read return were rebuilt for their layouts without a change of cycle (see the units' notes above), and no other RTL was changed for the unit layouts. A path that crosses units is checked whole by synthesis only. With the final constraints, ``make synth`` at full size passed with +97.9 ps worst report slack (490,054 cells, 66,887 registers, the layout estimate at 1,555 ps), and ``make pnr-synth`` synthesized the whole slice at 512 sets with +16.1 ps (489,593 cells). Its latest path by the layout estimate runs from the T3 plan of the tag pipeline into a sub-array enable register of the data controller, across two units.
 
 With the compaction engine's late select of the second run, ``make synth SYNTH_THREADS=2`` failed with −12.8 ps worst report slack (489,154 cells, 67,093 registers, the layout estimate at 1,593 ps). The failing paths lie inside the front end, from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``), which the change did not touch. The same command on the RTL without the change passed with +103.2 ps (491,179 cells, the layout estimate at 1,512 ps). Two nets of 16 and 17 loads on the failing path are driven by the smallest inverter with slews above 200 ps, which costs about 210 ps. We read the miss as the variation of the front end's report slack noted under Line storage, but ``make synth`` must pass, so the change was left out of the product.
 

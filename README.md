@@ -98,13 +98,15 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with hits every cycle sweeping the set's sub-arrays or holding one shared sub-array, on a packed set and on a set with holes of 2, and 2 cycles when requests to the compacting set are in flight at the hand-off as well. The sum of parts exceeds the limit for some patterns (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +78.3 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
-| Cells, full size | none | 521,083 with 256 + 80 + 84 macros, 72,337 registers | `make synth` |
-| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | 9 of the 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, front end (+6.0 ps hold at BC), compaction engine (+12.5 ps setup at WC, +6.8 ps hold at BC) and tag pipeline (at 512 sets, with via blockages at its macro pin edges). Neither run of the data controller finished | `make pnr` (`make pnr-unit-<unit>`) |
-| Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for every unit but the data controller, which has no routed netlist. The decompressor, compressor and AXI master keep layouts made before the R slot change, proved equal to the current RTL | `make pnr` (`make pnr-eq-<unit>`) |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +71.3 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
+| Cells, full size | none | 528,945 with 256 + 80 + 84 macros, 72,849 registers | `make synth` |
+| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | all 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, front end (+6.0 ps hold at BC), compaction engine (+12.5 ps setup at WC, +6.8 ps hold at BC), tag pipeline (at 512 sets, with via blockages at its macro pin edges) and data controller (at full size as one layout, +59.3 ps setup at WC, +20.9 ps hold at BC) | `make pnr` (`make pnr-unit-<unit>`) |
+| Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for every unit. The decompressor, compressor and AXI master keep layouts made before the R slot change, proved equal to the current RTL | `make pnr` (`make pnr-eq-<unit>`) |
 | Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 527,196 cells synthesized with the port clock | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
 | Line and branch coverage of the slice | at least 90% | 98.3% lines, 97.0% branches, every cover point hit | `make coverage` |
 | Planted faults in the slice (39 rows) | every one killed, proved equivalent or waived, at most two waived | 34 killed, 3 proved equivalent, 2 waived | `make mutants` |
+
+The netlist test, coverage and planted-fault rows were measured on the RTL before the data controller's read select was grouped by channel and its read return line registered. Those runs were not made again.
 
 ### Known issues
 
@@ -112,7 +114,6 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Item | Reason |
 |---|---|
 | Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay. Hold is repaired to a margin of 60 ps in the tag pipeline, 50 ps in the front end, 40 ps in the MSHR file, the compaction engine and the controller's units and 20 ps elsewhere. Every unit that routes meets hold, the tightest with +6.0 ps at BC (front end) |
-| Data controller layout not finished | Neither run of `make pnr-unit-coo_data_ctrl` finished. The second was stopped in global routing with 44,752 tracks of overflow left after 32 rounds. Its first run, before the port clock was added, was stopped after the clock tree with the read return outputs 343.4 ps short of setup behind a tree of 855 ps to 882 ps. Both runs came before the reset was timed in the layouts. doc/synthesis.rst (Unit results) gives the figures reached |
 | Compaction limits under a full-rate hit stream | Hits offered at one per cycle lose every pipeline slot that the compaction takes. The lock takes none, and reads of the set keep theirs until shortly before the CCOMMIT, so the stream loses the CCOMMIT's slot and the write pass's forced row (2 cycles). By the sum of parts in doc/microarchitecture.rst (Hits in other sets), a stall that moves the CCOMMIT's T4 off the read pass's last rows forces one of them as well (3 cycles), a request to the set behind a handed-off operation that evicts waits 2 cycles in T1, and a request of the set held or replayed while the stream has none waiting costs a slot when it re-enters. Every lock test meets the limit (`make test-top_bounds`) |
 | Own-set wait of woken requests | A compaction holds the requests of its set for about 33 cycles, which leaves about 15 cycles of the limit for what the lock sets in motion after the release, and three effects can take more. First, the requests that one compaction wakes re-enter the tag pipeline at one per cycle while the stream goes on, so each operation among them without a request of its own (the COMMIT of a partial write, an INSTALL) delays every younger request of the set by a cycle. By the sum of parts in doc/microarchitecture.rst (Own set), a write or a commit behind sixteen such operations waits 49 cycles, and four fewer suffice when foreground traffic makes packing wait for the end of the read pass. Second, a chain of partial writes to one line completes one link of about 20 cycles at a time from the release. Third, reads of one ID issue in order, so a read that waits for nothing but the lock still waits for an older read of its ID behind such a chain, and then for the other reads freed in the same cycles, which issue at one per cycle and share the R channel at one beat per cycle. `top_bounds::test_lock_woken_port_drawn` measures 50 cycles (`make test-top_bounds`, seed 1010, either simulator), listed in `dv/known_issues.txt`, and `make search-own-set` (500 trials, seed 1010, not part of CI) finds 49 and 51 cycles for a two-beat read and a partial write behind such chains |
 | Order of B responses within one ID | The scoreboard gives each B response to the oldest open write of its ID and checks its BRESP and that the write's last W beat came first. B carries no data, so two OKAY responses of one ID sent in the wrong order look alike at the port. The tests see such a swap only where they check the timing of B themselves, as `top_order::test_hit_behind_written_line_under_miss` does |
