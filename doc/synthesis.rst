@@ -73,7 +73,7 @@ On the RTL that added the partial writes that pass a lock and the compaction eng
 
 On the RTL whose front end takes the W buffer line at a write's first W beat, accepts AR and AW in the order offered and sends the woken operations of a compacting set in age order, ``make synth SYNTH_THREADS=2`` gave +78.3 ps in the report with no negative slack, 521,083 cells, 72,337 registers and a period of 1,534 ps by the layout estimate. The worst report path runs from the T3 operation of the tag pipeline (``u_tag_pipe.t3_op``) into the background write data of a bank (``u_data_ctrl.g_bank[0].u_bank.bg_wdata_q``). The layout estimate puts its latest path from the T3 plan (``u_tag_pipe.t3_plan``) into a sub-array enable register of a bank (``sub_en_q``).
 
-On the current RTL, whose data controller selects its read data by groups of 16 sub-arrays and registers the rotated read return line, ``make synth SYNTH_THREADS=4`` gives +71.3 ps in the report with no negative slack, 528,945 cells, 72,849 registers and a period of 1,526 ps by the layout estimate. The worst report path runs inside the front end, from a request table flag (``u_frontend.u_table.is_write``) into the issue register's ``issue_wbuf``. The layout estimate puts its latest path from the T3 plan (``u_tag_pipe.t3_plan``) into a sub-array enable register of a bank (``sub_en_q``).
+On the current RTL, whose data controller selects its read data by groups of 16 sub-arrays and registers the rotated read return line, ``make synth SYNTH_THREADS=4`` gives +71.3 ps in the report with no negative slack, 528,945 cells, 72,849 registers and a period of 1,526 ps by the layout estimate. The worst report path runs inside the front end, from a request table flag (``u_frontend.u_table.is_write``) into the issue register's ``issue_wbuf``. The layout estimate puts its latest path from the T3 plan (``u_tag_pipe.t3_plan``) into a sub-array enable register of a bank (``sub_en_q``). Plain ``make synth``, which takes both blocks and as many threads as the machine has cores, gave +28.9 ps in the report on the same RTL and the register block's read data reset, with 527,154 cells, 72,849 registers and a period of 1,479 ps by the layout estimate, on 8 cores. Its worst report path runs from the request table's state (``u_frontend.u_table.state``) into the R data register (``u_frontend.u_rret.s_axi_rdata``). The controller gave +383.3 ps with 375,909 cells in the same run. Synthesis results move by tens of picoseconds from run to run (see Line storage).
 
 The announced foreground access crosses the tag pipeline, the compaction engine and the data controller, so only the whole-slice synthesis times it whole. We keep it short in four places:
 
@@ -482,9 +482,7 @@ Synthesis and the equivalence check take the macros of ``SYNTH_MACRO_LIBS`` in t
 Unit results
 ~~~~~~~~~~~~
 
-Every figure below was measured by ``make pnr-unit-<unit>``, the step that ``make pnr`` runs for each unit, on the RTL of this branch with the constraints and config described above. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout.
-
-The RTL with 16 R slots widened the R slot field of the operation type (``op_t``), which several wrappers carry as ports. The decompressor, compressor unit and AXI master keep their layouts from before that change, because ``make pnr-eq-<unit>`` proved each of their routed netlists equal to the current RTL. The register block and the MSHR file were laid out again, because their operation ports are a bit wider. Those five units were laid out with the reset timed from the clock tree on, so their slacks include the paths from ``rst_n``. The write-back buffer, the front end, the compaction engine and the tag pipeline, whose RTL changed, were laid out again on the current RTL with the reset timed, the tag pipeline with the via blockages at its macro pin edges and a hold margin of 60 ps, and each meets every check. The tag pipeline was laid out once more after its macros were set 0.096 um apart. The data controller was laid out at full size as one layout on the current RTL with the reset timed, and meets every check. The third table gives the worst path from ``rst_n`` at each corner.
+Every figure below comes from one run of plain ``make synth`` and then plain ``make pnr`` on a clean checkout of the current RTL, on a machine of 8 cores, so ``make pnr`` ran four layouts at once on two threads each. Every unit of both blocks went through synthesis, layout, the report check of Checks (with ``check_setup`` and the comparison of the constraints) and the equivalence check with the reset timed from the clock tree on, and every one passed. Cells count the standard cells of the final layout with the buffers that layout added, and without fill and tap cells. Area counts standard cells and macros, and utilization divides it by the core. Slacks are those of the final layout after extraction, and DRC counts the router's own report and a DRC check of the final layout. The figures of every unit but the data controller and the register block are the same as in the earlier runs of ``make pnr-unit-<unit>`` on the same RTL and settings. The data controller had +59.3 ps of setup at WC and +20.9 ps of hold at BC in a run with 4 threads, before its back-to-back columns were set apart, and the register block changed with the reset of its read data register. The third table gives the worst path from ``rst_n`` at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -496,15 +494,15 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - Core (um)
      - Utilization
    * - ``coo_data_ctrl``
-     - 192,936
+     - 198,651
      - 256
-     - 380,813
+     - 381,452
      - 844 x 748
      - 60%
    * - ``coo_tag_pipe``
      - 76,597
      - 40
-     - 19,591
+     - 19,590
      - 356 x 256
      - 22%
    * - ``coo_frontend``
@@ -550,9 +548,9 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 46 x 46
      - 37%
    * - ``coo_regs``
-     - 2,462
+     - 2,392
      - 0
-     - 234
+     - 229
      - 46 x 46
      - 11%
 
@@ -567,10 +565,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - DRC violations
      - Equivalence
    * - ``coo_data_ctrl``
-     - +59.3
-     - +54.1
-     - +584.8
-     - +20.9
+     - +24.5
+     - +69.5
+     - +595.7
+     - +17.9
      - 0
      - equal
    * - ``coo_tag_pipe``
@@ -630,10 +628,10 @@ The RTL with 16 R slots widened the R slot field of the operation type (``op_t``
      - 0
      - equal
    * - ``coo_regs``
-     - +985.3
-     - +77.8
-     - +978.4
-     - +20.9
+     - +1,002.8
+     - +78.3
+     - +981.6
+     - +19.8
      - 0
      - equal
 
@@ -648,10 +646,10 @@ Reset paths, measured in the same runs:
      - BC setup (ps)
      - BC hold (ps)
    * - ``coo_data_ctrl``
-     - +85.9
-     - +536.3
-     - +584.8
-     - +409.8
+     - +154.6
+     - +412.3
+     - +631.3
+     - +366.7
    * - ``coo_tag_pipe``
      - +324.6
      - +197.8
@@ -693,10 +691,10 @@ Reset paths, measured in the same runs:
      - +1,058.4
      - +309.1
    * - ``coo_regs``
-     - +1,038.2
-     - +148.3
-     - +1,003.1
-     - +300.0
+     - +1,020.2
+     - +139.4
+     - +986.1
+     - +299.4
 
 Notes on the units:
 
@@ -714,7 +712,7 @@ Notes on the units:
 
 * ``coo_frontend`` meets every check on the current RTL with a hold margin of 50 ps (``make pnr-unit-coo_frontend PNR_UNIT_CORES=4``, 11 minutes with synthesis and the equivalence check), with +6.0 ps hold at BC on the register-driven output ``s_axi_rid[6]`` and +179.4 ps setup at WC from the input ``ans_tag_id[4]`` into the used flags of the R slots (``u_rret.used``), with 266,602 cells. This RTL takes the W buffer line at a write's first W beat, accepts AR and AW in the order offered and sends the held commits of a compacting set first, in age order. A run on the same RTL with a retry at the release for operations refused for their own busy engine, which was then dropped, had +12.0 ps hold at BC and +202.5 ps setup at WC (260,239 cells). The run before it had +23.8 ps hold at BC on ``write_req_req[501]`` and +185.8 ps setup at WC from the input ``s_axi_araddr[37]`` into the line block of the dependency registers (259,378 cells). The run before partial writes passed a lock had +11.6 ps hold at BC and +157.1 ps setup at WC, and a run on the RTL before the read hold of ``lock_reads`` +12.3 ps and +211.2 ps. With the 20 ps margin of the other slice units the same netlist missed hold at BC by 4.8 ps on 26 register-driven outputs (``commit_op_op[314]`` the worst, the others bits of ``commit_op_op``, ``s_axi_rdata`` and ``write_req_req``). Those outputs had +27.3 ps after global routing and carry no hold buffer (a register, an inverter and the output buffer), so the extracted layout took about 32 ps from them at BC. Two runs on older RTL with 8 R slots had missed the same way, by 11.5 ps without a margin and by 10.9 ps with 20 ps. The hold buffers of the higher margin add about 12,800 cells (256,617 against 243,858) and cost 8.5 ps of setup at WC.
 
-* ``coo_data_ctrl`` meets every check at full size (1,024 sets, all 256 macros) as one layout, with the floorplan under Flow, the 20 ps hold margin and the 100 ps setup margin (``make pnr-unit-coo_data_ctrl PNR_UNIT_CORES=4``, 19 minutes with synthesis and the equivalence check, with a peak of 7.3 GB in detailed routing). Setup at WC is +59.3 ps from the rotation select of the next request (``fg_next_req[523]``) into a bank's write data register (``fg_wdata_q``), and hold at BC is +20.9 ps from a sub-array enable register into its macro. Synthesis gives 104,415 cells with 4,319 registers, and the layout has 192,936 standard cells, 35,394 of them hold buffers, because in the extracted layout the tree reaches the registers about 650 ps after the clock source at WC and about 410 ps at BC, while the ports run on the 370 ps of ``clk_port`` at both corners. Global routing ended with 315 tracks over the adjusted capacity, each on an edge with free tracks, and detailed routing went from 39,163 violations to none in nine iterations.
+* ``coo_data_ctrl`` meets every check at full size (1,024 sets, all 256 macros) as one layout, with the floorplan under Flow, the 20 ps hold margin and the 100 ps setup margin. In the run of plain ``make pnr`` setup at WC is +24.5 ps from the rotation select of the next request (``fg_next_req[523]``) into a bank's write data register (``fg_wdata_q``), and hold at BC is +17.9 ps from the pass-through register into the return register (``pass_data_q`` to ``ret_data_q``). The layout has 198,651 standard cells, most of the added ones hold buffers, because the tree reaches the registers about 650 ps after the clock source at WC and about 410 ps at BC, while the ports run on the 370 ps of ``clk_port`` at both corners. The unit took about 50 minutes with synthesis and the equivalence check, on two threads beside three other layouts. An earlier run with 4 threads (``make pnr-unit-coo_data_ctrl PNR_UNIT_CORES=4``, 19 minutes with synthesis and the equivalence check, with a peak of 7.3 GB in detailed routing), before the back-to-back columns were set apart, had +59.3 ps of setup at WC and +20.9 ps of hold at BC with 192,936 cells. Synthesis gives 104,415 cells with 4,319 registers. In that run global routing ended with 315 tracks over the adjusted capacity, each on an edge with free tracks, and detailed routing went from 39,163 violations to none in nine iterations.
 
   Each bank selects its read data within every group of 16 sub-arrays, the two columns around one channel, and then among the four groups. The group selects are kept as nets (``fg_group_rdata``, ``bg_group_rdata``), because synthesis otherwise builds one AND-OR tree over all 64 sub-arrays, whose first gates join neighbouring columns and whose partial sums cross the channels. We routed the placed unit globally without timing, outside the make flow. With that tree the route began with 3.6 million tracks of overflow and kept 81,000 after 19 rounds, in one channel of each bank. With the grouped select, the facing sub-arrays and the middle channel of 48 um it kept 435 after 10 rounds, each on an edge with free tracks. The read return line is rotated in the cycle of the macro read and registered (``ret_line_q``), from the values that the banks' output registers and the return registers take at that edge, so the ``rd_ret_ret`` outputs leave from registers (+378.1 ps at WC). Rotated behind the banks' registers, they missed setup by 135.5 ps after the clock tree. Neither change moves a cycle at the unit's ports.
 
@@ -978,7 +976,7 @@ The metadata pipeline's macros are the tag pipeline's ``fakeregfile_128x64``. Be
 Results
 ^^^^^^^
 
-Every figure below was measured by ``make pnr-unit-<unit> BLOCK=mcc`` on the final RTL and is counted as in the slice's Unit results. The units were run one by one, at most two at once, and not through ``make pnr BLOCK=mcc``. Every unit was laid out with the reset timed from the clock tree on, and the tables give those runs, whose slacks include the paths from ``rst_n``. The six units without macros were laid out before the slice's R slot count grew to 16, which changed the shared package, and ``make pnr-eq-<unit> BLOCK=mcc`` proved each of their routed netlists equal to the current RTL, so their figures stand. The metadata pipeline, the front end and the repack engine were laid out last, on the current RTL with their macros 0.096 um apart, with ``make pnr-unit-<unit> PNR_UNIT_CORES=2`` one after the other. Those three runs had every check of the slice's Checks, ``check_setup`` and the comparison of the constraints included. The other units have no macros, so they were not laid out again.
+Every figure below comes from the same run of plain ``make pnr`` as the slice's Unit results and is counted the same way. Every unit was laid out with the reset timed from the clock tree on, and its slacks include the paths from ``rst_n``. The figures are the same as those of the earlier runs of ``make pnr-unit-<unit>`` on the same RTL and settings.
 
 .. list-table::
    :header-rows: 1

@@ -873,6 +873,6 @@ Addresses, data and strobes are not in the table. The environment checks the dow
 
 We ran ``make test-gl_smoke`` (seed 7) on the netlist of ``make pnr-synth``, 615,475 cells. The test passed after 1,977 cycles in 753 s of run time, of which about six minutes went to settling the unknown values at time zero. Every control output was known from the second edge of reset on, and the raw and compressed hits took 9 and 11 cycles, the same as in RTL simulation. The test also passed on the netlists of two later versions of the RTL, with the line buffers in RAMs (476,080 and 486,136 cells), and in ``make pnr`` on the netlist of the second layout round (489,835 cells, with every output port driven by a register and the sub-array decode a cycle ahead), where it took 380 s of run time with the same 9 and 11 cycle hits. With 16 R slots it passed on the netlist of ``make pnr-synth`` (518,178 cells) in 692 s of run time, on the RTL with the compaction lock taken without a pipeline operation on a netlist of 520,842 cells in 668 s, on the RTL with partial writes that pass a lock and the engine's early packing on a netlist of 520,028 cells in 759 s, on the RTL whose placement derives the op's dirty victims from those of every way on a netlist of 519,309 cells in 741 s, and on the current RTL, whose front end takes the W buffer line at a write's first W beat, on a netlist of 527,196 cells in 318 s of simulation, each with the same 9 and 11 cycle hits.
 
-Those runs checked only the VALID and READY outputs, PREADY, PSLVERR and irq. With the checks of the table above we ran ``make pnr-synth PNR_CORES=2`` (527,196 cells, 72,365 registers) and then ``make test-gl_smoke`` (seed 7) on the current RTL. The suite took 6 s to build and 532 s to run. The test ran its traffic to the end with the same 9 and 11 cycle hits and checked 2,014 edges from the second edge of reset. It found one unknown output, ``s_apb_prdata`` in the setup phase of the first APB read after reset (cycle 1,765), with PSEL and PREADY high and PENABLE low. PRDATA was known in both access phases, and every other output was known wherever it was checked. We also ran the same test with the RTL in place of the netlist, from unknown values and without the checker modules, by overriding the suite's sources on the command line, and it found the same error and no other. The register block now clears its PRDATA register at reset, and the same RTL run then passed with no unknown output. The netlist of that RTL has not been simulated yet.
+Those runs checked only the VALID and READY outputs, PREADY, PSLVERR and irq. With the checks of the table above we ran ``make pnr-synth PNR_CORES=2`` (527,196 cells, 72,365 registers) and then ``make test-gl_smoke`` (seed 7) on the current RTL. The suite took 6 s to build and 532 s to run. The test ran its traffic to the end with the same 9 and 11 cycle hits and checked 2,014 edges from the second edge of reset. It found one unknown output, ``s_apb_prdata`` in the setup phase of the first APB read after reset (cycle 1,765), with PSEL and PREADY high and PENABLE low. PRDATA was known in both access phases, and every other output was known wherever it was checked. We also ran the same test with the RTL in place of the netlist, from unknown values and without the checker modules, by overriding the suite's sources on the command line, and it found the same error and no other. The register block now clears its PRDATA register at reset. The same RTL run then passed with no unknown output, and so did ``make test-gl_smoke`` on the netlist of plain ``make pnr`` on the current RTL (525,855 cells), with 9 and 11 cycle hits and 2,014 edges checked.
 
 The traffic checks the qualified outputs at few edges. The write-back's address-channel outputs were checked at 1 edge, WLAST at 2, PRDATA at 4, the fill's address-channel outputs at 7, the upstream B outputs at 58 and the upstream R outputs at 134.

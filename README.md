@@ -98,15 +98,15 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with hits every cycle sweeping the set's sub-arrays or holding one shared sub-array, on a packed set and on a set with holes of 2, and 2 cycles when requests to the compacting set are in flight at the hand-off as well. The sum of parts exceeds the limit for some patterns (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
-| Setup slack at 533 MHz, slow corner, full size | at least 0 | +71.3 ps in the report, at high effort, with the port clock of the unit layouts | `make synth` |
-| Cells, full size | none | 528,945 with 256 + 80 + 84 macros, 72,849 registers | `make synth` |
-| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | all 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, front end (+6.0 ps hold at BC), compaction engine (+12.5 ps setup at WC, +6.8 ps hold at BC), tag pipeline (at 512 sets, with via blockages at its macro pin edges and its macros 0.096 um apart) and data controller (at full size as one layout, +59.3 ps setup at WC, +20.9 ps hold at BC) | `make pnr` (`make pnr-unit-<unit>`) |
-| Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for every unit. The decompressor, compressor and AXI master keep layouts made before the R slot change, proved equal to the current RTL | `make pnr` (`make pnr-eq-<unit>`) |
-| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | the transactions pass with 9 and 11 cycle hits on the netlist of 527,196 cells synthesized with the port clock. That run found PRDATA unknown in the setup phase of the first APB read, and the APB read data register is now cleared by reset. The netlist of the current RTL has not been simulated yet; the RTL passes the same test from unknown values | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
-| Line and branch coverage of the slice | at least 90% | 98.3% lines, 97.0% branches, every cover point hit | `make coverage` |
+| Setup slack at 533 MHz, slow corner, full size | at least 0 | +28.9 ps in the report, at high effort, with the port clock of the unit layouts, in plain `make synth` on 8 threads (+71.3 ps on 4 threads on the same RTL) | `make synth` |
+| Cells, full size | none | 527,154 with 256 + 80 + 84 macros, 72,849 registers | `make synth` |
+| Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | all 10 units meet every check on the current RTL with the reset timed: the register block, decompressor, compressor, AXI master, write-back buffer, MSHR file, front end (+6.0 ps hold at BC), compaction engine (+12.5 ps setup at WC, +6.8 ps hold at BC), tag pipeline (at 512 sets, with via blockages at its macro pin edges and its macros 0.096 um apart) and data controller (at full size as one layout, +24.5 ps setup at WC, +17.9 ps hold at BC), all in one run of plain `make pnr` | `make pnr` (`make pnr-unit-<unit>`) |
+| Routed netlist of each unit against its RTL | proved equal | proved equal on the current RTL for every unit, in the same run | `make pnr` (`make pnr-eq-<unit>`) |
+| Synthesized netlist at 512 sets from X, one top-level test | passes, every control output known after reset | passes, with 9 and 11 cycle hits, on the netlist of 525,855 cells synthesized with the port clock, every checked output of both AXI ports and the APB port known on every edge where it is checked from the second edge of reset on (2,014 edges) | `make pnr` (`make pnr-synth`, `make test-gl_smoke`) |
+| Line and branch coverage of the slice | at least 90% | 98.3% lines, 97.1% branches, every cover point hit | `make coverage` |
 | Planted faults in the slice (39 rows) | every one killed, proved equivalent or waived, at most two waived | 34 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
-The netlist test, coverage and planted-fault rows were measured on the RTL before the data controller's read select was grouped by channel and its read return line registered. Those runs were not made again.
+The netlist test ran in the same plain `make pnr` as the unit layouts, after `make venv`. The coverage and planted-fault rows come from a run of `.ci/run` on the current RTL.
 
 ### Known issues
 
@@ -239,7 +239,7 @@ make formal
 
 `make lint`, `make elab`, `make synth`, `make pnr` and `make test` cover both blocks, and `BLOCK=llc` or `BLOCK=mcc` takes one of them for lint, elab, synth and pnr. `make test` runs every suite but the netlist suites. `make ci` is the test command. It runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, stops at the first step that fails and prints the time of each step. `.ci/run` installs the system packages and the Python environment before calling it. `make synth`, `make pnr` and `make model` run outside CI (`make model` needs the Debian package rumur). The tool behind each make target, and its version, is given in `tools/README.rst`.
 
-`make pnr` lays out both blocks unit by unit, because the whole slice has about 490,000 cells and 420 macros and the whole controller about 375,000 cells, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` and the nine of `coo_mcc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. The units of both blocks share one pool, in which each layout takes `PNR_UNIT_CORES` threads (2 by default) and as many run at once as fit into `PNR_CORES` (the machine's cores by default). `make pnr` then runs the netlist test of each block, on the whole slice synthesized at 512 sets and on the whole controller synthesized at full size, and fails if any unit or test failed. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout and Controller layout) gives the checks, the floorplans, the figures of every unit and those of the whole-slice rounds. Of the layouts whose figures are given, only those of the slice's register block, AXI master and tag pipeline and of the controller's metadata pipeline, front end and repack engine were made with the report check in its current form, which also fails on gaps in the constraints, on constraints changed during the flow and on unrouted clock nets. The figures of the other units predate those checks.
+`make pnr` lays out both blocks unit by unit, because the whole slice has about 490,000 cells and 420 macros and the whole controller about 375,000 cells, and a block past 40,000 cells is laid out at a reduced size or unit by unit. Each of the ten units of `coo_llc` and the nine of `coo_mcc` is synthesized, placed and routed on its own behind a flat-port wrapper in `syn/units`, from one `syn/config.mk` and the same `syn/constraints.sdc` as `make synth`, and its routed netlist is proved equal to its RTL. The tag pipeline is laid out at 512 sets and every other unit at full size. The units of both blocks share one pool, in which each layout takes `PNR_UNIT_CORES` threads (2 by default) and as many run at once as fit into `PNR_CORES` (the machine's cores by default). `make pnr` then runs the netlist test of each block, on the whole slice synthesized at 512 sets and on the whole controller synthesized at full size, and fails if any unit or test failed. The earlier layout of the whole slice at 512 sets left the flow after two rounds in which detailed routing did not close. `doc/synthesis.rst` (Layout and Controller layout) gives the checks, the floorplans, the figures of every unit and those of the whole-slice rounds. Every unit figure given comes from one run of plain `make synth` and then plain `make pnr` on a clean checkout of the current RTL on 8 cores, in which all 18 layouts (the decompressor serves both blocks) passed every check; that `make pnr` took 64 minutes. Its netlist suites need the Python environment of `make venv`, like every simulation target, and fail without it.
 
 ## Verification
 
