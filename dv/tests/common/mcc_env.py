@@ -275,6 +275,9 @@ class DownstreamMonitor:
 
 # ENVIRONMENT
 class MccEnv(EnvBase):
+    # A netlist has no hierarchy to probe, so its environment sets this to False.
+    probes_internal = True
+
     def __init__(self, dut, seed=None, watchdog=6000):
         self.dut = dut
         self.log = logging.getLogger("cocotb.tb")
@@ -318,7 +321,7 @@ class MccEnv(EnvBase):
         self.ram.read_if._read = failing(self.ram.read_if._read, self, "read")
         self.ram.write_if._write = failing(self.ram.write_if._write, self, "write")
         self.downstream = DownstreamMonitor(self)
-        self.queue_probe = mcc_cover.QueueProbe(dut, sample)
+        self.queue_probe = mcc_cover.QueueProbe(dut, sample) if self.probes_internal else None
         self.apb_bus = ApbBus.from_prefix(dut, "s_apb")
         self._apb_master = None
         self.apb_idle()
@@ -390,7 +393,8 @@ class MccEnv(EnvBase):
             if self.pending_writes:
                 self._apply_write(cycle)
             self.downstream.step(cycle)
-            self.queue_probe.step()
+            if self.queue_probe is not None:
+                self.queue_probe.step()
             self._watch(cycle)
 
     def _apply_write(self, cycle):

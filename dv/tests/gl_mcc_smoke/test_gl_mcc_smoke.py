@@ -40,6 +40,8 @@ IDLE_CYCLES = 300
 
 
 class NetlistEnv(MccEnv):
+    probes_internal = False
+
     @classmethod
     async def create(cls, dut, every_edge=True, **options):
         env = cls(dut, **options)
