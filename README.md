@@ -211,7 +211,7 @@ After reset ENABLE is 0, and every request is answered with SLVERR. Software fir
 | Planted faults in the controller (30 rows) | every one killed, proved equivalent or waived, at most two waived | 30 killed | `make mutants` |
 | Unit layouts: every net routed, no DRC violation, no negative setup or hold slack at 533 MHz at WC and BC, reset paths included | every unit | all 9 units meet every check on the current RTL with the reset timed: the metadata pipeline (with via blockages at its macro pin edges, +12.8 ps hold at BC), front end, data path, repack engine, allocator, compressor, decompressor, AXI master and register block, the tightest being the front end's +5.9 ps hold at BC. The three units with macros were laid out again with their macros 0.096 um apart, and the six layouts made before the shared package grew to 16 R slots were proved equal to the current RTL | `make pnr BLOCK=mcc` (`make pnr-unit-<unit>`) |
 | Routed netlist of each unit against its RTL | proved equal | proved equal for every unit | `make pnr BLOCK=mcc` |
-| Synthesized netlist at full size from X, one top-level test | passes, every control output known after reset | passes, every VALID, READY, ID, RESP, LAST, APB output and `irq` known from the first edge after reset | `make pnr BLOCK=mcc` (`make test-gl_mcc_smoke`) |
+| Synthesized netlist at full size from X, one top-level test | passes, every control output known after reset | passes on the netlist of the plain `make pnr` run (375,909 cells), every VALID, READY, ID, RESP, LAST, APB output and `irq` known from the first edge after reset. The environment's probe of internal queue levels, added with the full-queue cover points, had made the suite fail on the flat netlist, and the netlist environment now leaves it out | `make pnr` (`make test-gl_mcc_smoke`) |
 
 ### Known issues
 
