@@ -439,6 +439,41 @@ A listed stream of 22 writes and 30 reads at 512 sets, and a search over drawn s
      - Open. A mend needs reads of one ID that issue out of order with their R data kept in order, or partial writes that merge into an older write of their line, and neither was made
      - top_bounds::test_lock_woken_port_drawn (a known issue), ``make search-own-set``
 
+Own-set waits behind a shifted chain
+------------------------------------
+
+A listed stream of 6 writes and 46 reads at 512 sets found the case below. Two changes to the compaction were built and measured against it on a branch that did not land, and both are listed with the reason. A reviewer who had only the plan worked cases through the first of them, and its findings are in the last row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O4
+     - Runs 12 and 16 of a compacting set take three writes each. The lock holds the set's writes from the hand-off to the release, so run 12's writes give their B 33 cycles late, while run 16's partial writes make their first passes during the lock and lose 16 to 18 cycles. A two-beat read of run 12, the youngest request, is then freed one cycle after the 23 reads of run 16, issues behind them and waits for their 35 beats on R. It ends 67 cycles later than without the compaction
+     - target missed
+     - Open. Any delay that moves a young read from before a group of older reads to after it adds the whole group's R beats, because ready reads issue oldest first. A shorter lock narrows the cases but cannot bound them for every pattern, and no change below met the limit in this stream without breaking it in another
+     - top_bounds_512::test_lock_woken_line_chain_stream (a known issue)
+   * - W1
+     - Trial: compact only the smallest window of rows that takes the held line, anywhere in the set, and leave the lines outside it in place
+     - target missed
+     - Not landed. The stream of O4 measured 27 cycles, but the window packed lines around holes in the middle of the set, which those lines needed to grow in place. top_bounds_512::test_lock_woken_held_aw_stream then compacted four times instead of once and waited 75 cycles (35 before), and top_compaction::test_compaction_counters counted three compactions where the set needs two
+     - top_bounds_512, top_compaction, measured on the branch
+   * - W2
+     - Trial: the window always ends at the top of the set (rows a to 15, the highest a that fits), reads of lines below the window pass the lock, and a window of 8 rows or fewer sends its CCOMMIT without holding the set's reads
+     - target missed
+     - Not landed. The stream of O4 measured 15 cycles, the drawn port stream 31 (50 before) and the held-AW stream 29. But four growing partial writes in a set with holes spread over every row now compacted it five times, one window each, and top_review::test_review_lock_wait_woken_requests waited 105 cycles (42 before). Requiring the window to gather 4, 8 or 12 usable segments beyond the held size gave 81, 55 and 48 cycles there, and 42, 43 and 57 in the held-AW stream and 15, 16 and 58 in the stream of O4, so no reserve met all three
+     - top_review, top_bounds_512, measured on the branch
+   * - W3
+     - Review of the W1 plan: the release could come a cycle early when the CCOMMIT resolves in the cycle that would start it, the window was needed by the read pass before the layout gave it, zero-size lines had no side, the pack pace was stated for the whole set, ``lock_open`` could come after the lock had ended, and the proofs at 8 segments reach no window inside the set
+     - minor
+     - Answered in the trial. The first and fifth did not occur in its RTL, the window was given two cycles after the layout's start, a line was placed by its start, the pace was taken from the window and a proof at 16 segments was added. None applies to the landed RTL, which compacts the whole set
+     - compactor unit suite and proofs on the branch
+
 Model findings
 --------------
 

@@ -498,6 +498,8 @@ The commits held at the release are at most four, the size of the commit queue. 
 
 The sum follows one request through the pipeline. It leaves out the R channel, which carries one beat per cycle, and the chains of writes to one line. A partial write whose first pass went during the lock has only its COMMIT left at the release, but a second partial write of the same line makes its first pass only after that COMMIT, and each link of such a chain takes 19 to 21 cycles. A read waits for every older write of its line and, because reads of one ID issue in order, for the issue of every older read of its ID. A read that waits for nothing but the lock therefore still waits for an older read of its ID behind such a chain. When the chain ends, the reads it frees issue at one per cycle in age order, together with every other read freed in those cycles, and their beats follow each other on R. In the worst trial of ``test_lock_woken_port_drawn`` a full-line write held from the hand-off heads a chain of its line, stored 33 cycles later than without the compaction. A young read of an ID behind a read of that line then gives its last beat 50 cycles later (a known issue).
 
+A chain need not hold a read for longer than the lock to take it past the limit. The lock shifts a chain of writes by up to its own length, but a chain whose first writes went on during the lock (partial writes, whose first passes read only) shifts by less. When two chains end close together in the stream without the compaction, the shift can swap their order. Ready reads issue oldest first, so a young read freed by the later chain then waits for every beat of the older reads freed by the other, which in the stream without the compaction it had passed. In ``test_lock_woken_line_chain_stream`` the writes of one line are stored 33 cycles late and those of another 16 to 18 cycles late. A two-beat read of the first line, the stream's youngest request, is freed one cycle after 23 reads of the second line and ends 67 cycles late, 34 of them spent behind their 35 beats on R (a known issue). The swap needs only a shift larger than the gap between the two chains, so a shorter lock narrows the cases but does not remove them, and the limit is not met on paper for every pattern.
+
 The W buffer does not reorder the requests of a locked set. A write keeps its W buffer line until it is stored, so the set's writes fill the buffer during the lock. AWREADY waits only for room for the request and the intake takes AR and AW in the order offered (section Credits), so a write offered before a read of its line is still accepted first and never waits for that read.
 
 The measured waits below are beyond the same stream without the compaction, at seed 1010 of ``make test-top_bounds``, ``make test-top_bounds_512`` and ``make test-top_own_set`` and seed 606 of ``make test-top_review``, with the default simulator. Two of the 496 shapes of the longer search exceed the limit, with 49 and 51 cycles, both behind chains of partial writes.
@@ -523,6 +525,8 @@ The measured waits below are beyond the same stream without the compaction, at s
      - 35
    * - ``test_lock_woken_search``, 159 drawn stream shapes (``make test-top_own_set``)
      - 38
+   * - ``test_lock_woken_line_chain_stream``, 6 writes and 46 reads at 512 sets, with chains of three writes to two lines (``make test-top_bounds_512``)
+     - 67
    * - ``test_lock_woken_search``, 496 drawn stream shapes (``make search-own-set``, not part of CI)
      - 51
 

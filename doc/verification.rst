@@ -301,6 +301,8 @@ The capacity runs read their lines instead of writing them, and the run without 
      - The test of top_bounds, on the slice built at 512 sets
    * - test_lock_woken_held_aw_stream
      - Set 85 is built like the set of test_lock_woken_port_stream, with holes at lines 1, 5, ..., 29, and is compacted by a full-line write of raw data to line 19. From 8 cycles after its AW handshake, 22 strobed and full-line writes are offered on AW in cycles 8 to 31, and 30 single-beat and two-beat reads on AR one per cycle in cycles 8 to 37, all to line 0 of super-blocks 1 to 7 with the kinds, IDs, strobed quarters and byte offsets that the test lists. Each write must find its line at its listed size and leave it at the next, and most strobed writes make their line raw. Without the compaction every request is accepted in the cycle it is offered. With it the set's writes fill the W buffer during the lock, so the last writes wait for room for their W data, while their AW handshakes keep the order offered. The same stream then runs in the set 64 away, whose growing write to line 0 fits beside a hole. CNT_COMPACTIONS must advance by one and then by none, each request may take at most 48 cycles more than its counterpart, and every line must read back
+   * - test_lock_woken_line_chain_stream
+     - Set 178 holds the lines of super-blocks of tags 100 to 107 like the set above and is compacted by a full-line write of raw data to line 19. From 8 cycles after its AW handshake, 6 writes are offered on AW in cycles 8 to 13 (three each to runs 12 and 16, full-line writes of 2-segment data and strobed writes that copy 16 bytes of another 2-segment line and make their line raw) and 46 reads on AR one per cycle in cycles 8 to 53, with the IDs and byte offsets that the test lists. The set is then flushed, built again in the super-blocks of tags 110 to 117, and the same stream runs after a growing write to line 0, which fits beside a hole. CNT_COMPACTIONS must advance by one and then by none, each request may take at most 48 cycles more than its counterpart, and every line must read back. It fails with 67 cycles and is listed in ``dv/known_issues.txt``
 
 The suite top_own_set searches for request streams that miss the own-set limit of a compaction, against the same stream without it. Each trial draws its stream shape from its own generator, seeded from the suite's seed and the trial number, so a trial draws the same stream whichever trials run with it. CI runs 160 trials, which take about 2.5 minutes on one core. ``OWN_SET_TRIALS=N`` on the make command line runs more, and ``OWN_SET_PICK="N ..."`` runs only the trials listed, which is how a failing trial is run alone. ``make search-own-set`` runs 500 trials (``SEARCH_TRIALS=N`` for another count) and is not part of ``make test`` or ``make ci``. The slice at 1,024 sets has room for 512 trials, because every trial takes two fresh sets. The log gives each trial's shape, a table of every request of a trial over the limit, the ten worst trials and the spread of worst waits over the trials.
 
@@ -521,7 +523,7 @@ Measured figures are printed as ``RESULT name value unit`` lines in the suite lo
 - ``compaction_other_set_added`` and ``hit_stream_idle_added`` (the same stream without a compaction) from test_compaction_under_hit_stream
 - ``random_small_requests`` and ``random_wide_requests`` (requests answered and checked over all seeds) from the random suite, and ``rrip_checked_evictions`` from test_rrip_victim_order
 - ``buffers_fills_outstanding_with_32_misses``, ``buffers_w_lines_held``, ``buffers_writebacks_outstanding``, the cycles the misses took with the pool short, ``pool_install_wait_under_eviction_stream``, ``fill_reservation_wait_under_pool_stream``, ``no_allocate_merge_fills_held`` and ``no_allocate_merge_fills_slow`` (fills for 128 reads of four lines) and ``engine_wait_against_handoff_stream``, and from test_pool_waiters_against_repeated_compaction ``pool_chain_compactions``, ``pool_chain_turns_passed_on`` (turns that ended without a grant), ``pool_chain_waiter_answered_max`` (cycles from the AW release to the last waiting write's B) and ``pool_chain_waiter_full_cycles_max``, from the pool suite
-- ``lock_woken_added`` (the largest latency added by the compaction to a request of the stream) and ``lock_woken_trials_compared`` from test_lock_woken_requests_of_every_kind, ``lock_woken_drawn_added`` from test_lock_woken_drawn_mix, and ``lock_woken_port_drawn_added`` and ``lock_woken_port_drawn_trials_compared`` from test_lock_woken_port_drawn, ``lock_woken_held_aw_added`` from test_lock_woken_held_aw_stream, and ``lock_woken_search_added`` (the largest over all compared trials), ``lock_woken_search_over_limit``, ``lock_woken_search_trials``, ``lock_woken_search_compared`` and ``lock_woken_search_left_out`` from test_lock_woken_search
+- ``lock_woken_added`` (the largest latency added by the compaction to a request of the stream) and ``lock_woken_trials_compared`` from test_lock_woken_requests_of_every_kind, ``lock_woken_drawn_added`` from test_lock_woken_drawn_mix, and ``lock_woken_port_drawn_added`` and ``lock_woken_port_drawn_trials_compared`` from test_lock_woken_port_drawn, ``lock_woken_held_aw_added`` from test_lock_woken_held_aw_stream, ``lock_woken_line_chain_added`` from test_lock_woken_line_chain_stream, and ``lock_woken_search_added`` (the largest over all compared trials), ``lock_woken_search_over_limit``, ``lock_woken_search_trials``, ``lock_woken_search_compared`` and ``lock_woken_search_left_out`` from test_lock_woken_search
 - ``compact_stall_with_followers``, ``compact_stall_longest_follower_wait`` and ``compact_disabled_evictions`` from test_compaction_counters, and the number of compactions in every compaction test
 - ``writebacks_outstanding_with_b_held`` from test_sixteen_writebacks_slow_b and ``engine_busy_follower_response`` from test_grow_waits_for_busy_engine
 - ``lock_held_subarray_own_set_wait``, ``lock_held_subarray_other_set_over_unloaded`` and ``lock_held_subarray_other_set_added`` from test_lock_with_shared_subarray_held, ``lock_held_subarray_one_set_added`` from test_lock_shared_subarray_other_sets, the same three with the prefix ``lock_sweep`` from test_lock_rows_still_needed, ``lock_in_flight_other_set_added`` and ``lock_in_flight_own_set_wait`` from test_lock_stream_with_own_set_in_flight, and ``lock_holed_row<row>_other_set_added`` for rows 15, 0 and 8 from test_lock_holed_set_shared_subarray. The first is the longest wait of a hit to the compacting set beyond unloaded, the second the largest latency of a hit to another set beyond unloaded, and the third the largest difference to the same stream with a write that needs no compaction

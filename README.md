@@ -94,7 +94,7 @@ The shipped slice has 1,024 sets. The define `COO_SET_W` sets the width of the s
 | Read hit latency, compressed line | at most 12 cycles, identical | 11 cycles on every compressed hit | `make test-top_perf` |
 | Request acceptance with hits | one per cycle | 1.000 per cycle, one ID and many, and for single-beat hits of compressed lines | `make test-top_perf` |
 | Read hit bandwidth | one line every two cycles | 1.000 line per two cycles | `make test-top_perf` |
-| Compaction, wait in its own set | at most 48 cycles | 17 cycles for the set's own requests during a compaction, 1 for reads of the set under hits at full rate on its sub-arrays, 31 and 34 for the 52 requests that one lock wakes in a fixed and a drawn mix, 23 for 11 writes and 41 reads offered on AW and AR in the same cycles (at 1,024 and at 512 sets), 35 at 512 sets for a listed stream of 22 writes and 30 reads whose writes outnumber the W buffer during the lock, 42 with four growing partial writes among the woken requests, 35 for a write held with requests of the set in flight at the hand-off and hits at full rate on its sub-arrays, and 38 over 159 drawn stream shapes (beyond the same stream without compaction). Missed with 50 cycles when the kinds, lines and IDs of the AW and AR stream are drawn (a known issue), with 49 and 51 cycles in 2 of the 496 shapes of the longer search, and the sum of parts exceeds the limit for some mixes of woken requests | `make test-top_compaction`, `make test-top_bounds`, `make test-top_bounds_512`, `make test-top_review`, `make test-top_own_set`, `make search-own-set` |
+| Compaction, wait in its own set | at most 48 cycles | 17 cycles for the set's own requests during a compaction, 1 for reads of the set under hits at full rate on its sub-arrays, 31 and 34 for the 52 requests that one lock wakes in a fixed and a drawn mix, 23 for 11 writes and 41 reads offered on AW and AR in the same cycles (at 1,024 and at 512 sets), 35 at 512 sets for a listed stream of 22 writes and 30 reads whose writes outnumber the W buffer during the lock, 42 with four growing partial writes among the woken requests, 35 for a write held with requests of the set in flight at the hand-off and hits at full rate on its sub-arrays, and 38 over 159 drawn stream shapes (beyond the same stream without compaction). Missed with 67 cycles at 512 sets for a listed stream of 6 writes and 46 reads whose writes form chains on two lines, with 50 cycles when the kinds, lines and IDs of the AW and AR stream are drawn (both known issues), with 49 and 51 cycles in 2 of the 496 shapes of the longer search, and the sum of parts exceeds the limit for some mixes of woken requests | `make test-top_compaction`, `make test-top_bounds`, `make test-top_bounds_512`, `make test-top_review`, `make test-top_own_set`, `make search-own-set` |
 | Compaction, added to hits in other sets | at most 2 cycles | 0 cycles with hits every cycle sweeping the set's sub-arrays or holding one shared sub-array, on a packed set and on a set with holes of 2, and 2 cycles when requests to the compacting set are in flight at the hand-off as well. The sum of parts exceeds the limit for some patterns (a known issue) | `make test-top_compaction`, `make test-top_bounds` |
 | Eviction pool wait | at most 97 other grants, and at most 6,732 cycles with the pool full | within both in every test, the bound checker asserting them on every waiter; 110 cycles with the pool full for writes waiting while the turn holder's set compacts again and again | `make test-top_pool` |
 | Valid lines under the generated mix | at least 27,853 (1.7 x 16,384) | 32,765 (2.0 x), against 16,384 with compression disabled | `make test-top_capacity` |
@@ -116,7 +116,7 @@ The netlist test ran in the same plain `make pnr` as the unit layouts, after `ma
 | Hold of register-driven outputs at BC | The port budgets run on a virtual clock with 370 ps of latency, which stands for the neighbouring unit's tree and is the same at both corners. At BC the trees reach their registers in about half that time, so register-driven outputs need added delay. Hold is repaired to a margin of 60 ps in the tag pipeline and the controller's metadata pipeline, 50 ps in the front end, 40 ps in the MSHR file, the compaction engine and the other controller units and 20 ps elsewhere. Every unit that routes meets hold, the tightest with +6.0 ps at BC (front end) |
 | Supply vias skipped at macro edges | Where an M5 strap of the power grid covers only the ends of a macro's M4 supply stripes, the grid leaves out the M4 to M5 via. The plain `make pnr` run skipped 1,001 such vias in the data controller, 308 in the tag pipeline, 132 in the controller's metadata pipeline and 22 in the MSHR file. The other straps over those macros still connect the stripes, and both DRC checks are clean, but no step of the flow analyses the supply network, so the effect on IR drop is not measured. Placing the macros on the 2.16 um pitch of the straps would remove the gaps; this was not tried |
 | Compaction limits under a full-rate hit stream | Hits offered at one per cycle lose every pipeline slot that the compaction takes. The lock takes none, and reads of the set keep theirs until shortly before the CCOMMIT, so the stream loses the CCOMMIT's slot and the write pass's forced row (2 cycles). By the sum of parts in doc/microarchitecture.rst (Hits in other sets), a stall that moves the CCOMMIT's T4 off the read pass's last rows forces one of them as well (3 cycles), a request to the set behind a handed-off operation that evicts waits 2 cycles in T1, and a request of the set held or replayed while the stream has none waiting costs a slot when it re-enters. Every lock test meets the limit (`make test-top_bounds`) |
-| Own-set wait of woken requests | A compaction holds the requests of its set for about 33 cycles, which leaves about 15 cycles of the limit for what the lock sets in motion after the release, and three effects can take more. First, the requests that one compaction wakes re-enter the tag pipeline at one per cycle while the stream goes on, so each operation among them without a request of its own (the COMMIT of a partial write, an INSTALL) delays every younger request of the set by a cycle. By the sum of parts in doc/microarchitecture.rst (Own set), a write or a commit behind sixteen such operations waits 49 cycles, and four fewer suffice when foreground traffic makes packing wait for the end of the read pass. Second, a chain of partial writes to one line completes one link of about 20 cycles at a time from the release. Third, reads of one ID issue in order, so a read that waits for nothing but the lock still waits for an older read of its ID behind such a chain, and then for the other reads freed in the same cycles, which issue at one per cycle and share the R channel at one beat per cycle. `top_bounds::test_lock_woken_port_drawn` measures 50 cycles (`make test-top_bounds`, seed 1010, either simulator), listed in `dv/known_issues.txt`, and `make search-own-set` (500 trials, seed 1010, not part of CI) finds 49 and 51 cycles for a two-beat read and a partial write behind such chains |
+| Own-set wait of woken requests | A compaction holds the requests of its set for about 33 cycles, which leaves about 15 cycles of the limit for what the lock sets in motion after the release, and four effects can take more. First, the requests that one compaction wakes re-enter the tag pipeline at one per cycle while the stream goes on, so each operation among them without a request of its own (the COMMIT of a partial write, an INSTALL) delays every younger request of the set by a cycle. By the sum of parts in doc/microarchitecture.rst (Own set), a write or a commit behind sixteen such operations waits 49 cycles, and four fewer suffice when foreground traffic makes packing wait for the end of the read pass. Second, a chain of partial writes to one line completes one link of about 20 cycles at a time from the release. Third, reads of one ID issue in order, so a read that waits for nothing but the lock still waits for an older read of its ID behind such a chain, and then for the other reads freed in the same cycles, which issue at one per cycle and share the R channel at one beat per cycle. Fourth, a lock shifts a chain whose first writes went on during it (partial writes) by less than one it held whole, so two chains that end close together can swap, and a young read freed by the later one then waits for every R beat of the older reads freed by the other. Ready reads issue oldest first, so a shorter lock narrows these cases but cannot remove them. `top_bounds::test_lock_woken_port_drawn` measures 50 cycles (`make test-top_bounds`, seed 1010, either simulator) and `top_bounds_512::test_lock_woken_line_chain_stream` 67 cycles (`make test-top_bounds_512`, seed 1010), both listed in `dv/known_issues.txt`, and `make search-own-set` (500 trials, seed 1010, not part of CI) finds 49 and 51 cycles for a two-beat read and a partial write behind such chains. Two changes that compact only the top rows that the held line needs were built and measured, and neither met the limit in every suite (Design review, Own-set waits behind a shifted chain) |
 | Order of B responses within one ID | The scoreboard gives each B response to the oldest open write of its ID and checks its BRESP and that the write's last W beat came first. B carries no data, so two OKAY responses of one ID sent in the wrong order look alike at the port. The tests see such a swap only where they check the timing of B themselves, as `top_order::test_hit_behind_written_line_under_miss` does |
 
 ## Cooma-MCC
